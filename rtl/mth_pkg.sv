@@ -1,0 +1,95 @@
+// Shared number formats, block timing constants and stream types.
+package mth_pkg;
+
+  // NUMBER FORMATS
+  localparam int unsigned OUT_W = 16;  // corrected sample
+  localparam int unsigned LVL_W = 18;  // level-stage sample, output scale plus two headroom bits
+  localparam int unsigned XD_W = 21;  // differentiator output
+  localparam int unsigned X2_IN_SHIFT = 3;  // x' is rounded by this shift before the x'' stage
+  localparam int unsigned DERIV_CF = 14;  // fractional bits of the differentiator coefficients
+  localparam int unsigned DT_W = 18;  // skew, LSB 2^-19 T
+  localparam int unsigned DT_FRAC = 19;
+  localparam int unsigned DT_STATE_W = 24;  // skew loop integrator
+  localparam int unsigned DT_STATE_FRAC = 6;  // integrator bits below the Δt LSB
+  localparam int unsigned C2_W = 20;  // ½Δt², unsigned, LSB 2^-24 T²
+  localparam int unsigned C2_SHIFT = 15;  // c2 = round(dt² / 2^C2_SHIFT)
+  localparam int unsigned GAIN_W = 24;  // unsigned, 1.0 = 2^GAIN_FRAC
+  localparam int unsigned GAIN_FRAC = 22;
+  localparam int unsigned OFS_W = 16;  // output LSBs
+  localparam int unsigned TRIM_W = 7;  // trim DAC code
+  localparam int unsigned TRIM_DT_LSB = 1024;  // Δt LSBs per nominal trim step
+  localparam int unsigned ACC_W = 48;  // correlator and R'ss accumulators
+  localparam int unsigned CNT_W = 17;  // included-frame counters, up to 2^16
+  localparam int unsigned RECIP_ENTRIES = 64;
+  localparam int unsigned RECIP_W = 14;  // reciprocal table entry
+
+  // CONFIGURATION FIELDS
+  localparam int unsigned MU_W = 4;  // μ = 2^-k, k 0..15
+  localparam int unsigned LLOG_W = 5;  // L = 2^l, l 10..16
+  localparam int unsigned LLOG_MIN = 10;
+  localparam int unsigned LLOG_MAX = 16;
+  localparam int unsigned TRIM_LAT_W = 7;  // frames, 0..127
+  localparam int unsigned ROT_W = 5;  // lane rotation, up to 32 lanes
+  localparam int unsigned DLY_W = 2;  // per-lane delay, 0..3 cycles
+  localparam int unsigned MAX_LANES = 32;
+  localparam int unsigned MAX_M = 16;
+
+  // BLOCK TIMING (block cycles, counted at the ingress output)
+  localparam int unsigned SETTLE_CYCLES = 512;  // G
+  localparam int unsigned COMMIT_CYCLE = 320;  // o_trim_code and pending sets change here
+  localparam int unsigned BLK_CNT_W = 17;  // settle plus the longest window
+
+  // PIPELINE DEPTHS
+  localparam int unsigned INGRESS_LAT = 2;
+  localparam int unsigned LEVEL_LAT = 3;
+  localparam int unsigned DERIV_PIPE = 4;  // after the look-ahead cycles
+  localparam int unsigned SKEW_LAT = 4;
+  localparam int unsigned OUT_LAT = 1;
+
+  // MODES
+  typedef enum logic [2:0] {
+    MODE_OFF     = 3'd0,
+    MODE_BYPASS  = 3'd1,
+    MODE_ACQUIRE = 3'd2,
+    MODE_TRACK   = 3'd3,
+    MODE_HOLD    = 3'd4
+  } mth_mode_e;
+
+  // BLOCK CONFIGURATION
+  // One copy is active per block, latched by the block timer at the boundary.
+  typedef struct packed {
+    mth_mode_e mode;
+    logic [LLOG_W-1:0] l_log2;
+    logic [MU_W-1:0] mu_k;
+    logic [TRIM_LAT_W-1:0] trim_lat;
+    logic x2_en;
+    logic [ROT_W-1:0] rot;
+    logic [MAX_LANES-1:0][DLY_W-1:0] lane_dly;
+    logic load;  // factory load served by this block's commit
+    logic capture;  // readback capture served by this block's commit
+  } mth_cfg_t;
+
+  // STREAM SIDEBAND
+  // Travels with every aligned cycle from ingress to the output register.
+  typedef struct packed {
+    logic valid;  // every sample came from a valid input cycle
+    logic clean;  // valid over every cycle that feeds x' and x''
+    logic bypass;
+    logic est;  // estimator active in this block
+    logic acc_g0;  // frame 2a is accumulated
+    logic acc_g1;  // frame 2a+1 is accumulated
+    logic blk_last;  // last cycle of the accumulation window
+    logic commit_g0;  // frame 2a is the commit frame
+    logic commit_g1;  // frame 2a+1 is the commit frame
+  } mth_side_t;
+
+  localparam mth_side_t SIDE_IDLE = '0;
+
+  // SATURATION
+  function automatic logic signed [OUT_W-1:0] sat_out(input logic signed [47:0] value);
+    if (value > 48'sd32767) return 16'sh7fff;
+    if (value < -48'sd32768) return 16'sh8000;
+    return value[OUT_W-1:0];
+  endfunction
+
+endpackage

@@ -1,0 +1,260 @@
+// Matterhorn-TIADC background calibration subsystem.
+module mth_top
+  import mth_pkg::*;
+#(
+    parameter int unsigned M = 8,
+    parameter int unsigned IN_W = 12,
+    parameter int unsigned TAPS = 23,
+    parameter bit DERIV2 = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_mode,
+
+    // SAMPLE STREAM
+    input  logic                         i_valid,
+    input  logic [2*M-1:0][    IN_W-1:0] i_data,
+    input  logic [2*M-1:0]               i_ovr,
+    output logic                         o_valid,
+    output logic [2*M-1:0][   OUT_W-1:0] o_data,
+    output logic [2*M-1:0]               o_ovr,
+    output logic [  M-1:0][  TRIM_W-1:0] o_trim_code,
+
+    // APB4
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [11:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic [31:0] o_prdata,
+    output logic        o_pready,
+    output logic        o_pslverr,
+
+    output logic o_irq
+);
+
+  localparam int unsigned LANES = 2 * M;
+
+  // CONFIGURATION AND BLOCK TIMER
+  mth_cfg_t cfg_next;
+  mth_cfg_t blk_cfg;
+  mth_cfg_t prev_cfg;
+  logic blk_wrap;
+  logic result_req;
+  logic commit_req;
+  logic prev_est;
+
+  // ALIGNED STREAM
+  logic [LANES-1:0][IN_W-1:0] aligned_x;
+  logic [LANES-1:0] aligned_ovr;
+  mth_side_t aligned_side;
+
+  // DIFFERENTIATORS
+  logic [LANES-1:0][LVL_W-1:0] level_x;
+  logic [LANES-1:0][XD_W-1:0] deriv_xd;
+  logic [LANES-1:0][XD_W-1:0] deriv_x2;
+  logic x2_busy;
+
+  // ESTIMATOR TAP
+  logic [LANES-1:0][OUT_W-1:0] tap_y;
+  logic [LANES-1:0] tap_ovr;
+  mth_side_t tap_side;
+
+  // ESTIMATOR
+  logic blk_done;
+  logic [M-2:0][ACC_W-1:0] blk_d;
+  logic [ACC_W-1:0] blk_r;
+  logic [M-1:0][CNT_W-1:0] blk_cnt;
+  logic solve_done;
+  logic [M-1:0][DT_STATE_W-1:0] solve_step;
+
+  // COEFFICIENT SETS
+  logic [M-1:0][OFS_W-1:0] fact_offset;
+  logic [M-1:0][GAIN_W-1:0] fact_gain;
+  logic [M-1:0][DT_W-1:0] fact_dt;
+  logic [M-1:0][TRIM_W-1:0] fact_code;
+  logic set_valid;
+  logic [M-1:0][OFS_W-1:0] set_offset;
+  logic [M-1:0][GAIN_W-1:0] set_gain;
+  logic [M-1:0][DT_W-1:0] set_dt;
+  logic [M-1:0][DT_STATE_W-1:0] set_dt_state;
+  logic [M-1:0][TRIM_W-1:0] set_code;
+
+  assign prev_est = (prev_cfg.mode == MODE_ACQUIRE) || (prev_cfg.mode == MODE_TRACK);
+
+  mth_regs #(
+      .M(M),
+      .IN_W(IN_W),
+      .TAPS(TAPS),
+      .DERIV2(DERIV2)
+  ) u_regs (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_psel(i_psel),
+      .i_penable(i_penable),
+      .i_pwrite(i_pwrite),
+      .i_paddr(i_paddr),
+      .i_pwdata(i_pwdata),
+      .i_pstrb(i_pstrb),
+      .i_pprot(i_pprot),
+      .o_prdata(o_prdata),
+      .o_pready(o_pready),
+      .o_pslverr(o_pslverr),
+      .i_blk_wrap(blk_wrap),
+      .i_blk_cfg(blk_cfg),
+      .o_cfg_next(cfg_next),
+      .o_fact_offset(fact_offset),
+      .o_fact_gain(fact_gain),
+      .o_fact_dt(fact_dt),
+      .o_fact_code(fact_code),
+      .i_set_valid(set_valid),
+      .i_set_offset(set_offset),
+      .i_set_gain(set_gain),
+      .i_set_dt_state(set_dt_state),
+      .i_set_code(set_code),
+      .i_result_req(result_req),
+      .i_prev_est(prev_est),
+      .i_blk_d(blk_d),
+      .i_blk_r(blk_r),
+      .i_blk_cnt(blk_cnt),
+      .o_irq(o_irq)
+  );
+
+  mth_ingress #(
+      .M(M),
+      .IN_W(IN_W)
+  ) u_ingress (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_data(i_data),
+      .i_ovr(i_ovr),
+      .i_cfg_next(cfg_next),
+      .o_blk_wrap(blk_wrap),
+      .o_result_req(result_req),
+      .o_commit_req(commit_req),
+      .o_blk_cfg(blk_cfg),
+      .o_prev_cfg(prev_cfg),
+      .o_x(aligned_x),
+      .o_ovr(aligned_ovr),
+      .o_side(aligned_side)
+  );
+
+  mth_correct #(
+      .M(M),
+      .IN_W(IN_W),
+      .TAPS(TAPS),
+      .DERIV2(DERIV2)
+  ) u_correct (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_x(aligned_x),
+      .i_ovr(aligned_ovr),
+      .i_side(aligned_side),
+      .o_level(level_x),
+      .i_xd(deriv_xd),
+      .i_x2(deriv_x2),
+      .o_x2_busy(x2_busy),
+      .i_set_valid(set_valid),
+      .i_set_offset(set_offset),
+      .i_set_gain(set_gain),
+      .i_set_dt(set_dt),
+      .i_set_x2_en(blk_cfg.x2_en),
+      .o_tap_y(tap_y),
+      .o_tap_ovr(tap_ovr),
+      .o_tap_side(tap_side),
+      .o_valid(o_valid),
+      .o_data(o_data),
+      .o_ovr(o_ovr)
+  );
+
+  mth_deriv #(
+      .LANES(LANES),
+      .IN_W(LVL_W),
+      .IN_SHIFT(0),
+      .TAPS(TAPS)
+  ) u_deriv (
+      .i_clk(i_clk),
+      .i_x(level_x),
+      .o_xd(deriv_xd)
+  );
+
+  // SECOND DERIVATIVE
+  if (DERIV2) begin : g_deriv2
+    logic x2_clk;
+
+    mth_clk_gate u_x2_gate (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en(x2_busy),
+        .i_test_mode(i_test_mode),
+        .o_gclk(x2_clk)
+    );
+
+    mth_deriv #(
+        .LANES(LANES),
+        .IN_W(XD_W),
+        .IN_SHIFT(X2_IN_SHIFT),
+        .TAPS(TAPS)
+    ) u_deriv2 (
+        .i_clk(x2_clk),
+        .i_x(deriv_xd),
+        .o_xd(deriv_x2)
+    );
+  end else begin : g_no_deriv2
+    assign deriv_x2 = '0;
+  end
+
+  mth_xcorr #(
+      .M(M)
+  ) u_xcorr (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_y(tap_y),
+      .i_ovr(tap_ovr),
+      .i_side(tap_side),
+      .o_blk_done(blk_done),
+      .o_d(blk_d),
+      .o_r(blk_r),
+      .o_cnt(blk_cnt)
+  );
+
+  mth_solve #(
+      .M(M)
+  ) u_solve (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(blk_done),
+      .i_d(blk_d),
+      .i_r(blk_r),
+      .i_mu_k(prev_cfg.mu_k),
+      .o_done(solve_done),
+      .o_step(solve_step)
+  );
+
+  mth_guard_bank #(
+      .M(M)
+  ) u_bank (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_commit(commit_req),
+      .i_load(blk_cfg.load),
+      .i_adapt(prev_est),
+      .i_step_valid(solve_done),
+      .i_step(solve_step),
+      .i_fact_offset(fact_offset),
+      .i_fact_gain(fact_gain),
+      .i_fact_dt(fact_dt),
+      .i_fact_code(fact_code),
+      .o_set_valid(set_valid),
+      .o_offset(set_offset),
+      .o_gain(set_gain),
+      .o_dt(set_dt),
+      .o_dt_state(set_dt_state),
+      .o_code(set_code),
+      .o_trim_code(o_trim_code)
+  );
+
+endmodule
