@@ -177,6 +177,10 @@ CMD.CAPT sets STATUS.CAPTP. The next block boundary clears CAPTP and marks the
 new block. In that block's commit cycle the RB registers take the set that the
 commit produced, and IRQ_RAW.CAPT is set.
 
+While the mode is off no block reaches its commit, so LOAD and CAPT stay
+pending until the first block that is not off. COMMIT is served in off as
+well.
+
 When a block's result registers are updated, IRQ_RAW.BLK is set.
 ``o_irq`` is high while any bit of IRQ_RAW & IRQ_EN is set.
 

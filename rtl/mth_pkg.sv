@@ -69,6 +69,18 @@ package mth_pkg;
     logic capture;  // readback capture served by this block's commit
   } mth_cfg_t;
 
+  localparam mth_cfg_t CFG_RESET = '{
+      mode: MODE_BYPASS,
+      l_log2: LLOG_W'(13),
+      mu_k: MU_W'(6),
+      trim_lat: '0,
+      x2_en: 1'b1,
+      rot: '0,
+      lane_dly: '0,
+      load: 1'b0,
+      capture: 1'b0
+  };
+
   // STREAM SIDEBAND
   // Travels with every aligned cycle from ingress to the output register.
   typedef struct packed {
@@ -84,12 +96,5 @@ package mth_pkg;
   } mth_side_t;
 
   localparam mth_side_t SIDE_IDLE = '0;
-
-  // SATURATION
-  function automatic logic signed [OUT_W-1:0] sat_out(input logic signed [47:0] value);
-    if (value > 48'sd32767) return 16'sh7fff;
-    if (value < -48'sd32768) return 16'sh8000;
-    return value[OUT_W-1:0];
-  endfunction
 
 endpackage
