@@ -36,6 +36,7 @@ package mth_pkg;
 
   // BLOCK TIMING (block cycles, counted at the ingress output)
   localparam int unsigned SETTLE_CYCLES = 512;  // G
+  localparam int unsigned RESULT_CYCLE = 63;  // previous block's results stored
   localparam int unsigned COMMIT_CYCLE = 320;  // o_trim_code and pending sets change here
   localparam int unsigned BLK_CNT_W = 17;  // settle plus the longest window
 
