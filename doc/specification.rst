@@ -246,6 +246,26 @@ block, in this order of priority:
    and its solver finished, every channel's loop state takes its step.
 3. Otherwise the set is unchanged.
 
+Rules for the guard, trim and power sequencing
+----------------------------------------------
+
+These units are not built yet. The rules below are fixed now because the
+review cases in the design review depend on them.
+
+* Phases of acquire count only unfrozen blocks towards settling and towards
+  their timeout. A timeout raises its flag and interrupt and the phase
+  continues. Track is entered only after the offset, gain and skew loops have
+  all settled.
+* Under an even-k critical-frequency detection the offset loop keeps running
+  while every channel-mean difference is below a programmed largest plausible
+  offset error, and freezes above it. This holds in every phase.
+* The drift window restarts when a post-rollback hold ends and counts only
+  blocks that adapt. The snapshot is updated only at the end of a full window
+  of such blocks with no clamp and no drift event.
+* Drift is checked on the static skew Δt − 1024·code. A factory load and every
+  entry into track write current, snapshot and window reference together and
+  restart the window.
+
 Reset
 -----
 

@@ -1,0 +1,160 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+faults they could show. A second review later added six cases, and the changes
+we made to the plan while building the correction path and the skew loop went
+through the same kind of review. Every finding is listed here with the fix and
+what covers it. "Not yet run" means the covering test is in the test plan but
+the part it needs is not built.
+
+Severity is high when the case corrupts data, stops calibration or misses a
+stated target, medium when it breaks a stated behaviour in a corner, and low
+when it costs margin only.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Drift checked on Δt + 1024·code reads a routine trim move (code 28 to
+       27, Δt +700 to −324) as 2048 LSBs of drift, so every move rolls back.
+     - high
+     - Drift is checked on the static skew Δt − 1024·code, which a move leaves
+       unchanged.
+     - Not yet run (trim and guard not built): a track move inside a drift
+       window with the limit at one trim LSB.
+   * - An offset step of −(mean_m − mean_1)·2^−k_off grows a +2 LSB offset by
+       12.5 % per block, because the level stage subtracts the offset.
+     - high
+     - The offset moves by +(mean_m − mean_1)·2^−k_off.
+     - Not yet run (gain and offset loops not built).
+   * - Even-k critical-frequency detectors read channel means, so an offset
+       pattern [0, +6, 0, −6] freezes every block and nothing adapts.
+     - high
+     - In the offset phase the even-k detectors do not freeze the offset loop.
+       The plausibility rule of case 4 of the second review extends this.
+     - Not yet run (guard not built).
+   * - A factory load changed only the current set, so the next drift window
+       rolled the bank back to zero forever.
+     - high
+     - A factory load and every entry into track write current, snapshot and
+       window reference together.
+     - Not yet run (guard not built). The load itself is covered by the
+       factory-load tests.
+   * - Above about 0.47 fs the differentiator gain falls, the loop settles at
+       residual/G and the trim rule toggles a code forever.
+     - high
+     - A move that reverses the previous move is blocked until a hold-off,
+       acquire, load or rollback.
+     - Not yet run (trim not built): sweep points 249/512 and 252/512.
+   * - An 18-bit integrator rounds a five-tone step to zero below a 16 LSB
+       residual, which caps SFDR near 84 dB.
+     - high
+     - The loop state is 24 bits and the skew stage gets the rounded 18-bit Δt.
+     - Per-block loop state compared with the bit-accurate model in the
+       estimator tests.
+   * - A 23-tap differentiator leaves the five-tone set near −84 dB for one
+       channel and −75 dB for three aligned channels.
+     - high
+     - The M = 4 target build uses 31 taps. The 23-tap figure is reported
+       beside it.
+     - Five-tone convergence test on the M = 4 target build.
+   * - The M = 4 build is about 70,000 to 90,000 cells, past the 40,000-cell
+       limit for one layout.
+     - high
+     - make pnr lays out the M = 4 target build unit by unit from one config
+       and SDC.
+     - make synth and make pnr.
+   * - With a rotation, a one-cycle gap zeroes samples of two aligned cycles
+       that were marked valid.
+     - medium
+     - o_valid means every sample of the cycle came from a valid input cycle.
+     - Gap test with nonzero rotation and lane delays against the model.
+   * - Off gated the block timer and changes waited for a boundary, so off
+       could only be left through reset.
+     - medium
+     - In off the timer stands at a boundary every cycle, so a mode write
+       applies two cycles later.
+     - Mode change out of off in the register tests.
+   * - A configuration committed at the boundary between blocks j and j+1
+       reached block j's end work.
+     - medium
+     - The block-end work uses the configuration latched with the block
+       (the previous-block copy in ingress).
+     - μ and L written mid-block, per-block d, R'ss and Δt against the model.
+   * - A gain residual δ biases the skew estimate by about δ·cot(ω)/ω.
+     - medium
+     - The gain carries 22 fractional bits.
+     - Not yet run (gain loop not built).
+   * - N = M·Γ⁻¹ applied without the 1/M makes the M = 16 loop diverge.
+     - low
+     - The full scaling −(N·d)·2^(20 − k − log2 M)/R is specified.
+     - Γ⁻¹ test value for M = 4, N for M = 8 and 16, single-tone convergence
+       on the M = 8 and M = 16 builds.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Track used group 0 only. With M = 4 and a tone at fs/16 every channel's
+       y² and every product repeat each cycle and never average, so the gain
+       loop drives channel 4 towards 2.6 times its gain and the skew estimate
+       is biased. No detector sees it.
+     - high
+     - The track window accumulates group 0 in its first half and group 1 in
+       its second half. The two halves are a quarter period apart at every
+       odd multiple of fs/(4M), so the constant terms cancel.
+     - Track test at 32/512 on the M = 4 build (skew loop). The gain part is
+       not yet run.
+   * - Whole-frame exclusion on overrange removes the phases where y(3) or
+       y(4) peak but not their mirror images, so a clipping tone at zero skew
+       biases d_1 and d_3 and the loop walks to a −53 dBc spur.
+     - high
+     - Each correlator has its own exclusion on y(m−1), y(m) and y(m+1), and
+       R'ss on y(1) to y(3). The sets are symmetric, so zero skew gives zero
+       d_m.
+     - Clipping tone at zero skew, Δt stays within the quantization bound.
+   * - A quiet input at start-up lets every phase end on zero steps or a
+       timeout, so track starts uncalibrated and the drift limit then rolls
+       back every real correction.
+     - high
+     - Only unfrozen blocks count towards settling and timeout. A timeout
+       raises its flag and interrupt and stays in the phase. Track is entered
+       only after all three loops have settled.
+     - Not yet run (power sequencing not built). The rule is in the
+       specification.
+   * - An offset pattern that appears after a long hold freezes every loop,
+       offset included, through the even-k detectors, and nothing clears it.
+     - high
+     - In every phase the offset loop keeps running under an even-k detection
+       while every channel-mean difference is below a programmed largest
+       plausible offset error. Above it the offset loop freezes too.
+     - Not yet run (guard not built). The rule is in the specification.
+   * - After a rollback, a window that is half hold and half adaptation stays
+       under the drift limit and becomes the snapshot, so the snapshot walks
+       away one step per pair of windows.
+     - high
+     - The drift window restarts when a hold ends and counts only blocks that
+       adapt. The snapshot is updated only after a full window of them.
+     - Not yet run (guard not built). The rule is in the specification.
+   * - A synchronous reset does not reach registers behind a closed clock
+       gate, so o_trim_code and the bank can keep old values after reset.
+     - high
+     - Every clock-gate enable is forced high while i_rst_n is low, so one
+       reset cycle reaches every register.
+     - Reset while the x'' stage is gated, then the output against the model.
