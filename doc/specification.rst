@@ -168,7 +168,10 @@ G + WIN − 1              last cycle of the block (the boundary cycle)
 
 The window is WIN = L/2 cycles with both groups accumulated, except in track,
 where it is L cycles with group 0 accumulated in its first half and group 1 in
-its second half.
+its second half. Either way every channel gets L frames per window, so the
+included-frame counts never exceed 2^16. Only estimation blocks (acquire and
+track) accumulate and mark their last window cycle. Other blocks have the same
+length but leave the estimator idle.
 
 The commit frame of a block is block frame 2·COMMIT_CYCLE + TRIM_LAT, where
 block frame f is the frame in group (f mod 2) of block cycle floor(f/2). The
