@@ -79,7 +79,7 @@ Address                  Name         Access  Contents
 0x008                    CTRL         RW      requested mode
 0x00C                    CMD          WO      commit, load and capture requests
 0x010                    STATUS       RO      pending requests, block mode
-0x014                    BLOCK_COUNT  RO      blocks started outside off since reset
+0x014                    BLOCK_COUNT  RO      boundaries since reset that started a block outside off
 0x018                    CONFIG       shadow  L, μ, x'' enable, trim latency
 0x01C                    ALIGN        shadow  lane rotation
 0x020                    LANE_DLY0    shadow  delays of lanes 0 to 15

@@ -200,6 +200,7 @@ at the estimator tap and y(0) channel M of the frame before it::
     R   = y(1) · (y(3) − y(1))
 
 A sample is bad when its tap overrange flag is set or its cycle is not clean.
+After reset the cycle before the first tap cycle counts as bad.
 P_m of a frame is accumulated only when y(m−1), y(m) and y(m+1) are all good,
 and R only when y(1), y(2) and y(3) are. Each of the M sums has its own
 included-frame count. The sums are 48-bit and saturate. When both groups of a
@@ -233,7 +234,8 @@ For channel c (2 to M), with row c−1 of N and μ = 2^−k of the block::
     step_c   = sat_24( p · 2^sh )              when sh ≥ 0
     step_c   = sat_24( floor((p + 2^(−sh−1)) / 2^(−sh)) )   when sh < 0
 
-The step is in loop-state LSBs. It is zero when R'ss is zero. The loop state
+The step is in loop-state LSBs (2^−25 T). The solver starts once per
+estimation block, so two starts are at least 1024 cycles apart. It is zero when R'ss is zero. The loop state
 becomes sat_24(state + step_c) at the commit, and the Δt used by the skew
 stage is sat_18(floor((state + 32) / 64)).
 
