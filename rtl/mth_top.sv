@@ -40,7 +40,10 @@ module mth_top
   // CONFIGURATION AND BLOCK TIMER
   mth_cfg_t cfg_next;
   mth_cfg_t blk_cfg;
+  // Only the mode and μ of the previous block are used at the top.
+  /* verilator lint_off UNUSEDSIGNAL */
   mth_cfg_t prev_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic blk_wrap;
   logic result_req;
   logic commit_req;

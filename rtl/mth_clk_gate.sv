@@ -1,0 +1,48 @@
+// Latch-based clock gate, held open in reset and in test mode.
+module mth_clk_gate (
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_en,
+    input  logic i_test_mode,
+    output logic o_gclk
+);
+
+  logic enable;
+
+  // Reset forces the gate open so that one reset cycle reaches every gated register.
+  assign enable = i_en || !i_rst_n;
+
+  // MTH_ASAP7_CELLS is defined by the synthesis flow.
+`ifdef MTH_ASAP7_CELLS
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (i_clk),
+      .ENA (enable),
+      .SE  (i_test_mode),
+      .GCLK(o_gclk)
+  );
+`else
+  logic enable_r;  // transparent while i_clk is low
+
+  always_latch begin
+    if (!i_clk) begin
+      enable_r = enable || i_test_mode;
+    end
+  end
+
+  assign o_gclk = i_clk && enable_r;
+`endif
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic open_r;  // gate state taken at the rising edge
+
+  always_ff @(posedge i_clk) begin
+    open_r <= enable || i_test_mode;
+  end
+
+  // The high phase of the gated clock follows the enable at the rising edge.
+  a_glitch_free :
+  assert property (@(negedge i_clk) disable iff (!i_rst_n) o_gclk == open_r);
+`endif
+
+endmodule
