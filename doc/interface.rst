@@ -45,8 +45,10 @@ are handled as described under Ingress in the specification.
 Reset
 -----
 
-While ``i_rst_n`` is low, ``o_valid`` is low, ``o_data``, ``o_ovr`` and
-``o_trim_code`` are zero, ``o_irq`` is low and ``o_pready`` is low. Every
+Reset is synchronous. From the first rising edge with ``i_rst_n`` low until
+reset ends, ``o_valid`` is low, ``o_data``, ``o_ovr`` and ``o_trim_code`` are
+zero and ``o_irq`` is low. ``o_pready`` follows ``i_rst_n`` directly, so it is
+low in every reset cycle. Every
 register takes its reset value. The first cycle with ``i_rst_n`` high accepts
 a stream cycle and the setup phase of an APB access. The aligned stream holds
 invalid cycles until the pipeline has filled with input cycles taken after
@@ -114,6 +116,7 @@ BUILD        4:0     M      channels                                   build
 BUILD        12:8    IN_W   input width                                build
 BUILD        20:16   TAPS   differentiator taps                        build
 BUILD        24      D2     x'' stage built                            build
+BUILD        27:26   DMAX   largest lane delay, DLY_MAX                build
 CTRL         2:0     MODE   0 off, 1 bypass, 2 acquire, 3 track,       1
                             4 hold; 5 to 7 reserved
 CMD          0       COMMIT apply the shadow configuration             0
@@ -122,7 +125,7 @@ CMD          2       CAPT   capture the live coefficients              0
 STATUS       0       CFGP   commit pending                             0
 STATUS       1       LOADP  load pending                               0
 STATUS       2       CAPTP  capture pending                            0
-STATUS       6:4     BMODE  mode of the current block                  0
+STATUS       6:4     BMODE  mode of the current block                  1
 CONFIG       4:0     LLOG   log2 L, 10 to 16                           13
 CONFIG       11:8    MUK    k of μ = 2^−k                              6
 CONFIG       16      X2EN   x'' stage enabled (zero when not built)    DERIV2
@@ -141,8 +144,9 @@ RB_*         as FACT        captured value; RB_DT_STATE is 23:0,       0, gain 0
                             signed, LSB 2^−25 T
 ===========  ======  =====  =========================================  ================
 
-A write of LLOG outside 10 to 16 stores the nearest value in range. LANE_DLY
-fields of lanes the build does not have read zero and ignore writes.
+A write of LLOG outside 10 to 16 stores the nearest value in range. A DLY
+field written above DMAX stores DMAX. LANE_DLY fields of lanes the build does
+not have read zero and ignore writes.
 
 Modes
 -----
@@ -171,11 +175,13 @@ the shadow becomes active and CFGP clears.
 
 CMD.LOAD sets STATUS.LOADP. The next block boundary clears LOADP and marks the
 new block, whose commit writes every channel's offset, gain, Δt and code from
-the FACT registers as they stand in the commit cycle.
+the FACT registers as they stand in block cycle 318. A FACT write whose access
+phase is in block cycle 317 or earlier is taken.
 
 CMD.CAPT sets STATUS.CAPTP. The next block boundary clears CAPTP and marks the
-new block. In that block's commit cycle the RB registers take the set that the
-commit produced, and IRQ_RAW.CAPT is set.
+new block. At the end of that block's cycle 319 the RB registers take the set
+that the commit produced and IRQ_RAW.CAPT is set, so both read back from block
+cycle 320.
 
 While the mode is off no block reaches its commit, so LOAD and CAPT stay
 pending until the first block that is not off. COMMIT is served in off as
@@ -195,7 +201,8 @@ shadow write in the boundary cycle                       the boundary applies th
 CMD request in the boundary cycle                        served at the following boundary
 CMD request while the same request is pending            no change, one service
 LOAD and CAPT served by one block                        RB takes the loaded set
-FACT write between the boundary and the commit cycle     the load takes the written value
+FACT write up to block cycle 317 of the loading block    the load takes the written value
+FACT write from block cycle 318 on                       the next load takes it
 hardware set and a write-one-to-clear in one cycle       the bit is set
 CTRL write while a change is pending                     the last value written applies
 reset in mid-block                                       every request and the block timer are

@@ -72,7 +72,7 @@ appears on the aligned stream in cycle c + 2 + DLY[l] on lane
 (l − ROT) mod LANES, where cycle numbers are clock cycles.
 
 An aligned cycle is valid when every one of its samples came from an input
-cycle with ``i_valid`` high. In an invalid aligned cycle every sample and
+cycle with ``i_valid`` high and its block is not in off. In an invalid aligned cycle every sample and
 overrange tag is forced to zero. With nonzero delays a one-cycle input gap can
 make two aligned cycles invalid. The overrange tag of a sample is its
 ``i_ovr`` bit.
@@ -80,7 +80,8 @@ make two aligned cycles invalid. The overrange tag of a sample is its
 Level stage
 ~~~~~~~~~~~
 
-Per lane, with the offset and gain of the lane's channel::
+Per lane, with the offset and gain of the lane's channel, or with offset 0
+and gain 1.0 in a bypass cycle::
 
     xs  = x · 2^(16 − IN_W)
     lvl = sat_18( floor( ((xs − offset) · gain + 2^21) / 2^22 ) )
@@ -111,12 +112,13 @@ Per lane, with the Δt (dt) and c2 of the lane's channel::
     sum = lvl · 2^19 − dt · xd + floor( c2 · x2 / 4 )
     y   = sat_16( floor( (sum + 2^18) / 2^19 ) )
 
-The x2 term is zero when the x'' stage is disabled or not built. The x''
+In a bypass cycle dt and c2 are taken as zero, so y = lvl = xs. The x2 term
+is zero when the x'' stage is disabled or not built. The x''
 enable, like Δt, c2, offset and gain, changes on the commit frame. The
 estimator tap is y with its ``o_ovr`` flag, taken in every mode except bypass
 ahead of the output register. ``o_ovr`` is
 the sample's overrange tag or a saturation in the level or skew stage. In
-bypass, y = xs and ``o_ovr`` is the overrange tag. When an output cycle is not
+bypass no saturation can occur, so ``o_ovr`` is the overrange tag. When an output cycle is not
 valid, its ``o_data`` and ``o_ovr`` are zero.
 
 Latency
@@ -136,8 +138,10 @@ M = 4, 15 taps     1     0       15
 =================  ====  ======  ===
 
 A sample on input lane l in input cycle c leaves on ``o_data`` lane
-(l − ROT) mod LANES in cycle c + LAT + DLY[l]. Every build must keep LAT at
-24 or less.
+(l − ROT) mod LANES in cycle c + LAT + DLY[l]. The latency limit of 24 cycles
+covers the lane delay, so a build accepts lane delays only up to
+DLY_MAX = min(3, 24 − LAT). DLY_MAX is 2 for the M = 4 builds with NB = 2 and
+3 for the others.
 
 Clean cycles
 ~~~~~~~~~~~~
@@ -173,17 +177,24 @@ included-frame counts never exceed 2^16. Only estimation blocks (acquire and
 track) accumulate and mark their last window cycle. Other blocks have the same
 length but leave the estimator idle.
 
-The commit frame of a block is block frame 2·COMMIT_CYCLE + TRIM_LAT, where
+The commit frame of a block is block frame 2·COMMIT_CYCLE + TRIM_LAT, with
+the TRIM_LAT of the current block, where
 block frame f is the frame in group (f mod 2) of block cycle floor(f/2). The
 block's commit set takes effect at the level stage and at the skew stage on
 exactly that frame, group 1 included. A TRIM DAC model that applies a new code
 TRIM_LAT frames after the aligned frame that leaves ingress in the cycle the
 code first appears therefore lands its change on the commit frame.
 
+Coefficients change only on the commit frame, which lies in the settle
+interval, so every accumulation window is measured with one coefficient set.
+This is how we read the requirement that coefficient sets are committed only
+at block boundaries, and it is the property that the commit proof states.
+
 The configuration that software committed, and a mode change, apply at a block
 boundary. The block's configuration is latched at the boundary and holds for
 the whole block. The block-end work of block j is done in the settle interval
-of block j+1 with block j's configuration. In off the timer stands at a
+of block j+1 with block j's μ and estimation attribute. The commit frame, the
+x'' enable and the load and capture requests belong to block j+1. In off the timer stands at a
 boundary every cycle, so leaving off starts block cycle 0 two cycles after the
 APB access phase that wrote the mode.
 
@@ -234,7 +245,10 @@ For channel c (2 to M), with row c−1 of N and μ = 2^−k of the block::
     step_c   = sat_24( p · 2^sh )              when sh ≥ 0
     step_c   = sat_24( floor((p + 2^(−sh−1)) / 2^(−sh)) )   when sh < 0
 
-The step is in loop-state LSBs (2^−25 T). The solver starts once per
+The step is in loop-state LSBs (2^−25 T). Every step is zero when the
+smallest of the M included-frame counts is below the largest minus one eighth
+of it (cnt_min < cnt_max − floor(cnt_max/8)). Unequal counts scale the loop
+gain of each correlator's mode, and this rule keeps the ratio within 8/7. The solver starts once per
 estimation block, so two starts are at least 1024 cycles apart. It is zero when R'ss is zero. The loop state
 becomes sat_24(state + step_c) at the commit, and the Δt used by the skew
 stage is sat_18(floor((state + 32) / 64)).
@@ -267,6 +281,9 @@ review cases in the design review depend on them.
 * The drift window restarts when a post-rollback hold ends and counts only
   blocks that adapt. The snapshot is updated only at the end of a full window
   of such blocks with no clamp and no drift event.
+* A positive code delays the channel's sampling instant by T/512 per LSB. A
+  move of s codes changes the digital Δt by +1024·s, so the static skew
+  Δt − 1024·code does not change.
 * Drift is checked on the static skew Δt − 1024·code. A factory load and every
   entry into track write current, snapshot and window reference together and
   restart the window.

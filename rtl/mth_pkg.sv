@@ -46,6 +46,25 @@ package mth_pkg;
   localparam int unsigned DERIV_PIPE = 4;  // after the look-ahead cycles
   localparam int unsigned SKEW_LAT = 4;
   localparam int unsigned OUT_LAT = 1;
+  localparam int unsigned LAT_MAX = 24;  // input to output, lane delay included
+
+  // BUILD-DEPENDENT TIMING
+  function automatic int unsigned deriv_lookahead(int unsigned lanes, int unsigned taps);
+    return ((taps - 1) / 2 + lanes - 1) / lanes;
+  endfunction
+
+  function automatic int unsigned latency(int unsigned m, int unsigned taps, bit deriv2);
+    int unsigned dlat;
+    dlat = deriv_lookahead(2 * m, taps) + DERIV_PIPE;
+    return INGRESS_LAT + LEVEL_LAT + dlat * (deriv2 ? 2 : 1) + SKEW_LAT + OUT_LAT;
+  endfunction
+
+  // Largest lane delay that keeps every sample within LAT_MAX.
+  function automatic int unsigned lane_delay_max(int unsigned m, int unsigned taps, bit deriv2);
+    int unsigned spare;
+    spare = LAT_MAX - latency(m, taps, deriv2);
+    return (spare < 3) ? spare : 3;
+  endfunction
 
   // MODES
   typedef enum logic [2:0] {
