@@ -131,6 +131,7 @@ Port          Dir  Type            Meaning
 ============  ===  ==============  ==========================================
 i_start       in   1               block registers are ready
 i_d, i_r      in   from xcorr      block registers
+i_cnt         in   from xcorr      included-frame counts
 i_mu_k        in   MU_W            k of the block that ended
 o_done        out  1               every step is on o_step
 o_step        out  M×DT_STATE_W    step per channel, entry 0 is zero

@@ -12,13 +12,13 @@ module mth_top
     input logic i_test_mode,
 
     // SAMPLE STREAM
-    input  logic                         i_valid,
-    input  logic [2*M-1:0][    IN_W-1:0] i_data,
-    input  logic [2*M-1:0]               i_ovr,
-    output logic                         o_valid,
-    output logic [2*M-1:0][   OUT_W-1:0] o_data,
-    output logic [2*M-1:0]               o_ovr,
-    output logic [  M-1:0][  TRIM_W-1:0] o_trim_code,
+    input  logic                       i_valid,
+    input  logic [2*M-1:0][  IN_W-1:0] i_data,
+    input  logic [2*M-1:0]             i_ovr,
+    output logic                       o_valid,
+    output logic [2*M-1:0][ OUT_W-1:0] o_data,
+    output logic [2*M-1:0]             o_ovr,
+    output logic [  M-1:0][TRIM_W-1:0] o_trim_code,
 
     // APB4
     input  logic        i_psel,
@@ -180,8 +180,8 @@ module mth_top
       .TAPS(TAPS)
   ) u_deriv (
       .i_clk(i_clk),
-      .i_x(level_x),
-      .o_xd(deriv_xd)
+      .i_x  (level_x),
+      .o_xd (deriv_xd)
   );
 
   // SECOND DERIVATIVE
@@ -203,8 +203,8 @@ module mth_top
         .TAPS(TAPS)
     ) u_deriv2 (
         .i_clk(x2_clk),
-        .i_x(deriv_xd),
-        .o_xd(deriv_x2)
+        .i_x  (deriv_xd),
+        .o_xd (deriv_x2)
     );
   end else begin : g_no_deriv2
     assign deriv_x2 = '0;
@@ -232,6 +232,7 @@ module mth_top
       .i_start(blk_done),
       .i_d(blk_d),
       .i_r(blk_r),
+      .i_cnt(blk_cnt),
       .i_mu_k(prev_cfg.mu_k),
       .o_done(solve_done),
       .o_step(solve_step)
