@@ -61,7 +61,7 @@ APB4
 Every access completes in its first access phase (``o_pready`` high) with no
 wait state. ``o_pslverr`` is raised in the access phase for an unmapped
 address, for a channel register of a channel that the build does not have,
-and for a write to CTRL with a reserved mode. An access with ``o_pslverr``
+and for a write to CTRL with a reserved mode in an enabled byte 0. An access with ``o_pslverr``
 changes nothing. ``i_pstrb`` masks writes to read-write registers by byte and
 applies to the command and write-one-to-clear registers in the same way.
 Writes to read-only registers are ignored without an error. Reads of CMD
@@ -103,8 +103,10 @@ Address                  Name         Access  Contents
 =======================  ===========  ======  ========================================
 
 Block result i is R'ss for i = 0 and d_i for i = 1 to M−1. Result addresses
-with i ≥ M, and channel addresses with c ≥ M, are unmapped. Every other
-address not in the table is unmapped.
+with i ≥ M, and channel addresses with c ≥ M, are unmapped. The reserved range
+reads zero and ignores writes without an error, so software written for this
+map keeps working when the range is filled. Every other address not in the
+table is unmapped.
 
 Fields
 ~~~~~~
@@ -112,11 +114,13 @@ Fields
 ===========  ======  =====  =========================================  ================
 Register     Bits    Name   Meaning                                    Reset
 ===========  ======  =====  =========================================  ================
+ID           31:0           0x4D54_4801                                constant
 BUILD        4:0     M      channels                                   build
 BUILD        12:8    IN_W   input width                                build
 BUILD        20:16   TAPS   differentiator taps                        build
 BUILD        24      D2     x'' stage built                            build
 BUILD        27:26   DMAX   largest lane delay, DLY_MAX                build
+BLOCK_COUNT  31:0           count, wraps                               0
 CTRL         2:0     MODE   0 off, 1 bypass, 2 acquire, 3 track,       1
                             4 hold; 5 to 7 reserved
 CMD          0       COMMIT apply the shadow configuration             0
@@ -142,6 +146,7 @@ FACT_DT      17:0           signed Δt, LSB 2^−19 T                     0
 FACT_CODE    6:0            signed trim code                           0
 RB_*         as FACT        captured value; RB_DT_STATE is 23:0,       0, gain 0x40_0000
                             signed, LSB 2^−25 T
+RESULT_*     as above       block result and its count                 0
 ===========  ======  =====  =========================================  ================
 
 A write of LLOG outside 10 to 16 stores the nearest value in range. A DLY
