@@ -134,7 +134,7 @@ module mth_regs
 
   // The latency limit covers the lane delay, so long delays are clamped.
   function automatic logic [DLY_W-1:0] clamp_dly(logic [DLY_W-1:0] value);
-    return (value > DLY_LIMIT) ? DLY_LIMIT : value;
+    return (value < DLY_LIMIT) ? value : DLY_LIMIT;
   endfunction
 
   // HELPERS

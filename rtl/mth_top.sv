@@ -207,6 +207,12 @@ module mth_top
         .o_xd (deriv_x2)
     );
   end else begin : g_no_deriv2
+    // Without the x'' stage no clock gate is built, so these go unused.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_gate;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_gate = i_test_mode ^ x2_busy;
     assign deriv_x2 = '0;
   end
 
