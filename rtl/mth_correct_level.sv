@@ -1,0 +1,158 @@
+// Level stage of the correction path, with its own active offset and gain set.
+module mth_correct_level
+  import mth_pkg::*;
+#(
+    parameter int unsigned M = 8,
+    parameter int unsigned IN_W = 12
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ALIGNED STREAM
+    input logic [2*M-1:0][IN_W-1:0] i_x,
+    input logic [2*M-1:0]           i_ovr,
+    input logic                     i_bypass,
+    input logic                     i_commit_g0,
+    input logic                     i_commit_g1,
+
+    // PENDING SET
+    input logic [M-1:0][ OFS_W-1:0] i_pending_offset,
+    input logic [M-1:0][GAIN_W-1:0] i_pending_gain,
+
+    // LEVEL OUTPUT
+    output logic [2*M-1:0][LVL_W-1:0] o_level,
+    output logic [2*M-1:0]            o_ovr     // tag or level saturation
+);
+
+  localparam int unsigned LANES = 2 * M;
+  localparam int unsigned XS_SHIFT = OUT_W - IN_W;
+  localparam int unsigned DIFF_W = OUT_W + 1;  // xs minus offset
+  localparam int unsigned GAIN_SPLIT = GAIN_W / 2;  // gain bits in the low partial product
+  localparam int unsigned PART_W = DIFF_W + GAIN_SPLIT;
+  localparam int unsigned SUM_W = PART_W + 1;
+  localparam int unsigned SCALE_SHIFT = GAIN_FRAC - GAIN_SPLIT;
+  localparam int unsigned SCALED_W = SUM_W - SCALE_SHIFT;
+  localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
+  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (SCALE_SHIFT - 1);
+  localparam logic signed [SCALED_W-1:0] LVL_MAX = SCALED_W'({1'b0, {(LVL_W - 1) {1'b1}}});
+  localparam logic signed [SCALED_W-1:0] LVL_MIN = ~LVL_MAX;
+
+  logic [M-1:0][OFS_W-1:0] active_offset_r;
+  logic [M-1:0][GAIN_W-1:0] active_gain_r;
+  logic [LANES-1:0][LVL_W-1:0] level_r;
+  logic [LANES-1:0][LVL_W-1:0] level_nxt;
+  logic [LANES-1:0] tag_operand_r;
+  logic [LANES-1:0] tag_product_r;
+  logic [LANES-1:0] ovr_r;
+  logic [LANES-1:0] ovr_nxt;
+
+  // ACTIVE SET
+  // Group 1 lanes take the pending set in a commit_g1 cycle. The switch of
+  // the active set at the end of that cycle moves group 0 one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_offset_r <= '0;
+      active_gain_r   <= {M{GAIN_ONE}};
+    end else if (i_commit_g0 || i_commit_g1) begin
+      active_offset_r <= i_pending_offset;
+      active_gain_r   <= i_pending_gain;
+    end
+  end
+
+  for (genvar s = 0; s < LANES; s++) begin : g_lane
+    localparam int unsigned CHANNEL = s % M;
+    localparam bit GROUP1 = s >= M;
+
+    logic use_pending;
+    logic signed [DIFF_W-1:0] diff_r;
+    logic signed [DIFF_W-1:0] diff_nxt;
+    logic [GAIN_W-1:0] gain_r;
+    logic [GAIN_W-1:0] gain_nxt;
+    logic signed [PART_W-1:0] part_low_r;
+    logic signed [PART_W-1:0] part_low_nxt;
+    logic signed [PART_W-1:0] part_high_r;
+    logic signed [PART_W-1:0] part_high_nxt;
+    logic signed [OUT_W-1:0] xs;
+    logic signed [OFS_W-1:0] offset;
+    logic signed [GAIN_SPLIT:0] gain_low;
+    logic signed [GAIN_W-GAIN_SPLIT:0] gain_high;
+    logic signed [SUM_W-1:0] sum;
+    logic signed [SCALED_W-1:0] scaled;
+    logic saturated;
+
+    // OPERANDS
+    // Bypass forces offset 0 and gain 1.0, so the level equals xs exactly.
+    assign use_pending = i_commit_g0 || (GROUP1 && i_commit_g1);
+    assign xs = {i_x[s], XS_SHIFT'(0)};
+
+    always_comb begin
+      if (i_bypass) begin
+        offset   = '0;
+        gain_nxt = GAIN_ONE;
+      end else if (use_pending) begin
+        offset   = i_pending_offset[CHANNEL];
+        gain_nxt = i_pending_gain[CHANNEL];
+      end else begin
+        offset   = active_offset_r[CHANNEL];
+        gain_nxt = active_gain_r[CHANNEL];
+      end
+      diff_nxt = DIFF_W'(xs) - DIFF_W'(offset);
+    end
+
+    // PARTIAL PRODUCTS
+    assign gain_low = $signed({1'b0, gain_r[GAIN_SPLIT-1:0]});
+    assign gain_high = $signed({1'b0, gain_r[GAIN_W-1:GAIN_SPLIT]});
+    assign part_low_nxt = PART_W'(diff_r) * PART_W'(gain_low);
+    assign part_high_nxt = PART_W'(diff_r) * PART_W'(gain_high);
+
+    always_ff @(posedge i_clk) begin
+      diff_r <= diff_nxt;
+      gain_r <= gain_nxt;
+      part_low_r <= part_low_nxt;
+      part_high_r <= part_high_nxt;
+    end
+
+    // ROUND AND SATURATE
+    assign sum = SUM_W'(part_high_r) + SUM_W'(part_low_r >>> GAIN_SPLIT) + ROUND_HALF;
+    assign scaled = SCALED_W'(sum >>> SCALE_SHIFT);
+
+    always_comb begin
+      saturated = 1'b1;
+      if (scaled > LVL_MAX) begin
+        level_nxt[s] = LVL_W'(LVL_MAX);
+      end else if (scaled < LVL_MIN) begin
+        level_nxt[s] = LVL_W'(LVL_MIN);
+      end else begin
+        level_nxt[s] = LVL_W'(scaled);
+        saturated = 1'b0;
+      end
+      ovr_nxt[s] = tag_product_r[s] || saturated;
+    end
+  end
+
+  // PIPELINE
+  always_ff @(posedge i_clk) begin
+    tag_operand_r <= i_ovr;
+    tag_product_r <= tag_operand_r;
+    level_r <= level_nxt;
+    ovr_r <= ovr_nxt;
+  end
+
+  assign o_level = level_r;
+  assign o_ovr   = ovr_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_commit_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_commit_g0 && i_commit_g1))
+  else $error("mth_correct_level: commit flagged in both groups of one cycle");
+
+  a_bypass_no_saturation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_bypass, 3
+  ) |-> o_ovr == $past(
+      i_ovr, 3
+  ));
+`endif
+
+endmodule
