@@ -115,8 +115,8 @@ Per lane, with the Δt (dt) and c2 of the lane's channel::
 In a bypass cycle dt and c2 are taken as zero, so y = lvl = xs. The x2 term
 is zero when the x'' stage is disabled or not built. The x''
 enable, like Δt, c2, offset and gain, changes on the commit frame. The
-estimator tap is y with its ``o_ovr`` flag, taken in every mode except bypass
-ahead of the output register. ``o_ovr`` is
+estimator tap is y with its ``o_ovr`` flag ahead of the output register. The
+estimator reads it only in estimation blocks. ``o_ovr`` is
 the sample's overrange tag or a saturation in the level or skew stage. In
 bypass no saturation can occur, so ``o_ovr`` is the overrange tag. When an output cycle is not
 valid, its ``o_data`` and ``o_ovr`` are zero.
