@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+build="$root/build/formal"
+proofs=(timer handoff bank commit)
+sim_cycles="${MTH_FORMAL_CYCLES:-2000000}"
+sim_seed="${MTH_FORMAL_SEED:-1}"
+
+# Yosys abc hangs on a long TMPDIR.
+export TMPDIR=/tmp
+
+for tool in sby yosys yices-smt2 verilator; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "error: $tool is not on PATH" >&2
+    exit 1
+  fi
+done
+
+mkdir -p "$build"
+failed=0
+
+# PROOFS
+# Anything but PASS in the status file counts as a failure, which includes
+# an undecided induction, a timeout and a crash.
+for proof in "${proofs[@]}"; do
+  rm -rf "${build:?}/$proof"
+  (cd "$root/dv/formal" && timeout 1800 sby -f "mth_formal_$proof.sby" -d "$build/$proof") \
+    >"$build/$proof.log" 2>&1 || true
+  status="$(cut -d' ' -f1 "$build/$proof/status" 2>/dev/null || echo ERROR)"
+  echo "formal $proof: $status"
+  if [[ "$status" != PASS ]]; then
+    failed=1
+    tail -20 "$build/$proof.log" >&2
+  fi
+done
+
+# RANDOM SIMULATION
+rtl=(mth_pkg mth_ingress mth_guard_bank mth_correct_coef mth_correct_level mth_correct_skew mth_correct)
+wrappers=(mth_formal_timer mth_formal_handoff mth_formal_bank mth_formal_commit mth_formal_tb)
+sources=()
+for unit in "${rtl[@]}"; do sources+=("$root/rtl/$unit.sv"); done
+for unit in "${wrappers[@]}"; do sources+=("$root/dv/formal/$unit.sv"); done
+
+if verilator --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-DECLFILENAME -Wno-PROCASSINIT \
+  -Mdir "$build/sim" --top-module mth_formal_tb \
+  -GCYCLES="$sim_cycles" -GSEED="$sim_seed" "${sources[@]}" >"$build/sim_build.log" 2>&1 &&
+  "$build/sim/Vmth_formal_tb" >"$build/sim.log" 2>&1; then
+  grep -v '^-' "$build/sim.log"
+  echo "simulation: PASS"
+else
+  failed=1
+  tail -20 "$build/sim_build.log" "$build/sim.log" >&2 2>/dev/null || true
+  echo "simulation: FAIL"
+fi
+
+exit "$failed"
