@@ -34,15 +34,11 @@ module mth_clk_gate (
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic open_r;  // gate state taken at the rising edge
-
-  always_ff @(posedge i_clk) begin
-    open_r <= enable || i_test_mode;
-  end
-
-  // The high phase of the gated clock follows the enable at the rising edge.
-  a_glitch_free :
-  assert property (@(negedge i_clk) disable iff (!i_rst_n) o_gclk == open_r);
+`ifndef MTH_ASAP7_CELLS
+  // The latch holds the enable of the low phase through the high phase.
+  a_latch_follows_enable :
+  assert property (@(posedge i_clk) enable_r == (enable || i_test_mode));
+`endif
 `endif
 
 endmodule

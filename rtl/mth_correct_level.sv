@@ -147,11 +147,23 @@ module mth_correct_level
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_commit_g0 && i_commit_g1))
   else $error("mth_correct_level: commit flagged in both groups of one cycle");
 
+  // The pipeline registers have no reset, so the check waits until the
+  // pipeline holds only samples taken after reset.
+  logic [LEVEL_LAT-1:0] filled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filled_r <= '0;
+    end else begin
+      filled_r <= {filled_r[LEVEL_LAT-2:0], 1'b1};
+    end
+  end
+
   a_bypass_no_saturation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_bypass, 3
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) filled_r[LEVEL_LAT-1] && $past(
+      i_bypass, LEVEL_LAT
   ) |-> o_ovr == $past(
-      i_ovr, 3
+      i_ovr, LEVEL_LAT
   ));
 `endif
 

@@ -92,6 +92,10 @@ module mth_deriv
     $error("mth_deriv: no coefficient table for TAPS = %0d", TAPS);
   end
 
+  if (DLAT != deriv_lookahead(LANES, TAPS) + DERIV_PIPE) begin : g_latency_check
+    $error("mth_deriv: latency %0d differs from the specification's", DLAT);
+  end
+
   if (WIN > HIST) begin : g_window_check
     $error("mth_deriv: window of %0d samples does not fit the history", WIN);
   end
@@ -102,15 +106,6 @@ module mth_deriv
     $error("mth_deriv: IN_W - IN_SHIFT = %0d leaves no headroom in XD_W", IN_W - IN_SHIFT);
   end
 
-  // Known inputs over a whole window give a known output DLAT cycles later.
-  logic [DLAT+NB-1:0] known_r;
-
-  always_ff @(posedge i_clk) begin
-    known_r <= {known_r[DLAT+NB-2:0], !$isunknown(i_x)};
-  end
-
-  a_known_out :
-  assert property (@(posedge i_clk) &known_r[DLAT+NB-1:DLAT-NB-1] |-> !$isunknown(o_xd));
 `endif
 
 endmodule

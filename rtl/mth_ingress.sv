@@ -31,8 +31,6 @@ module mth_ingress
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned DEPTH = 2 ** DLY_W;  // input register plus the older copies
 
-  typedef logic [BLK_CNT_W-1:0] count_t;
-
   localparam mth_side_t SIDE_RESET = '{
       bypass: CFG_RESET.mode == MODE_BYPASS,
       est: (CFG_RESET.mode == MODE_ACQUIRE) || (CFG_RESET.mode == MODE_TRACK),
@@ -40,18 +38,18 @@ module mth_ingress
   };
 
   // Block cycle of the boundary, G + WIN - 1
-  function automatic count_t last_cycle(mth_mode_e mode, logic [LLOG_W-1:0] l_log2);
+  function automatic mth_blk_count_t last_cycle(mth_mode_e mode, logic [LLOG_W-1:0] l_log2);
     logic [LLOG_W-1:0] win_log2;
     win_log2 = l_log2 - LLOG_W'(1);
     if (mode == MODE_TRACK) begin
       win_log2 = l_log2;
     end
-    return count_t'(SETTLE_CYCLES) + (count_t'(1) << win_log2) - count_t'(1);
+    return mth_blk_count_t'(SETTLE_CYCLES) + (mth_blk_count_t'(1) << win_log2) - mth_blk_count_t'(1);
   endfunction
 
   // TIMER STATE
-  count_t count_r;
-  count_t count_nxt;
+  mth_blk_count_t count_r;
+  mth_blk_count_t count_nxt;
   mth_cfg_t blk_cfg_r;
   mth_cfg_t blk_cfg_nxt;  // configuration of the cycle that stage 2 prepares
   mth_cfg_t prev_cfg_r;
@@ -60,10 +58,10 @@ module mth_ingress
   logic commit_req_r;
 
   // BLOCK EVENTS
-  count_t count_inc;
-  count_t last_count;
-  count_t late_count;  // first track window cycle of group 1
-  count_t commit_count;  // block cycle of the commit frame
+  mth_blk_count_t count_inc;
+  mth_blk_count_t last_count;
+  mth_blk_count_t late_count;  // first track window cycle of group 1
+  mth_blk_count_t commit_count;  // block cycle of the commit frame
   logic block_est;
   logic block_track;
   logic next_last;
@@ -131,19 +129,19 @@ module mth_ingress
   // No event falls on block cycle 0, so the events of the next cycle are
   // taken from the current block and cleared after a boundary. This keeps
   // i_cfg_next out of the compare paths. In off every cycle is a boundary.
-  assign count_inc = count_r + count_t'(1);
+  assign count_inc = count_r + mth_blk_count_t'(1);
   assign last_count = last_cycle(blk_cfg_r.mode, blk_cfg_r.l_log2);
-  assign late_count = count_t'(SETTLE_CYCLES) + (count_t'(1) << (blk_cfg_r.l_log2 - LLOG_W'(1)));
-  assign commit_count = count_t'(COMMIT_CYCLE) + count_t'(blk_cfg_r.trim_lat[TRIM_LAT_W-1:1]);
+  assign late_count = mth_blk_count_t'(SETTLE_CYCLES) + (mth_blk_count_t'(1) << (blk_cfg_r.l_log2 - LLOG_W'(1)));
+  assign commit_count = mth_blk_count_t'(COMMIT_CYCLE) + mth_blk_count_t'(blk_cfg_r.trim_lat[TRIM_LAT_W-1:1]);
   assign block_track = blk_cfg_r.mode == MODE_TRACK;
   assign block_est = (blk_cfg_r.mode == MODE_ACQUIRE) || block_track;
 
   assign next_last = !wrap_r && (count_inc == last_count);
-  assign next_window = !wrap_r && (count_inc >= count_t'(SETTLE_CYCLES));
+  assign next_window = !wrap_r && (count_inc >= mth_blk_count_t'(SETTLE_CYCLES));
   assign next_late = count_inc >= late_count;
   assign next_commit = !wrap_r && (count_inc == commit_count);
-  assign next_result_req = !wrap_r && (count_inc == count_t'(RESULT_CYCLE));
-  assign next_commit_req = !wrap_r && (count_inc == count_t'(COMMIT_CYCLE - 2));
+  assign next_result_req = !wrap_r && (count_inc == mth_blk_count_t'(RESULT_CYCLE));
+  assign next_commit_req = !wrap_r && (count_inc == mth_blk_count_t'(COMMIT_CYCLE - 2));
   assign next_est = (blk_cfg_nxt.mode == MODE_ACQUIRE) || (blk_cfg_nxt.mode == MODE_TRACK);
 
   // INPUT REGISTER AND DELAY LINE
@@ -271,7 +269,7 @@ module mth_ingress
   assert property (wrap_r |=> (count_r == '0));
 
   a_count_step :
-  assert property (!wrap_r |=> (count_r == $past(count_r) + count_t'(1)));
+  assert property (!wrap_r |=> (count_r == $past(count_r) + mth_blk_count_t'(1)));
 
   a_cfg_held :
   assert property (!wrap_r |=> $stable(blk_cfg_r));
@@ -290,10 +288,10 @@ module mth_ingress
   assert property (!(side_r.commit_g0 && side_r.commit_g1));
 
   a_window_after_settle :
-  assert property ((side_r.acc_g0 || side_r.acc_g1) |-> (count_r >= count_t'(SETTLE_CYCLES)));
+  assert property ((side_r.acc_g0 || side_r.acc_g1) |-> (count_r >= mth_blk_count_t'(SETTLE_CYCLES)));
 
   a_window_full :
-  assert property (side_r.est && (count_r >= count_t'(SETTLE_CYCLES)) |->
+  assert property (side_r.est && (count_r >= mth_blk_count_t'(SETTLE_CYCLES)) |->
                    side_r.acc_g0 || side_r.acc_g1);
 
   a_acc_in_est :

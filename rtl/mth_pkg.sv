@@ -23,6 +23,12 @@ package mth_pkg;
   localparam int unsigned RECIP_ENTRIES = 64;
   localparam int unsigned RECIP_W = 14;  // reciprocal table entry
 
+  // APB4
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam int unsigned APB_PROT_W = 3;
+
   // CONFIGURATION FIELDS
   localparam int unsigned MU_W = 4;  // μ = 2^-k, k 0..15
   localparam int unsigned LLOG_W = 5;  // L = 2^l, l 10..16
@@ -65,6 +71,15 @@ package mth_pkg;
     spare = LAT_MAX - latency(m, taps, deriv2);
     return (spare < 3) ? spare : 3;
   endfunction
+
+  typedef logic [BLK_CNT_W-1:0] mth_blk_count_t;
+
+  // SOLVER STATES
+  typedef enum logic [1:0] {
+    SOLVE_IDLE,
+    SOLVE_ROWS,
+    SOLVE_DRAIN
+  } mth_solve_state_e;
 
   // MODES
   typedef enum logic [2:0] {

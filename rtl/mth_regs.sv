@@ -11,16 +11,16 @@ module mth_regs
     input logic i_rst_n,
 
     // APB4
-    input  logic        i_psel,
-    input  logic        i_penable,
-    input  logic        i_pwrite,
-    input  logic [11:0] i_paddr,
-    input  logic [31:0] i_pwdata,
-    input  logic [ 3:0] i_pstrb,
-    input  logic [ 2:0] i_pprot,
-    output logic [31:0] o_prdata,
-    output logic        o_pready,
-    output logic        o_pslverr,
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_STRB_W-1:0] i_pstrb,
+    input  logic [APB_PROT_W-1:0] i_pprot,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
 
     // BLOCK CONFIGURATION
     input  logic     i_blk_wrap,
@@ -51,9 +51,9 @@ module mth_regs
 );
 
   localparam int unsigned LANES = 2 * M;
-  localparam int unsigned ADDR_W = 12;
-  localparam int unsigned DATA_W = 32;
-  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned ADDR_W = APB_ADDR_W;
+  localparam int unsigned DATA_W = APB_DATA_W;
+  localparam int unsigned STRB_W = APB_STRB_W;
   localparam int unsigned WORD_W = ADDR_W - 2;
   localparam int unsigned INDEX_W = $clog2(MAX_M);
   localparam int unsigned CHANNEL_W = (M > 1) ? $clog2(M) : 1;

@@ -191,104 +191,111 @@ module mth_solve
       term_shift_table();
   localparam logic [ROWS-1:0][BIAS_W-1:0] ROW_BIAS = row_bias_table();
 
-  // CONTROL
-  typedef enum logic [1:0] {
-    SOLVE_IDLE,
-    SOLVE_ROWS,
-    SOLVE_DRAIN
-  } solve_state_e;
+  // Largest of the M counts as a balanced tree of compares.
+  function automatic logic [CNT_W-1:0] largest_count(logic [M-1:0][CNT_W-1:0] counts);
+    logic [M-1:0][CNT_W-1:0] level;
+    level = counts;
+    for (int width = M / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        level[index] = (level[2*index] > level[2*index+1]) ? level[2*index] : level[2*index+1];
+      end
+    end
+    return level[0];
+  endfunction
 
-  solve_state_e                                   state_r;
-  solve_state_e                                   state_nxt;
-  logic         [  ROW_IDX_W-1:0]                 row_r;
-  logic         [  COL_IDX_W-1:0]                 col_r;
-  logic                                           issue;
-  logic                                           row_end;
-  logic                                           last_issue;
-  logic                                           start;
+  // CONTROL
+  mth_solve_state_e                                   state_r;
+  mth_solve_state_e                                   state_nxt;
+  logic             [  ROW_IDX_W-1:0]                 row_r;
+  logic             [  COL_IDX_W-1:0]                 col_r;
+  logic                                               issue;
+  logic                                               row_end;
+  logic                                               last_issue;
+  logic                                               start;
 
   // R'ss NORMALIZATION
-  logic         [   R_STAGES-1:0]                 r_stage_r;
-  logic                                           r_neg_r;
-  logic                                           r_carry_r;
-  logic         [     HALF_W-1:0]                 r_lo_r;
-  logic         [     HALF_W-1:0]                 r_hi_r;
-  logic         [      ACC_W-1:0]                 mag_r;
-  logic                                           r_zero_r;
-  logic         [        E_W-1:0]                 lead;
-  logic         [        E_W-1:0]                 e_r;
-  logic         [        F_W-1:0]                 f_sel;
-  logic         [        F_W-1:0]                 f_r;
-  logic         [       MU_W-1:0]                 k_r;
-  logic         [      AMT_W-1:0]                 amt_r;
-  logic         [    RECIP_W-1:0]                 recip;
+  logic             [   R_STAGES-1:0]                 r_stage_r;
+  logic                                               r_neg_r;
+  logic                                               r_carry_r;
+  logic             [     HALF_W-1:0]                 r_lo_r;
+  logic             [     HALF_W-1:0]                 r_hi_r;
+  logic             [      ACC_W-1:0]                 mag_r;
+  logic                                               r_zero_r;
+  logic             [        E_W-1:0]                 lead;
+  logic             [        E_W-1:0]                 e_r;
+  logic             [        F_W-1:0]                 f_sel;
+  logic             [        F_W-1:0]                 f_r;
+  logic             [       MU_W-1:0]                 k_r;
+  logic             [      AMT_W-1:0]                 amt_r;
+  logic             [    RECIP_W-1:0]                 recip;
 
   // COUNT BALANCE
-  logic         [      CNT_W-1:0]                 cnt_min;
-  logic         [      CNT_W-1:0]                 cnt_max;
-  logic                                           unbalanced_r;
+  logic             [      CNT_W-1:0]                 cnt_max_r;
+  logic             [      CNT_W-1:0]                 cnt_floor;
+  logic             [          M-1:0]                 cnt_short;
+  logic                                               unbalanced_r;
 
   // ROW ACCUMULATION
-  logic                                           a_valid_r;
-  logic                                           a_first_r;
-  logic                                           a_last_r;
-  logic         [      ACC_W-1:0]                 a_d_r;
-  logic         [      TERMS-1:0]                 a_nz_r;
-  logic         [      TERMS-1:0]                 a_neg_r;
-  logic         [      TERMS-1:0][   SHIFT_W-1:0] a_shift_r;
-  logic         [     BIAS_W-1:0]                 a_bias_r;
-  logic         [      NUM_W-1:0]                 d_wide;
-  logic         [      NUM_W-1:0]                 addend;
-  logic         [      NUM_W-1:0]                 csa_sum;
-  logic         [      NUM_W-1:0]                 csa_carry;
-  logic         [      NUM_W-1:0]                 csa_next;
-  logic         [      NUM_W-1:0]                 sum_r;
-  logic         [      NUM_W-1:0]                 carry_r;
-  logic                                           b_last_r;
+  logic                                               a_valid_r;
+  logic                                               a_first_r;
+  logic                                               a_last_r;
+  logic             [      ACC_W-1:0]                 a_d_r;
+  logic             [      TERMS-1:0]                 a_nz_r;
+  logic             [      TERMS-1:0]                 a_neg_r;
+  logic             [      TERMS-1:0][   SHIFT_W-1:0] a_shift_r;
+  logic             [     BIAS_W-1:0]                 a_bias_r;
+  logic             [      NUM_W-1:0]                 d_wide;
+  logic             [      NUM_W-1:0]                 addend;
+  logic             [      NUM_W-1:0]                 csa_sum;
+  logic             [      NUM_W-1:0]                 csa_carry;
+  logic             [      NUM_W-1:0]                 csa_next;
+  logic             [      NUM_W-1:0]                 sum_r;
+  logic             [      NUM_W-1:0]                 carry_r;
+  logic                                               b_last_r;
 
   // RESOLVE
-  logic                                           v1_valid_r;
-  logic         [       LO_W-1:0]                 v1_lo_r;
-  logic                                           v1_carry_r;
-  logic         [       HI_W-1:0]                 v1_sum_hi_r;
-  logic         [       HI_W-1:0]                 v1_carry_hi_r;
-  logic                                           num_valid_r;
-  logic         [      NUM_W-1:0]                 num_r;
+  logic                                               v1_valid_r;
+  logic             [       LO_W-1:0]                 v1_lo_r;
+  logic                                               v1_carry_r;
+  logic             [       HI_W-1:0]                 v1_sum_hi_r;
+  logic             [       HI_W-1:0]                 v1_carry_hi_r;
+  logic                                               num_valid_r;
+  logic             [      NUM_W-1:0]                 num_r;
 
   // CHUNKED MULTIPLY
-  logic         [     CHUNKS-1:0][   MUL_A_W-1:0] num_chunk;
-  logic                                           mul_busy_r;
-  logic         [CHUNK_IDX_W-1:0]                 chunk_r;
-  logic         [CHUNK_IDX_W-1:0]                 chunk_sel;
-  logic                                           mul_issue;
-  logic                                           m_valid_r;
-  logic                                           m_first_r;
-  logic                                           m_last_r;
-  logic signed  [    MUL_A_W-1:0]                 mul_a_r;
-  logic signed  [    RECIP_W-1:0]                 mul_b_r;
-  logic                                           p_valid_r;
-  logic                                           p_first_r;
-  logic                                           p_last_r;
-  logic signed  [      MUL_W-1:0]                 prod_r;
-  logic signed  [      MUL_W-1:0]                 acc_r;
-  logic         [      LOW_W-1:0]                 low_r;
-  logic                                           acc_done_r;
+  logic             [     CHUNKS-1:0][   MUL_A_W-1:0] num_chunk;
+  logic                                               mul_busy_r;
+  logic             [CHUNK_IDX_W-1:0]                 chunk_r;
+  logic             [CHUNK_IDX_W-1:0]                 chunk_sel;
+  logic                                               mul_issue;
+  logic                                               m_valid_r;
+  logic                                               m_first_r;
+  logic                                               m_last_r;
+  logic signed      [    MUL_A_W-1:0]                 mul_a_r;
+  logic signed      [    RECIP_W-1:0]                 mul_b_r;
+  logic                                               p_valid_r;
+  logic                                               p_first_r;
+  logic                                               p_last_r;
+  logic signed      [      MUL_W-1:0]                 prod_r;
+  logic signed      [      MUL_W-1:0]                 acc_r;
+  logic             [      LOW_W-1:0]                 low_r;
+  logic                                               acc_done_r;
 
   // SCALE AND ROUND
-  logic signed  [        X_W-1:0]                 p_scaled;
-  logic signed  [        X_W-1:0]                 q_wide;
-  logic                                           q_over;
-  logic                                           q_under;
-  logic                                           s1_valid_r;
-  logic         [        Q_W-1:0]                 s1_q_r;
-  logic                                           s1_over_r;
-  logic                                           s1_under_r;
-  logic signed  [          Q_W:0]                 rounded;
-  logic         [ DT_STATE_W-1:0]                 step;
-  logic         [  ROW_IDX_W-1:0]                 out_r;
-  logic                                           done_nxt;
-  logic                                           done_r;
-  logic         [       ROWS-1:0][DT_STATE_W-1:0] step_r;
+  logic signed      [        X_W-1:0]                 p_scaled;
+  logic signed      [        X_W-1:0]                 q_wide;
+  logic                                               q_over;
+  logic                                               q_under;
+  logic                                               s1_valid_r;
+  logic             [        Q_W-1:0]                 s1_q_r;
+  logic                                               s1_over_r;
+  logic                                               s1_under_r;
+  logic signed      [          Q_W:0]                 rounded;
+  logic             [ DT_STATE_W-1:0]                 step;
+  logic             [  ROW_IDX_W-1:0]                 out_r;
+  logic                                               done_nxt;
+  logic                                               done_r;
+  logic             [       ROWS-1:0][DT_STATE_W-1:0] step_r;
 
   // SEQUENCER
   assign start = i_start && (state_r == SOLVE_IDLE);
@@ -318,7 +325,9 @@ module mth_solve
         col_r <= '0;
       end else if (issue) begin
         col_r <= row_end ? '0 : col_r + COL_IDX_W'(1);
-        if (row_end) row_r <= row_r + ROW_IDX_W'(1);
+        if (row_end) begin
+          row_r <= row_r + ROW_IDX_W'(1);
+        end
       end
     end
   end
@@ -348,14 +357,22 @@ module mth_solve
   // COUNT BALANCE
   // Unequal counts scale each correlator's loop gain, so the block is skipped
   // when the smallest count is below seven eighths of the largest. The counts
-  // hold still from the start until the next block, so the flag is simply
-  // registered every cycle.
+  // hold still from the start until the next block, so the largest count and
+  // the flag are registered every cycle and are final two cycles after start,
+  // well before the first product.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_max_r <= '0;
+    end else begin
+      cnt_max_r <= largest_count(i_cnt);
+    end
+  end
+
+  assign cnt_floor = cnt_max_r - (cnt_max_r >> 3);
+
   always_comb begin
-    cnt_min = i_cnt[0];
-    cnt_max = i_cnt[0];
-    for (int index = 1; index < M; index++) begin
-      if (i_cnt[index] < cnt_min) cnt_min = i_cnt[index];
-      if (i_cnt[index] > cnt_max) cnt_max = i_cnt[index];
+    for (int index = 0; index < M; index++) begin
+      cnt_short[index] = i_cnt[index] < cnt_floor;
     end
   end
 
@@ -363,7 +380,7 @@ module mth_solve
     if (!i_rst_n) begin
       unbalanced_r <= 1'b0;
     end else begin
-      unbalanced_r <= cnt_min < (cnt_max - (cnt_max >> 3));
+      unbalanced_r <= |cnt_short;
     end
   end
 
@@ -390,9 +407,13 @@ module mth_solve
     // p = -sign(R'ss) * num * RECIP, and zero when R'ss is zero or the
     // counts are unbalanced
     if (r_stage_r[R_STAGES-1]) begin
-      if (r_zero_r || unbalanced_r) mul_b_r <= '0;
-      else if (r_neg_r) mul_b_r <= $signed(recip);
-      else mul_b_r <= -$signed(recip);
+      if (r_zero_r || unbalanced_r) begin
+        mul_b_r <= '0;
+      end else if (r_neg_r) begin
+        mul_b_r <= $signed(recip);
+      end else begin
+        mul_b_r <= -$signed(recip);
+      end
     end
   end
 
@@ -586,18 +607,22 @@ module mth_solve
     $error("mth_solve supports M = 4, 8 and 16");
   end
 
-  int unsigned busy_cycles;
+  int unsigned busy_cycles_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) busy_cycles <= 0;
-    else if (start) busy_cycles <= 1;
-    else if (state_r != SOLVE_IDLE) busy_cycles <= busy_cycles + 1;
+    if (!i_rst_n) begin
+      busy_cycles_r <= 0;
+    end else if (start) begin
+      busy_cycles_r <= 1;
+    end else if (state_r != SOLVE_IDLE) begin
+      busy_cycles_r <= busy_cycles_r + 1;
+    end
   end
 
   a_no_start_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == SOLVE_IDLE);
   a_done_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> busy_cycles == DONE_LATENCY);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> busy_cycles_r == DONE_LATENCY);
   a_done_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> $past(
       state_r

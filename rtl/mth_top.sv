@@ -21,16 +21,16 @@ module mth_top
     output logic [  M-1:0][TRIM_W-1:0] o_trim_code,
 
     // APB4
-    input  logic        i_psel,
-    input  logic        i_penable,
-    input  logic        i_pwrite,
-    input  logic [11:0] i_paddr,
-    input  logic [31:0] i_pwdata,
-    input  logic [ 3:0] i_pstrb,
-    input  logic [ 2:0] i_pprot,
-    output logic [31:0] o_prdata,
-    output logic        o_pready,
-    output logic        o_pslverr,
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_STRB_W-1:0] i_pstrb,
+    input  logic [APB_PROT_W-1:0] i_pprot,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
 
     output logic o_irq
 );
@@ -266,5 +266,24 @@ module mth_top
       .o_code(set_code),
       .o_trim_code(o_trim_code)
   );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_pready_in_reset :
+  assert property (o_pready == i_rst_n);
+
+  a_pslverr_in_access :
+  assert property (o_pslverr |-> i_psel && i_penable);
+
+  a_data_idle :
+  assert property (disable iff (!i_rst_n) !o_valid |-> (o_data == '0) && (o_ovr == '0));
+
+  // Registered outputs are cleared from the first edge of a reset on.
+  a_reset_outputs :
+  assert property (!i_rst_n && !$past(i_rst_n) |-> !o_valid && !o_irq && (o_trim_code == '0));
+`endif
 
 endmodule

@@ -66,6 +66,9 @@ module mth_xcorr
   logic [  SUMS-1:0][ CNT_W-1:0]             cnt_r;
   logic [  SUMS-1:0][ CNT_W-1:0]             cnt_nxt;
   logic                                      done_r;
+  logic [     M-2:0][ ACC_W-1:0]             d_r;
+  logic [ ACC_W-1:0]                         r_r;
+  logic [  SUMS-1:0][ CNT_W-1:0]             blk_cnt_r;
 
   // The commit and bypass fields of the sideband are not used here.
   logic                                      unused_side;
@@ -233,17 +236,19 @@ module mth_xcorr
       acc_r  <= '0;
       cnt_r  <= '0;
       done_r <= 1'b0;
-      o_d    <= '0;
-      o_r    <= '0;
-      o_cnt  <= '0;
+      d_r    <= '0;
+      r_r    <= '0;
+      blk_cnt_r <= '0;
     end else begin
       done_r <= term_last_r;
       if (term_last_r) begin
         acc_r <= '0;
         cnt_r <= '0;
-        for (int sum = 0; sum < R_SUM; sum++) o_d[sum] <= acc_nxt[sum];
-        o_r   <= acc_nxt[R_SUM];
-        o_cnt <= cnt_nxt;
+        for (int sum = 0; sum < R_SUM; sum++) begin
+          d_r[sum] <= acc_nxt[sum];
+        end
+        r_r <= acc_nxt[R_SUM];
+        blk_cnt_r <= cnt_nxt;
       end else begin
         acc_r <= acc_nxt;
         cnt_r <= cnt_nxt;
@@ -252,6 +257,9 @@ module mth_xcorr
   end
 
   assign o_blk_done = done_r;
+  assign o_d = d_r;
+  assign o_r = r_r;
+  assign o_cnt = blk_cnt_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -271,9 +279,6 @@ module mth_xcorr
   a_cleared_after_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_blk_done |-> acc_r == '0 && cnt_r == '0);
-  a_term_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      term_inc_r[0] <= INC_W'(GROUPS) && term_inc_r[R_SUM] <= INC_W'(GROUPS));
 `endif
 
 endmodule

@@ -1,0 +1,17 @@
+// Sources in dependency order. Read with -F so the paths resolve from this folder.
+mth_pkg.sv
+mth_deriv_coef_pkg.sv
+mth_solve_tab_pkg.sv
+mth_clk_gate.sv
+mth_ingress.sv
+mth_correct_coef.sv
+mth_correct_level.sv
+mth_correct_skew.sv
+mth_correct.sv
+mth_deriv_lane.sv
+mth_deriv.sv
+mth_xcorr.sv
+mth_solve.sv
+mth_guard_bank.sv
+mth_regs.sv
+mth_top.sv

@@ -1,0 +1,7 @@
+// Target build. Verilator, slang and read_slang all take this list with -F.
+-F mth.f
+-GM=4
+-GIN_W=12
+-GTAPS=31
+-GDERIV2=1
+--top mth_top

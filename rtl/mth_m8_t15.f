@@ -1,0 +1,7 @@
+// Fourteen-bit input, short differentiator, no x'' stage. Verilator, slang and read_slang all take this list with -F.
+-F mth.f
+-GM=8
+-GIN_W=14
+-GTAPS=15
+-GDERIV2=0
+--top mth_top
