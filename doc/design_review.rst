@@ -158,3 +158,85 @@ Second review
      - Every clock-gate enable is forced high while i_rst_n is low, so one
        reset cycle reaches every register.
      - Reset while the x'' stage is gated, then the output against the model.
+
+Review of the changed plan
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M = 4 with 31 taps has LAT = 22, so a legal lane delay of 3 puts a
+       sample 25 cycles behind its input, past the 24-cycle limit.
+     - high
+     - Lane delays are clamped to DLY_MAX = min(3, 24 − LAT), which BUILD
+       reports.
+     - Register tests that write a delay of 3 on the M = 4 build, and the
+       bypass latency tests with alignment.
+   * - With per-correlator counts, channel 2 overrange in 60 % of the frames
+       of an M = 8 block gives count ratios of 2.5, and a tone near 0.49 fs
+       then has a loop eigenvalue of −1.46, so the skew loop diverges.
+     - medium
+     - The solver gives zero steps when the smallest count is below seven
+       eighths of the largest, so the ratio stays within 8/7.
+     - Unit testbench of the correlators and solver (count balance cases).
+   * - Bypass by identity coefficients made lvl of bypass cycles differ from
+       the specification, so x' near a bypass-to-acquire boundary disagreed
+       with the model by hundreds of LSBs.
+     - medium
+     - The specification defines offset 0 and gain 1.0 at the level stage and
+       Δt = 0 at the skew stage for bypass cycles.
+     - Bypass-to-hold boundary test against the model.
+   * - The cycle in which a factory load samples the FACT registers and the
+       capture cycle were not given, so a FACT write in block cycle 318
+       could be read either way.
+     - medium
+     - FACT is sampled in block cycle 318, and RB and IRQ_RAW.CAPT change at
+       the end of cycle 319.
+     - Collision tests in the register suite.
+   * - Registered outputs still show traffic in the first cycle of a
+       synchronous reset, which the interface text forbade.
+     - medium
+     - The interface states the outputs from the first reset edge on, and
+       only o_pready follows i_rst_n directly.
+     - Reset tests and the reset assertion at the top level.
+   * - It was not stated whether a commit uses the TRIM_LAT and x'' enable of
+       the ending or the new block.
+     - medium
+     - The commit frame, the x'' enable and load and capture belong to the
+       new block. Only μ and the estimation attribute come from the block
+       that ended.
+     - μ and L written mid-block against the model, commit frame tests.
+   * - The trim code direction was not stated, so the drift quantity could
+       move on every move.
+     - medium
+     - A positive code delays sampling, a move of s codes changes Δt by
+       +1024·s, and the static skew Δt − 1024·code is invariant.
+     - Not yet run (trim not built).
+   * - Off was not carried per aligned cycle, so o_valid around a change into
+       or out of off was undefined.
+     - low
+     - Aligned cycles of an off block are invalid, so o_valid follows the
+       block's mode at the output latency.
+     - Mode change into and out of off against the model.
+   * - At k = 15 a five-tone step rounds to zero below a residual of
+       128 Δt LSBs, which leaves a spur near −75 dBc.
+     - low
+     - None. The default k is 6 and the five-tone figure is run at k = 6. The
+       limit is listed among the known issues.
+     - Not run.
+   * - STATUS.BMODE and CONFIG.X2EN reset values disagreed between the
+       interface and the package.
+     - low
+     - BMODE resets to 1 (bypass) and X2EN is masked by DERIV2.
+     - Register reset test.
+   * - Coefficients change on the commit frame, not at a block boundary.
+     - low
+     - The specification states that coefficients change only on the commit
+       frame in the settle interval, which is the property proved.
+     - Formal proof of commit alignment at M = 4.
+
