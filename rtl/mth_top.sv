@@ -281,9 +281,10 @@ module mth_top
   a_data_idle :
   assert property (disable iff (!i_rst_n) !o_valid |-> (o_data == '0) && (o_ovr == '0));
 
-  // Registered outputs are cleared from the first edge of a reset on.
+  // Registered outputs are cleared from the first edge of a reset on. The
+  // sequence form avoids $past, which has no defined value at the first edge.
   a_reset_outputs :
-  assert property (!i_rst_n && !$past(i_rst_n) |-> !o_valid && !o_irq && (o_trim_code == '0));
+  assert property (!i_rst_n ##1 !i_rst_n |-> !o_valid && !o_irq && (o_trim_code == '0));
 `endif
 
 endmodule
