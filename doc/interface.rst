@@ -65,7 +65,7 @@ and for a write to CTRL with a reserved mode in an enabled byte 0. An access wit
 changes nothing. ``i_pstrb`` masks writes to read-write registers by byte and
 applies to the command and write-one-to-clear registers in the same way.
 Writes to read-only registers are ignored without an error. Reads of CMD
-return zero.
+return zero, and so does the read data of an access with ``o_pslverr``.
 
 Register map
 ------------
@@ -134,7 +134,7 @@ CONFIG       4:0     LLOG   log2 L, 10 to 16                           13
 CONFIG       11:8    MUK    k of μ = 2^−k                              6
 CONFIG       16      X2EN   x'' stage enabled (zero when not built)    DERIV2
 CONFIG       30:24   TLAT   trim latency in frames                     0
-ALIGN        4:0     ROT    lane rotation, taken modulo LANES          0
+ALIGN        4:0     ROT    lane rotation, stored modulo LANES         0
 LANE_DLY0    2l+1:2l DLY    delay of lane l, cycles                    0
 LANE_DLY1    2l+1:2l DLY    delay of lane 16+l, cycles                 0
 IRQ_RAW      0       BLK    new block results                          0
@@ -204,7 +204,8 @@ Case                                                     Outcome
 shadow write in the boundary cycle                       the boundary applies the value from before
                                                          the write; the write stays in the shadow
 CMD request in the boundary cycle                        served at the following boundary
-CMD request while the same request is pending            no change, one service
+CMD request while the same request is pending            one service, unless written in the
+                                                         boundary cycle (row above)
 LOAD and CAPT served by one block                        RB takes the loaded set
 FACT write up to block cycle 317 of the loading block    the load takes the written value
 FACT write from block cycle 318 on                       the next load takes it

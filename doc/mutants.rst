@@ -41,11 +41,6 @@ loop headers, generate conditions, reset conditions, function bodies (mostly
 constant tables built at elaboration), the cell-level branch of the clock
 gate and the assertion blocks.
 
-The first draw took its 30 rows from all eight units: mth_clk_gate,
-mth_correct, mth_deriv, mth_guard_bank, mth_ingress, mth_regs, mth_solve and
-mth_xcorr. Rows m15 and m19 left when their lines in mth_solve were
-rewritten, and a second draw (``--per-class 1``) added m31 and m32.
-
 A line is control logic when one of its names contains a word for state, a
 counter, an enable or a flag (for example ``state``, ``count``, ``en``,
 ``valid``, ``done``, ``req``, ``pending``, ``commit`` or ``mode``). Every
@@ -69,6 +64,11 @@ count) in this list is used, so a draw is repeatable.
 
 A row leaves the table only when the mutant does not build or its line is
 gone from the RTL. A later draw only adds rows.
+
+The first draw took its 30 rows from all eight units: mth_clk_gate,
+mth_correct, mth_deriv, mth_guard_bank, mth_ingress, mth_regs, mth_solve and
+mth_xcorr. Rows m15 and m19 left when their lines in mth_solve were
+rewritten, and a second draw (``--per-class 1``) added m31 and m32.
 
 Running
 -------

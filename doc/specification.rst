@@ -181,9 +181,12 @@ The commit frame of a block is block frame 2·COMMIT_CYCLE + TRIM_LAT, with
 the TRIM_LAT of the current block, where
 block frame f is the frame in group (f mod 2) of block cycle floor(f/2). The
 block's commit set takes effect at the level stage and at the skew stage on
-exactly that frame, group 1 included. A TRIM DAC model that applies a new code
+exactly that frame, group 1 included. A trim DAC model that applies a new code
 TRIM_LAT frames after the aligned frame that leaves ingress in the cycle the
-code first appears therefore lands its change on the commit frame.
+code first appears therefore lands its change on the commit frame. Because
+TRIM_LAT counts from the ingress output, it must cover the DAC and sub-ADC
+latency plus the path through ingress, which is at least 2·(2 + max DLY)
+frames. Until the trim unit is built, codes change only on a factory load.
 
 Coefficients change only on the commit frame, which lies in the settle
 interval, so every accumulation window is measured with one coefficient set.
@@ -192,7 +195,8 @@ at block boundaries, and it is the property that the commit proof states.
 
 The configuration that software committed, and a mode change, apply at a block
 boundary. The block's configuration is latched at the boundary and holds for
-the whole block. The block-end work of block j is done in the settle interval
+the whole block, from block cycle 0 (the lane delays and the rotation
+included). The block-end work of block j is done in the settle interval
 of block j+1 with block j's μ and estimation attribute. The commit frame, the
 x'' enable and the load and capture requests belong to block j+1. In off the timer stands at a
 boundary every cycle, so leaving off starts block cycle 0 two cycles after the
