@@ -1,0 +1,228 @@
+// Bit-accurate cycle model of mth_top at its ports.
+#ifndef MTH_MODEL_H
+#define MTH_MODEL_H
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "mth_est_model.h"
+
+namespace mth {
+
+// BUILD
+struct Build {
+  int m = 8;
+  int in_w = 12;
+  int taps = 23;
+  int deriv2 = 1;
+
+  int lanes() const { return 2 * m; }
+  int half() const { return (taps - 1) / 2; }
+  int nb() const { return (half() + lanes() - 1) / lanes(); }
+  int latency() const { return 2 + 3 + (nb() + 4) * (1 + deriv2) + 4 + 1; }
+  int clean_reach() const { return nb() * (1 + deriv2); }
+};
+
+// PORTS
+struct PortIn {
+  bool rst_n = false;
+  bool valid = false;
+  std::vector<int32_t> data;  // LANES, sign-extended IN_W codes
+  std::vector<uint8_t> ovr;
+  bool psel = false;
+  bool penable = false;
+  bool pwrite = false;
+  uint32_t paddr = 0;
+  uint32_t pwdata = 0;
+  uint32_t pstrb = 0;
+};
+
+struct PortOut {
+  bool valid = false;
+  std::vector<int32_t> data;  // LANES, signed 16-bit
+  std::vector<uint8_t> ovr;
+  std::vector<int32_t> trim;  // M, signed 7-bit
+  bool irq = false;
+  uint32_t prdata = 0;
+  bool pready = false;
+  bool pslverr = false;
+};
+
+// MODES AND CONSTANTS
+enum Mode { kOff = 0, kBypass = 1, kAcquire = 2, kTrack = 3, kHold = 4 };
+
+constexpr int kSettle = 512;
+constexpr int kResultCycle = 63;
+constexpr int kCommitCycle = 320;
+constexpr uint32_t kIdValue = 0x4D544801u;
+constexpr uint32_t kGainOne = 1u << 22;
+
+// Register address from a name of the interface specification and the
+// map's index, or -1 when the name is unknown.
+int reg_address(const std::string& name, int index);
+
+// Coefficients C_1..C_HALF of the differentiator table for a tap count,
+// empty when the build has no table.
+std::vector<int32_t> deriv_table(int taps);
+
+int64_t floor_shift(int64_t v, int s);
+int64_t sat_bits(int64_t v, int w);
+
+class TopModel {
+ public:
+  explicit TopModel(const Build& b);
+
+  // Outputs of the current cycle for these inputs.
+  PortOut outputs(const PortIn& in) const;
+  // Clock edge at the end of the current cycle.
+  void clock(const PortIn& in);
+
+  // Whether an access with these inputs would see PSLVERR.
+  bool apb_error(const PortIn& in) const;
+
+  int64_t now() const { return time_; }
+  int block_cycle() const { return blk_cycle_; }
+  int block_mode() const { return blk_cfg_.mode; }
+  bool wrap() const;
+  bool used_estimator() const { return used_estimator_; }
+  const Build& build() const { return b_; }
+
+  // Differentiator coefficients may be replaced for a self-check.
+  void set_coefficients(const std::vector<int32_t>& c) { coef_ = c; }
+  const std::vector<int32_t>& coefficients() const { return coef_; }
+
+  // Arithmetic of one lane, exposed for the model self-check.
+  int32_t level(int32_t x, int32_t offset, uint32_t gain, bool* sat) const;
+  static uint32_t c2_of(int32_t dt);
+  static int32_t skew(int32_t lvl, int32_t dt, uint32_t c2, int32_t xd, int32_t x2, bool* sat);
+
+ private:
+  struct Cfg {
+    int mode = kBypass;
+    int llog = 13;
+    int muk = 6;
+    int tlat = 0;
+    bool x2en = true;
+    int rot = 0;
+    std::vector<int> dly = std::vector<int>(32, 0);
+    bool load = false;
+    bool capture = false;
+  };
+
+  struct ChannelSet {
+    int32_t offset = 0;
+    uint32_t gain = kGainOne;
+    int32_t dt = 0;
+    uint32_t c2 = 0;
+  };
+
+  struct CoefSet {
+    std::vector<ChannelSet> ch;
+    bool x2en = true;
+  };
+
+  struct Bank {
+    int32_t offset = 0;
+    uint32_t gain = kGainOne;
+    int32_t state = 0;
+    int32_t code = 0;
+  };
+
+  struct Fact {
+    int32_t offset = 0;
+    uint32_t gain = kGainOne;
+    int32_t dt = 0;
+    int32_t code = 0;
+  };
+
+  struct Aligned {
+    int64_t time = 0;
+    TapSide side{};
+    int mode = kOff;
+    std::vector<int32_t> xs;
+    std::vector<uint8_t> tag;
+    std::vector<int32_t> lvl;
+    std::vector<uint8_t> lvl_sat;
+    std::vector<int32_t> xd;
+    std::vector<int32_t> u;
+    std::vector<int32_t> x2;
+    std::shared_ptr<const CoefSet> set[2];  // per group
+    bool done = false;
+  };
+
+  struct InputCycle {
+    bool valid = false;
+    std::vector<int32_t> data;
+    std::vector<uint8_t> ovr;
+  };
+
+  struct OutCycle {
+    bool valid = false;
+    std::vector<int32_t> data;
+    std::vector<uint8_t> ovr;
+  };
+
+  void reset();
+  Cfg cfg_next() const;
+  int window(const Cfg& c) const;
+  uint32_t read_reg(uint32_t addr) const;
+  bool mapped(uint32_t addr) const;
+  void write_reg(uint32_t addr, uint32_t data, uint32_t strb, uint32_t* cmd, uint32_t* w1c);
+  void form_aligned(int64_t time);
+  void filter_step();
+  Aligned zero_aligned(int64_t time) const;
+  int32_t deriv(size_t pos, int lane, bool second) const;
+  void finish_cycle(Aligned& a);
+  std::shared_ptr<const CoefSet> make_set(bool x2en) const;
+
+  Build b_;
+  std::vector<int32_t> coef_;
+  int64_t time_ = 0;
+
+  // Register file
+  int ctrl_mode_ = kBypass;
+  bool cfgp_ = false;
+  bool loadp_ = false;
+  bool captp_ = false;
+  Cfg shadow_;
+  Cfg active_;
+  uint32_t irq_raw_ = 0;
+  uint32_t irq_en_ = 0;
+  uint32_t block_count_ = 0;
+  std::vector<int64_t> result_;
+  std::vector<uint32_t> result_cnt_;
+  std::vector<Fact> fact_;
+  std::vector<Bank> rb_;
+
+  // Block timer
+  Cfg blk_cfg_;
+  Cfg prev_cfg_;
+  int blk_cycle_ = 0;
+
+  // Bank
+  std::vector<Bank> bank_;
+  std::vector<int32_t> trim_out_;
+  bool set_valid_ = false;
+  bool step_ready_ = false;
+  std::vector<int32_t> step_;
+  bool blk_ready_ = false;
+  BlockSums blk_sums_;
+
+  // Datapath
+  std::shared_ptr<const CoefSet> active_set_;
+  std::shared_ptr<const CoefSet> pending_set_;
+  std::deque<InputCycle> inputs_;  // newest at the back
+  std::deque<Aligned> stream_;     // newest at the back
+  std::map<int64_t, OutCycle> out_;
+  std::unique_ptr<XcorrModel> xcorr_;
+  int ended_muk_ = 6;
+  bool used_estimator_ = false;
+};
+
+}  // namespace mth
+
+#endif

@@ -1,0 +1,270 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DV = ROOT / "dv"
+BUILD = ROOT / "build" / "dv"
+CASES = DV / "tests" / "cases"
+KNOWN = DV / "tests" / "known_failures.txt"
+
+# Variants without a source list of their own use rtl/mth.f with -G options.
+EXPLICIT = {
+    "m4_t15": {"M": 4, "IN_W": 12, "TAPS": 15, "DERIV2": 0},
+    "m8_t27": {"M": 8, "IN_W": 13, "TAPS": 27, "DERIV2": 1},
+    "m16_t19": {"M": 16, "IN_W": 14, "TAPS": 19, "DERIV2": 0},
+}
+
+TB_SOURCES = [
+    DV / "tb" / "tb_main.cpp",
+    DV / "model" / "mth_model.cpp",
+    DV / "model" / "mth_model_coef.cpp",
+    DV / "model" / "mth_est_model.cpp",
+    DV / "plant" / "mth_plant.cpp",
+]
+TB_HEADERS = [
+    DV / "tb" / "tb_port.h",
+    DV / "model" / "mth_model.h",
+    DV / "model" / "mth_est_model.h",
+    DV / "model" / "mth_deriv_coef.h",
+    DV / "plant" / "mth_plant.h",
+]
+
+VERILATOR_FLAGS = [
+    "--cc", "--exe", "--build", "-O3", "--assert",
+    "--x-assign", "unique", "--x-initial", "unique",
+    # Lint is checked on its own; the testbench build must not stop on it.
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+]
+
+
+def variant_args(name):
+    """Source-list arguments and parameters of a build variant."""
+    if name in EXPLICIT:
+        params = EXPLICIT[name]
+        args = ["-F", str(ROOT / "rtl" / "mth.f"), "--top", "mth_top"]
+        args += [f"-G{k}={v}" for k, v in params.items()]
+        return args, params, [ROOT / "rtl" / "mth.f"]
+    flist = ROOT / "rtl" / f"mth_{name}.f"
+    if not flist.exists():
+        raise RuntimeError(f"no source list {flist.relative_to(ROOT)}")
+    params = {}
+    for m in re.finditer(r"^-G(\w+)=(\d+)", flist.read_text(), re.M):
+        params[m.group(1)] = int(m.group(2))
+    for key in ("M", "IN_W", "TAPS", "DERIV2"):
+        if key not in params:
+            raise RuntimeError(f"{flist.name} does not set {key}")
+    return ["-F", str(flist)], params, [flist, ROOT / "rtl" / "mth.f"]
+
+
+def rtl_sources(flists):
+    files = []
+    for f in flists:
+        for line in f.read_text().splitlines():
+            line = line.split("//")[0].strip()
+            if line.endswith(".sv"):
+                files.append(f.parent / line)
+    return files
+
+
+def build_variant(name):
+    """Builds one variant when an input changed. Returns (binary, error)."""
+    try:
+        args, params, flists = variant_args(name)
+    except RuntimeError as e:
+        return None, str(e)
+    out = BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
+    binary = out / "tb_mth"
+    defines = " ".join(
+        [f"-DMTH_{k}={v}" for k, v in params.items()] + [f'-DMTH_VARIANT=\\"{name}\\"']
+    )
+    includes = " ".join(f"-I{DV / d}" for d in ("tb", "model", "plant"))
+    cmd = ["verilator"] + VERILATOR_FLAGS + args
+    cmd += ["--Mdir", str(out), "-o", "tb_mth", "-j", "4"]
+    cmd += ["-CFLAGS", f"-O1 -std=c++17 {defines} {includes}"]
+    cmd += [str(s) for s in TB_SOURCES]
+
+    digest = hashlib.sha256(" ".join(cmd).encode())
+    for f in rtl_sources(flists) + flists + TB_SOURCES + TB_HEADERS:
+        if f.exists():
+            digest.update(f.read_bytes())
+    stamp = out / "stamp"
+    if binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest():
+        return binary, None
+    log = out / "build.log"
+    with open(log, "w") as fh:
+        rc = subprocess.run(cmd, cwd=out, stdout=fh, stderr=subprocess.STDOUT).returncode
+    if rc != 0 or not binary.exists():
+        return None, f"build failed, see {log.relative_to(ROOT)}"
+    stamp.write_text(digest.hexdigest())
+    return binary, None
+
+
+def model_check():
+    """Builds and runs the model self-check. Returns (ok, detail, metrics)."""
+    out = BUILD / "check"
+    out.mkdir(parents=True, exist_ok=True)
+    binary = out / "model_check"
+    sources = [DV / "model" / "mth_model_check.cpp"] + TB_SOURCES[1:]
+    cmd = ["g++", "-O2", "-std=c++17", "-Wall", "-Wextra"]
+    cmd += [f"-I{DV / d}" for d in ("model", "plant")]
+    cmd += [str(f) for f in sources] + ["-o", str(binary)]
+    res = subprocess.run(cmd, capture_output=True, text=True)
+    if res.returncode != 0:
+        (out / "build.log").write_text(res.stdout + res.stderr)
+        return False, "model self-check does not compile", ""
+    start = time.monotonic()
+    res = subprocess.run([str(binary)], capture_output=True, text=True, timeout=600)
+    (out / "model_check.log").write_text(res.stdout + res.stderr)
+    lines = [l for l in res.stdout.splitlines() if l.strip()]
+    if res.returncode == 0 and lines and lines[-1] == "PASS":
+        return True, f"{time.monotonic() - start:.1f} s", ""
+    fails = [l for l in lines if l.startswith("FAIL")]
+    return False, fails[0] if fails else f"exit status {res.returncode}", ""
+
+
+def read_case_header(path):
+    build, suite = None, "full"
+    for line in path.read_text().splitlines():
+        words = line.split("#")[0].split()
+        if not words:
+            continue
+        if words[0] == "build" and len(words) == 2:
+            build = words[1]
+        elif words[0] == "suite" and len(words) == 2:
+            suite = words[1]
+    return build, suite
+
+
+def read_known():
+    known = {}
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip() or "no reason given"
+    return known
+
+
+def run_case(name, path, binary, wall_limit):
+    out = BUILD / "out"
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / f"{name}.log"
+    start = time.monotonic()
+    try:
+        res = subprocess.run(
+            [str(binary), str(path), "--root", str(ROOT), "--out", str(out)],
+            capture_output=True, text=True, timeout=wall_limit,
+        )
+    except subprocess.TimeoutExpired:
+        return False, f"no result within {wall_limit} s", ""
+    text = res.stdout + res.stderr
+    log.write_text(text)
+    lines = [l for l in res.stdout.splitlines() if l.strip()]
+    last = lines[-1] if lines else ""
+    metrics = " ".join(
+        l.split(None, 1)[1] for l in lines if l.startswith("METRIC ") and "cycles" not in l
+    )
+    elapsed = f"{time.monotonic() - start:.1f} s"
+    if res.returncode == 0 and last == "PASS":
+        return True, elapsed, metrics
+    if last.startswith("FAIL"):
+        return False, last[5:].strip(), metrics
+    return False, f"exit status {res.returncode}, no result line (log {log.relative_to(ROOT)})", metrics
+
+
+def main():
+    ap = argparse.ArgumentParser(description="Build and run the top-level tests")
+    ap.add_argument("tests", nargs="*", help="test names, all of the suite when empty")
+    ap.add_argument("--suite", choices=("ci", "full"), default="ci")
+    ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 4)
+    ap.add_argument("--wall-limit", type=int, default=900, help="seconds per test")
+    args = ap.parse_args()
+
+    cases = {}
+    failures = {}
+    if args.tests:
+        for name in args.tests:
+            path = CASES / f"{name}.case"
+            if path.exists():
+                cases[name] = path
+            else:
+                failures[name] = "no case file"
+    else:
+        for path in sorted(CASES.glob("*.case")):
+            _, suite = read_case_header(path)
+            if args.suite == "full" or suite == "ci":
+                cases[path.stem] = path
+
+    variants = {}
+    for name, path in cases.items():
+        build, _ = read_case_header(path)
+        if build is None:
+            failures[name] = "case names no build"
+        else:
+            variants.setdefault(build, []).append(name)
+
+    binaries = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        futures = {pool.submit(build_variant, v): v for v in variants}
+        for fut in concurrent.futures.as_completed(futures):
+            v = futures[fut]
+            binary, err = fut.result()
+            if err:
+                print(f"BUILD {v}: {err}", flush=True)
+                for name in variants[v]:
+                    failures[name] = f"build {v}: {err}"
+            else:
+                binaries[v] = binary
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        if not args.tests or "model_check" in args.tests:
+            futures[pool.submit(model_check)] = "model_check"
+            failures.pop("model_check", None)
+        for v, names in variants.items():
+            if v not in binaries:
+                continue
+            for name in names:
+                futures[pool.submit(run_case, name, cases[name], binaries[v], args.wall_limit)] = name
+        for fut in concurrent.futures.as_completed(futures):
+            results[futures[fut]] = fut.result()
+    for name, reason in failures.items():
+        results[name] = (False, reason, "")
+
+    known = read_known()
+    passed = failed = known_count = 0
+    for name in sorted(results):
+        ok, detail, metrics = results[name]
+        extra = f" [{metrics}]" if metrics else ""
+        if ok and name in known:
+            passed += 1
+            print(f"FIXED  {name} ({detail}){extra}: remove it from the known failures")
+        elif ok:
+            passed += 1
+            print(f"PASS   {name} ({detail}){extra}")
+        elif name in known:
+            known_count += 1
+            print(f"KNOWN  {name}: {detail} ({known[name]})")
+        else:
+            failed += 1
+            print(f"FAIL   {name}: {detail}{extra}")
+    if known_count:
+        print(f"{known_count} known failures ran")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,679 @@
+// Top-level harness: plant, RTL and model in lockstep, driven by a case file.
+#include <cctype>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <memory>
+#include <random>
+#include <sstream>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vmth_top.h"
+#include "mth_model.h"
+#include "mth_plant.h"
+#include "tb_port.h"
+#include "verilated.h"
+
+#ifndef MTH_M
+#error "MTH_M, MTH_IN_W, MTH_TAPS and MTH_DERIV2 come from the build's file list"
+#endif
+
+namespace {
+
+using mth::Build;
+using mth::PortIn;
+using mth::PortOut;
+
+struct Failure : std::runtime_error {
+  explicit Failure(const std::string& s) : std::runtime_error(s) {}
+};
+
+std::string fmt(const char* f, ...) __attribute__((format(printf, 1, 2)));
+std::string fmt(const char* f, ...) {
+  char buf[1024];
+  va_list ap;
+  va_start(ap, f);
+  vsnprintf(buf, sizeof buf, f, ap);
+  va_end(ap);
+  return buf;
+}
+
+int64_t parse_int(const std::string& s) {
+  size_t pos = 0;
+  const int64_t v = std::stoll(s, &pos, 0);
+  if (pos != s.size()) throw Failure("bad number '" + s + "'");
+  return v;
+}
+
+double parse_real(const std::string& s) {
+  const size_t slash = s.find('/');
+  if (slash != std::string::npos) {
+    return std::stod(s.substr(0, slash)) / std::stod(s.substr(slash + 1));
+  }
+  size_t pos = 0;
+  const double v = std::stod(s, &pos);
+  if (pos != s.size()) throw Failure("bad number '" + s + "'");
+  return v;
+}
+
+class Harness {
+ public:
+  Harness(const std::string& root, const std::string& out, uint64_t seed, bool strict_reset)
+      : root_(root), out_(out), model_(build()), plant_(MTH_M, MTH_IN_W, seed), rng_(seed),
+        strict_reset_(strict_reset) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    ctx_->randReset(2);
+    ctx_->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
+    // An RTL assertion is reported with the cycle instead of ending the run
+    ctx_->fatalOnError(false);
+    dut_ = std::make_unique<Vmth_top>(ctx_.get());
+    dut_->i_clk = 0;
+    dut_->eval();
+    if (static_cast<int>(model_.coefficients().size()) != b_.half()) {
+      throw Failure("differentiator table for TAPS=" + std::to_string(b_.taps) + " missing");
+    }
+  }
+
+  static Build build() {
+    Build b;
+    b.m = MTH_M;
+    b.in_w = MTH_IN_W;
+    b.taps = MTH_TAPS;
+    b.deriv2 = MTH_DERIV2;
+    return b;
+  }
+
+  void set_timeout(int64_t c) { timeout_ = c; }
+  mth::Plant& plant() { return plant_; }
+  int64_t now() const { return t_; }
+
+  // ONE CLOCK CYCLE
+  void cycle() {
+    const int lanes = b_.lanes();
+    PortIn in = apb_;
+    in.rst_n = rst_n_;
+
+    std::vector<int> codes(b_.m);
+    for (int c = 0; c < b_.m; ++c) {
+      codes[c] = static_cast<int>(tbport::sext(tbport::get(dut_->o_trim_code, 7 * c, 7), 7));
+    }
+    if (!plant_.observe_trim(t_, codes)) {
+      throw Failure(fmt("cycle %lld: trim latency too short for the plant to apply the code",
+                        static_cast<long long>(t_)));
+    }
+    plant_.drive(t_, &in.valid, &in.data, &in.ovr);
+
+    dut_->i_rst_n = in.rst_n;
+    dut_->i_test_mode = 0;
+    dut_->i_valid = in.valid;
+    for (int l = 0; l < lanes; ++l) {
+      tbport::put(dut_->i_data, b_.in_w * l, b_.in_w, static_cast<uint64_t>(in.data[l]));
+      tbport::put(dut_->i_ovr, l, 1, in.ovr[l]);
+    }
+    dut_->i_psel = in.psel;
+    dut_->i_penable = in.penable;
+    dut_->i_pwrite = in.pwrite;
+    dut_->i_paddr = in.paddr & 0xFFF;
+    dut_->i_pwdata = in.pwdata;
+    dut_->i_pstrb = in.pstrb;
+    dut_->i_pprot = static_cast<uint8_t>(rng_() & 7);
+    dut_->i_clk = 0;
+    ctx_->timeInc(1);
+    dut_->eval();
+    rtl_errors();
+
+    reset_run_ = in.rst_n ? 0 : reset_run_ + 1;
+    if (in.rst_n && first_high_ < 0 && reset_seen_) first_high_ = t_;
+    const PortOut exp = model_.outputs(in);
+    if (in.rst_n || reset_run_ > 1 || strict_reset_) compare(in, exp);
+    seen_valid_ = dut_->o_valid;
+    seen_prdata_ = dut_->o_prdata;
+    seen_pslverr_ = dut_->o_pslverr;
+    if (in.rst_n) checks();
+
+    dut_->i_clk = 1;
+    ctx_->timeInc(1);
+    dut_->eval();
+    rtl_errors();
+    model_.clock(in);
+    ++t_;
+    if (t_ > timeout_) throw Failure(fmt("watchdog: %lld cycles", static_cast<long long>(t_)));
+  }
+
+  void run(int64_t n) {
+    for (int64_t i = 0; i < n; ++i) cycle();
+  }
+
+  void reset(int n) {
+    rst_n_ = false;
+    run(n);
+    rst_n_ = true;
+    reset_seen_ = true;
+    first_high_ = -1;
+    first_valid_ = -1;
+  }
+
+  // APB4 ACCESS
+  uint32_t apb(bool write, uint32_t addr, uint32_t data, uint32_t strb, bool* err) {
+    apb_.psel = true;
+    apb_.penable = false;
+    apb_.pwrite = write;
+    apb_.paddr = addr;
+    apb_.pwdata = write ? data : static_cast<uint32_t>(rng_());
+    apb_.pstrb = write ? strb : 0;
+    cycle();
+    apb_.penable = true;
+    cycle();
+    apb_ = PortIn{};
+    *err = seen_pslverr_;
+    return seen_prdata_;
+  }
+
+  void wait_block(int bc) {
+    while (model_.block_mode() == mth::kOff || model_.block_cycle() != bc) cycle();
+  }
+
+  void wait_boundary(int n) {
+    for (int i = 0; i < n;) {
+      if (model_.wrap()) ++i;
+      cycle();
+    }
+  }
+
+  void random_apb(int n, bool with_estimator) {
+    const int m = b_.m;
+    for (int i = 0; i < n; ++i) {
+      run(rng_() % 4);
+      uint32_t addr;
+      const int pick = static_cast<int>(rng_() % 16);
+      if (pick < 4) {
+        // BUILD is left to the reset-value test, so that a fault in it does
+        // not hide the rest of the traffic
+        addr = static_cast<uint32_t>(rng_() % 12) * 4;
+        if (addr == 0x004) addr = 0x000;
+      } else if (pick < 8) {
+        addr = 0x200 + static_cast<uint32_t>(rng_() % (16 * (m + 1))) / 4 * 4;
+      } else if (pick < 10) {
+        addr = 0x300 + static_cast<uint32_t>(rng_() % (16 * (m + 1))) / 4 * 4;
+      } else if (pick < 12) {
+        addr = 0x080 + static_cast<uint32_t>(rng_() % (0x100 + 4 * (m + 1) - 0x80)) / 4 * 4;
+      } else if (pick < 13) {
+        addr = 0x400 + static_cast<uint32_t>(rng_() % 0xC00) / 4 * 4;
+      } else {
+        addr = static_cast<uint32_t>(rng_() % 12) * 4;
+        if (addr == 0x004) addr = 0x010;
+      }
+      addr |= static_cast<uint32_t>(rng_() & 3);
+      const bool write = rng_() % 2;
+      uint32_t data = static_cast<uint32_t>(rng_());
+      uint32_t strb = (rng_() % 3) ? 0xF : static_cast<uint32_t>(rng_() & 0xF);
+      const uint32_t word = addr & 0xFFC;
+      if (word == 0x008) {
+        // Estimation modes only with the estimator model, reserved modes
+        // only with the mode byte strobed. Bypass is left out because the
+        // level stage next to a bypass boundary is tested on its own.
+        static const uint32_t modes[] = {0, 4, 4, 5, 6, 2, 3};
+        uint32_t mode = modes[rng_() % (with_estimator ? 7 : 5)];
+        if (!(strb & 1) && mode > 4) mode = 4;
+        data = (data & ~7u) | mode;
+      }
+      if (word == 0x01C) data = (data & ~31u) | static_cast<uint32_t>(rng_() % b_.lanes());
+      if (word == 0x00C && rng_() % 2) data &= ~7u;
+      bool err = false;
+      apb(write, addr, data, strb, &err);
+    }
+  }
+
+  // CHECK CONTROLS
+  void check_bypass(bool on) { chk_bypass_ = on; }
+  void check_full(bool on) { chk_full_ = on; }
+  void check_ideal(double tol, bool on) {
+    chk_ideal_ = on;
+    ideal_tol_ = tol;
+    if (on) ideal_max_ = 0.0;
+    else std::printf("METRIC ideal_max_error %.2f\n", ideal_max_);
+  }
+
+  void check_latency() {
+    if (!reset_seen_) throw Failure("check_latency needs a reset first");
+    const int64_t start = t_;
+    while (!seen_valid_ || first_valid_ < 0) {
+      cycle();
+      if (t_ - start > 200) throw Failure("check_latency: no valid output within 200 cycles");
+    }
+    const int64_t lat = first_valid_ - first_high_;
+    std::printf("METRIC latency %lld\n", static_cast<long long>(lat));
+    if (lat != b_.latency()) {
+      throw Failure(fmt("latency %lld cycles, the formula gives %d", static_cast<long long>(lat),
+                        b_.latency()));
+    }
+    if (b_.latency() > 24) throw Failure(fmt("LAT %d exceeds 24", b_.latency()));
+  }
+
+  void expect_trim(int ch, int v) {
+    const int seen =
+        static_cast<int>(tbport::sext(tbport::get(dut_->o_trim_code, 7 * (ch - 1), 7), 7));
+    if (seen != v) throw Failure(fmt("o_trim_code channel %d expected %d seen %d", ch, v, seen));
+  }
+
+  void sfdr(int n, double low, double high, const std::string& name) {
+    record_.clear();
+    recording_ = true;
+    while (static_cast<int>(record_.size()) < n) cycle();
+    recording_ = false;
+    const std::string path = out_ + "/" + name + ".rec";
+    {
+      std::ofstream f(path);
+      for (int i = 0; i < n; ++i) f << record_[i] << "\n";
+      if (!f) throw Failure("cannot write " + path);
+    }
+    std::string tones;
+    for (const mth::Tone& tn : plant_.tones()) {
+      tones += (tones.empty() ? "" : ",") + fmt("%.17g", tn.freq);
+    }
+    const std::string cmd =
+        "python3 " + root_ + "/dv/scripts/spectrum.py " + path + " --tones " + tones;
+    FILE* p = popen(cmd.c_str(), "r");
+    if (!p) throw Failure("cannot run spectrum.py");
+    char line[512];
+    double value = NAN;
+    while (std::fgets(line, sizeof line, p)) {
+      std::printf("%s", line);
+      double v;
+      if (std::sscanf(line, "SFDR %lf", &v) == 1) value = v;
+    }
+    const int rc = pclose(p);
+    if (rc != 0 || std::isnan(value)) throw Failure("spectrum.py failed");
+    std::printf("METRIC sfdr_db %.2f\n", value);
+    if (value < low || value > high) {
+      throw Failure(fmt("SFDR %.2f dB outside %.2f to %.2f dB", value, low, high));
+    }
+  }
+
+ private:
+  void rtl_errors() {
+    if (ctx_->gotError() || ctx_->gotFinish()) {
+      throw Failure(fmt("cycle %lld: RTL assertion or $stop, see the log above",
+                        static_cast<long long>(t_)));
+    }
+  }
+
+  // Aligned cycle offset and lane of the plant sample on every output lane
+  std::string lane_origins() {
+    std::string text;
+    const int64_t k0 = t_ - (b_.latency() - 2);
+    for (int l = 0; l < b_.lanes(); ++l) {
+      const int64_t d = tbport::sext(tbport::get(dut_->o_data, 16 * l, 16), 16);
+      std::string where = "?";
+      for (int64_t k = k0 - 5; k <= k0 + 5 && where == "?"; ++k) {
+        for (int s = 0; s < b_.lanes() && where == "?"; ++s) {
+          int32_t code;
+          uint8_t tag;
+          if (plant_.sample(k, s, &code, &tag) && int64_t{code} * (1 << (16 - b_.in_w)) == d) {
+            where = fmt("%+lld/%d", static_cast<long long>(k - k0), s);
+          }
+        }
+      }
+      text += (l ? " " : "") + where;
+    }
+    return text;
+  }
+
+  void mismatch(const char* what, int lane, int64_t exp, int64_t seen) {
+    throw Failure(fmt("cycle %lld: %s%s expected %lld seen %lld%s (block cycle %d, mode %d)",
+                      static_cast<long long>(t_), what,
+                      lane >= 0 ? fmt(" lane %d", lane).c_str() : "", static_cast<long long>(exp),
+                      static_cast<long long>(seen), hint_.c_str(), model_.block_cycle(),
+                      model_.block_mode()));
+  }
+
+  void compare(const PortIn& in, const PortOut& e) {
+    const int lanes = b_.lanes();
+    if (dut_->o_pready != e.pready) mismatch("o_pready", -1, e.pready, dut_->o_pready);
+    if (dut_->o_valid != e.valid) {
+      hint_ = ", lanes carry " + lane_origins();
+      mismatch("o_valid", -1, e.valid, dut_->o_valid);
+    }
+    for (int l = 0; l < lanes; ++l) {
+      const int64_t d = tbport::sext(tbport::get(dut_->o_data, 16 * l, 16), 16);
+      if (d != e.data[l]) {
+        // Name the plant sample that matches, which shows a lane or cycle slip
+        std::string hint;
+        const int64_t k0 = t_ - (b_.latency() - 2);
+        for (int64_t k = k0 - 5; k <= k0 + 5 && hint.empty(); ++k) {
+          for (int s = 0; s < lanes && hint.empty(); ++s) {
+            int32_t code;
+            uint8_t tag;
+            if (plant_.sample(k, s, &code, &tag) && int64_t{code} * (1 << (16 - b_.in_w)) == d) {
+              hint = fmt(", the plant's scaled sample of aligned cycle %+lld lane %d",
+                         static_cast<long long>(k - k0), s);
+            }
+          }
+        }
+        hint_ = hint;
+        mismatch("o_data", l, e.data[l], d);
+      }
+      const int64_t o = static_cast<int64_t>(tbport::get(dut_->o_ovr, l, 1));
+      if (o != e.ovr[l]) mismatch("o_ovr", l, e.ovr[l], o);
+    }
+    for (int c = 0; c < b_.m; ++c) {
+      const int64_t v = tbport::sext(tbport::get(dut_->o_trim_code, 7 * c, 7), 7);
+      if (v != e.trim[c]) mismatch("o_trim_code channel", c + 1, e.trim[c], v);
+    }
+    if (dut_->o_irq != e.irq) mismatch("o_irq", -1, e.irq, dut_->o_irq);
+    const bool access = in.rst_n && in.psel && in.penable;
+    if (access) {
+      if (dut_->o_pslverr != e.pslverr) {
+        mismatch(fmt("o_pslverr at 0x%03x", in.paddr).c_str(), -1, e.pslverr, dut_->o_pslverr);
+      }
+      // Read data of an erroring access is not defined
+      if (!in.pwrite && !e.pslverr && dut_->o_prdata != e.prdata) {
+        mismatch(fmt("o_prdata at 0x%03x", in.paddr).c_str(), -1, e.prdata, dut_->o_prdata);
+      }
+    }
+    if (!(access && !in.pwrite) && dut_->o_prdata != 0) {
+      mismatch("o_prdata outside a read access", -1, 0, dut_->o_prdata);
+    }
+  }
+
+  void checks() {
+    const int lanes = b_.lanes();
+    const bool valid = dut_->o_valid;
+    if (valid && first_valid_ < 0 && first_high_ >= 0) first_valid_ = t_;
+    if (chk_full_ && !valid) throw Failure(fmt("cycle %lld: o_valid low", (long long)t_));
+    const int64_t k = t_ - (b_.latency() - 2);
+    for (int s = 0; s < lanes && valid; ++s) {
+      const int64_t d = tbport::sext(tbport::get(dut_->o_data, 16 * s, 16), 16);
+      const int o = static_cast<int>(tbport::get(dut_->o_ovr, s, 1));
+      if (chk_bypass_) {
+        int32_t code;
+        uint8_t tag;
+        if (!plant_.sample(k, s, &code, &tag)) {
+          throw Failure(fmt("cycle %lld lane %d: no plant sample at LAT", (long long)t_, s));
+        }
+        const int64_t want = int64_t{code} * (1 << (16 - b_.in_w));
+        if (d != want || o != tag) {
+          throw Failure(fmt("cycle %lld lane %d: bypass expected %lld/%d seen %lld/%d",
+                            (long long)t_, s, (long long)want, tag, (long long)d, o));
+        }
+      }
+      if (chk_ideal_) {
+        const double want = plant_.ideal(int64_t{lanes} * k + s) * 32768.0;
+        const double err = std::fabs(static_cast<double>(d) - want);
+        if (err > ideal_max_) ideal_max_ = err;
+        if (err > ideal_tol_) {
+          throw Failure(fmt("cycle %lld lane %d: %.1f LSB from the ideal sample %.1f, seen %lld",
+                            (long long)t_, s, err, want, (long long)d));
+        }
+      }
+    }
+    if (recording_) {
+      if (!valid) throw Failure(fmt("cycle %lld: invalid cycle in a record", (long long)t_));
+      for (int s = 0; s < lanes; ++s) {
+        record_.push_back(
+            static_cast<int32_t>(tbport::sext(tbport::get(dut_->o_data, 16 * s, 16), 16)));
+      }
+    }
+  }
+
+  std::string root_;
+  std::string out_;
+  Build b_ = build();
+  mth::TopModel model_;
+  mth::Plant plant_;
+  std::mt19937_64 rng_;
+  bool strict_reset_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vmth_top> dut_;
+  PortIn apb_;
+  bool rst_n_ = false;
+  int reset_run_ = 0;
+  bool reset_seen_ = false;
+  int64_t first_high_ = -1;
+  int64_t first_valid_ = -1;
+  int64_t t_ = 0;
+  int64_t timeout_ = 200000;
+  bool seen_valid_ = false;
+  uint32_t seen_prdata_ = 0;
+  bool seen_pslverr_ = false;
+  bool chk_bypass_ = false;
+  bool chk_full_ = false;
+  bool chk_ideal_ = false;
+  double ideal_tol_ = 0.0;
+  double ideal_max_ = 0.0;
+  bool recording_ = false;
+  std::vector<int32_t> record_;
+  std::string hint_;
+};
+
+// CASE FILE
+
+struct Line {
+  int number;
+  std::vector<std::string> words;
+};
+
+std::vector<Line> read_case(const std::string& path) {
+  std::ifstream f(path);
+  if (!f) throw Failure("cannot open " + path);
+  std::vector<Line> lines;
+  std::string text;
+  int number = 0;
+  while (std::getline(f, text)) {
+    ++number;
+    const size_t hash = text.find('#');
+    if (hash != std::string::npos) text.resize(hash);
+    std::istringstream ss(text);
+    Line l{number, {}};
+    std::string w;
+    while (ss >> w) l.words.push_back(w);
+    if (!l.words.empty()) lines.push_back(l);
+  }
+  return lines;
+}
+
+uint32_t parse_reg(const std::string& s) {
+  if (s.rfind("0x", 0) == 0 || std::isdigit(static_cast<unsigned char>(s[0]))) {
+    return static_cast<uint32_t>(parse_int(s));
+  }
+  std::string name = s;
+  int index = 0;
+  const size_t br = s.find('[');
+  if (br != std::string::npos) {
+    if (s.back() != ']') throw Failure("bad register '" + s + "'");
+    name = s.substr(0, br);
+    index = static_cast<int>(parse_int(s.substr(br + 1, s.size() - br - 2)));
+  }
+  const int a = mth::reg_address(name, index);
+  if (a < 0) throw Failure("unknown register '" + s + "'");
+  return static_cast<uint32_t>(a);
+}
+
+int run_case(const std::string& path, const std::string& root, const std::string& out) {
+  const std::vector<Line> lines = read_case(path);
+  std::string name = path.substr(path.find_last_of('/') + 1);
+  name = name.substr(0, name.find('.'));
+
+  // Header
+  int64_t seed = -1;
+  int64_t timeout = 200000;
+  bool strict = false;
+  bool needs_est = false;
+  std::string variant;
+  size_t i = 0;
+  for (; i < lines.size(); ++i) {
+    const std::vector<std::string>& w = lines[i].words;
+    if (w[0] == "build" && w.size() == 2) variant = w[1];
+    else if (w[0] == "suite" && w.size() == 2) continue;
+    else if (w[0] == "seed" && w.size() == 2) seed = parse_int(w[1]);
+    else if (w[0] == "timeout" && w.size() == 2) timeout = parse_int(w[1]);
+    else if (w[0] == "strict_reset" && w.size() == 1) strict = true;
+    else if (w[0] == "needs" && w.size() == 2 && w[1] == "estimator") needs_est = true;
+    else break;
+  }
+  if (seed < 0) throw Failure("case has no seed");
+  if (variant != MTH_VARIANT) throw Failure("case is for build '" + variant + "'");
+
+  Harness h(root, out, static_cast<uint64_t>(seed), strict);
+  h.set_timeout(timeout);
+  mth::Plant& p = h.plant();
+
+  for (; i < lines.size(); ++i) {
+    const std::vector<std::string>& w = lines[i].words;
+    const std::string& c = w[0];
+    const size_t n = w.size();
+    auto need = [&](size_t lo, size_t hi) {
+      if (n < lo || n > hi) throw Failure(fmt("line %d: '%s' takes %zu to %zu words", lines[i].number,
+                                              c.c_str(), lo - 1, hi - 1));
+    };
+    auto ch = [&](const std::string& s) {
+      const int v = static_cast<int>(parse_int(s));
+      if (v < 1 || v > MTH_M) throw Failure(fmt("line %d: no channel %d", lines[i].number, v));
+      return v - 1;
+    };
+    try {
+      if (c == "tone") {
+        need(3, 4);
+        p.add_tone({parse_real(w[1]), parse_real(w[2]), n > 3 ? parse_real(w[3]) : 0.0});
+      } else if (c == "clear_tones") {
+        p.clear_tones();
+      } else if (c == "random_data") {
+        need(1, 2);
+        p.set_random(true, n > 1 ? parse_real(w[1]) : 0.0);
+      } else if (c == "skew") {
+        need(3, 3);
+        p.set_skew(ch(w[1]), parse_real(w[2]));
+      } else if (c == "gain") {
+        need(3, 3);
+        p.set_gain(ch(w[1]), parse_real(w[2]));
+      } else if (c == "offset") {
+        need(3, 3);
+        p.set_offset(ch(w[1]), parse_real(w[2]));
+      } else if (c == "noise") {
+        need(2, 2);
+        p.set_noise(parse_real(w[1]));
+      } else if (c == "gaps") {
+        need(2, 2);
+        p.set_gap_prob(parse_real(w[1]));
+      } else if (c == "gap") {
+        need(2, 2);
+        p.gap(h.now(), static_cast<int>(parse_int(w[1])));
+      } else if (c == "overrange") {
+        need(3, 3);
+        p.overrange(h.now(), ch(w[1]), static_cast<int>(parse_int(w[2])));
+      } else if (c == "misalign") {
+        need(2, 2 + 2 * MTH_M);
+        std::vector<int> d;
+        for (size_t j = 2; j < n; ++j) d.push_back(static_cast<int>(parse_int(w[j])));
+        p.set_misalign(static_cast<int>(parse_int(w[1])), d);
+      } else if (c == "trim") {
+        need(3, 3);
+        p.enable_trim(static_cast<int>(parse_int(w[1])), static_cast<uint64_t>(parse_int(w[2])));
+      } else if (c == "reset") {
+        need(2, 2);
+        h.reset(static_cast<int>(parse_int(w[1])));
+      } else if (c == "run") {
+        need(2, 2);
+        h.run(parse_int(w[1]));
+      } else if (c == "wait_block") {
+        need(2, 2);
+        h.wait_block(static_cast<int>(parse_int(w[1])));
+      } else if (c == "wait_boundary") {
+        need(2, 2);
+        h.wait_boundary(static_cast<int>(parse_int(w[1])));
+      } else if (c == "write") {
+        need(3, 5);
+        const uint32_t addr = parse_reg(w[1]);
+        const uint32_t data = static_cast<uint32_t>(parse_int(w[2]));
+        uint32_t strb = 0xF;
+        bool want_err = false;
+        for (size_t j = 3; j < n; ++j) {
+          if (w[j] == "err") want_err = true;
+          else strb = static_cast<uint32_t>(parse_int(w[j]));
+        }
+        bool err = false;
+        h.apb(true, addr, data, strb, &err);
+        if (err != want_err) throw Failure(fmt("PSLVERR %d, expected %d", err, want_err));
+      } else if (c == "read") {
+        need(2, 5);
+        const uint32_t addr = parse_reg(w[1]);
+        bool err = false;
+        const uint32_t v = h.apb(false, addr, 0, 0, &err);
+        const bool want_err = n == 3 && w[2] == "err";
+        if (err != want_err) throw Failure(fmt("PSLVERR %d, expected %d", err, want_err));
+        if (n >= 4 && w[2] == "=") {
+          const uint32_t want = static_cast<uint32_t>(parse_int(w[3]));
+          if (v != want) throw Failure(fmt("read 0x%08x, expected 0x%08x", v, want));
+        } else if (n == 5 && w[2] == "~") {
+          const int64_t want = parse_int(w[3]);
+          const int64_t tol = parse_int(w[4]);
+          const int64_t got = static_cast<int32_t>(v);
+          std::printf("METRIC %s %lld\n", w[1].c_str(), static_cast<long long>(got));
+          if (std::llabs(got - want) > tol) {
+            throw Failure(fmt("read %lld, expected %lld within %lld", static_cast<long long>(got),
+                              static_cast<long long>(want), static_cast<long long>(tol)));
+          }
+        } else if (n != 2 && !want_err) {
+          throw Failure("bad read expectation");
+        }
+      } else if (c == "apb_random") {
+        need(2, 2);
+        h.random_apb(static_cast<int>(parse_int(w[1])), needs_est);
+      } else if (c == "check_bypass") {
+        need(2, 2);
+        h.check_bypass(w[1] == "on");
+      } else if (c == "check_full") {
+        need(2, 2);
+        h.check_full(w[1] == "on");
+      } else if (c == "check_ideal") {
+        need(3, 3);
+        h.check_ideal(parse_real(w[1]), w[2] == "on");
+      } else if (c == "check_latency") {
+        h.check_latency();
+      } else if (c == "sfdr") {
+        need(4, 4);
+        h.sfdr(static_cast<int>(parse_int(w[1])), parse_real(w[2]), parse_real(w[3]), name);
+      } else if (c == "expect_trim") {
+        need(3, 3);
+        h.expect_trim(ch(w[1]) + 1, static_cast<int>(parse_int(w[2])));
+      } else {
+        throw Failure("unknown command '" + c + "'");
+      }
+    } catch (const Failure& f) {
+      throw Failure(fmt("line %d (%s): %s", lines[i].number, c.c_str(), f.what()));
+    } catch (const std::invalid_argument&) {
+      throw Failure(fmt("line %d: cannot parse '%s'", lines[i].number, c.c_str()));
+    }
+  }
+  std::printf("METRIC cycles %lld\n", static_cast<long long>(h.now()));
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string root = ".";
+  std::string out = ".";
+  std::string path;
+  for (int i = 1; i < argc; ++i) {
+    const std::string a = argv[i];
+    if (a == "--root" && i + 1 < argc) root = argv[++i];
+    else if (a == "--out" && i + 1 < argc) out = argv[++i];
+    else if (a.rfind("+", 0) == 0) continue;
+    else path = a;
+  }
+  try {
+    if (path.empty()) throw Failure("no case file");
+    run_case(path, root, out);
+  } catch (const std::exception& e) {
+    std::printf("FAIL: %s\n", e.what());
+    std::fflush(stdout);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}
