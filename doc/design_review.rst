@@ -239,4 +239,15 @@ Review of the changed plan
      - The specification states that coefficients change only on the commit
        frame in the settle interval, which is the property proved.
      - Formal proof of commit alignment at M = 4.
+   * - The x'' term was added as +½Δt²·x''. The differentiator skips the
+       centre sample, so x' and x'' are derivatives at the nominal instant,
+       and the added term doubles the channel's own second-order error
+       instead of cancelling it. Five tones with digital correction only
+       settle at 2.4·10⁻³ T with the term against 1.5·10⁻³ T without it.
+     - high
+     - The term is subtracted, y = x − Δt·x' − ½Δt²·x'', which settles at
+       1.3·10⁻³ T in the same model.
+     - Every hold and estimation test compares the output with the model
+       sample for sample, and the double-precision model runs the five-tone
+       set.
 

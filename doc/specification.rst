@@ -109,8 +109,18 @@ Skew stage
 Per lane, with the Δt (dt) and c2 of the lane's channel::
 
     c2  = floor( (dt² + 2^14) / 2^15 )
-    sum = lvl · 2^19 − dt · xd + floor( c2 · x2 / 4 )
+    sum = lvl · 2^19 − dt · xd − ceil( c2 · x2 / 4 )
     y   = sat_16( floor( (sum + 2^18) / 2^19 ) )
+
+The second-order term is subtracted. The differentiator does not use the
+centre sample, so xd and x2 estimate the derivatives at the nominal instant
+nT, not at the skewed instant nT + Δt. Expanding x = s(nT + Δt) about nT then
+gives s(nT) ≈ x − Δt·x' − ½Δt²·x''. The form x − Δt·x' + ½Δt²·x'' holds only
+for derivatives taken at the skewed instant. On the five-tone set with
+digital correction alone, the double-precision model of the algorithm
+(``dv/scripts/double_model.py --five-tone``, 250 blocks) settles at a largest
+residual of 2.4·10⁻³ T with the added term, 1.5·10⁻³ T with no term
+(``--deriv2 0``) and 1.3·10⁻³ T with the subtracted term.
 
 In a bypass cycle dt and c2 are taken as zero, so y = lvl = xs. The x2 term
 is zero when the x'' stage is disabled or not built. The x''

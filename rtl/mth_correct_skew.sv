@@ -41,7 +41,7 @@ module mth_correct_skew
   localparam int unsigned HIGH_SUM_W = X2_HIGH_PRODUCT_W + 1;  // -2^30 <= x2 high - 4 xd high < 2^30
   localparam int unsigned LOW_SUM_W = XD_LOW_PRODUCT_W + 1;  // -2^27 < x2 low / 4 - xd low < 2^28
 
-  // Result alignment. The sum is lvl * 2^19 - dt * xd + c2 * x2 / 4. The high
+  // Result alignment. The sum is lvl * 2^19 - dt * xd + c2 * (-x2) / 4. The high
   // partial sums carry a weight of 2^LOW_SHIFT, so the low sum only adds its
   // bits from LOW_SHIFT up and the final add is done at that weight.
   localparam int unsigned LOW_SHIFT = XD_SPLIT - C2_SCALE;
@@ -194,7 +194,9 @@ module mth_correct_skew
   // DATAPATH PIPELINE
   always_ff @(posedge i_clk) begin
     xd_r <= i_xd;
-    x2_r <= DERIV2 ? i_x2 : '0;
+    // The x'' term is subtracted. Negating x2 here, where |x2| < 2^20, gives
+    // floor(c2 * -x2 / 4) from the unsigned c2 products below.
+    x2_r <= DERIV2 ? -i_x2 : '0;
     y_r <= y_nxt;
     ovr_r <= ovr_nxt;
     level_pipe_r[0] <= i_level;
