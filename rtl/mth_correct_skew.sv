@@ -194,9 +194,11 @@ module mth_correct_skew
   // DATAPATH PIPELINE
   always_ff @(posedge i_clk) begin
     xd_r <= i_xd;
-    // The x'' term is subtracted. Negating x2 here, where |x2| < 2^20, gives
-    // floor(c2 * -x2 / 4) from the unsigned c2 products below.
-    x2_r <= DERIV2 ? -i_x2 : '0;
+    // The x'' term is subtracted. Negating x2 here, lane by lane and where
+    // |x2| < 2^20, gives floor(c2 * -x2 / 4) from the unsigned c2 products.
+    for (int lane = 0; lane < LANES; lane++) begin
+      x2_r[lane] <= DERIV2 ? -i_x2[lane] : '0;
+    end
     y_r <= y_nxt;
     ovr_r <= ovr_nxt;
     level_pipe_r[0] <= i_level;
