@@ -1,0 +1,110 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := check
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD_DIR := $(ROOT)/build
+INFRA_DIR := $(BUILD_DIR)/infra
+
+# BUILDS
+# Each build has a file list rtl/mth_<build>.f. The M = 4 build is the target.
+BUILDS := default m4 m16 m8_t15 m4_w13
+MTH_BUILD ?= default
+PNR_BUILD := m4
+MTH_UNIT ?= mth_ingress
+UNITS := mth_ingress mth_guard_bank mth_regs mth_xcorr mth_solve mth_deriv mth_correct
+UNITS += mth_correct_coef mth_correct_level mth_correct_skew mth_deriv_lane
+
+# Yosys abc hangs on a long TMPDIR.
+export TMPDIR := /tmp
+
+PYTHON ?= python3
+FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk
+
+# A missing tool fails the target.
+need = for tool in $(1); do command -v $$tool >/dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; done
+need_flow = test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
+
+.PHONY: check lint elab test sweep synth pnr mutants formal format-check clean
+check: lint elab test
+
+# LINT
+# Waivers sit in the RTL next to the code they cover, each with its reason.
+# Package-wide ones are in scripts/lint_waivers.vlt.
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@$(call need,verilator slang)
+	@mkdir -p $(INFRA_DIR)/lint
+	verilator --lint-only -Wall scripts/lint_waivers.vlt -F rtl/mth_$*.f 2>&1 | tee $(INFRA_DIR)/lint/$*.verilator.log
+	slang -q -Werror -Wunassigned-variable -Wundriven-port -F rtl/mth_$*.f 2>&1 | tee $(INFRA_DIR)/lint/$*.slang.log
+	@echo "lint $*: clean"
+
+# ELABORATION
+# slang checks the synthesis view for undriven variables and ports, because
+# read_slang turns them into constants that Yosys cannot tell apart.
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@$(call need,slang yosys)
+	@mkdir -p $(INFRA_DIR)/elab
+	slang -q -D SYNTHESIS -Werror=unassigned-variable -Werror=undriven-port -Werror=undriven-net -F rtl/mth_$*.f
+	MTH_FLIST=rtl/mth_$*.f yosys -q -l $(INFRA_DIR)/elab/$*.log -c scripts/elab.tcl
+	@echo "elab $*: clean"
+
+# SIMULATION
+test:
+	@$(call need,$(PYTHON) verilator)
+	$(PYTHON) dv/run_tests.py --suite ci
+
+sweep:
+	@$(call need,$(PYTHON) verilator)
+	$(PYTHON) dv/scripts/sweep.py
+
+# SYNTHESIS
+# Stock flow synthesis of the whole block, then a timing and cell count summary.
+synth:
+	@$(call need,yosys openroad)
+	@$(need_flow)
+	@mkdir -p $(BUILD_DIR)/syn/$(MTH_BUILD)
+	$(FLOW_MAKE) WORK_HOME=$(BUILD_DIR)/syn/$(MTH_BUILD) MTH_BUILD=$(MTH_BUILD) MTH_UNIT=mth_top synth
+	$(FLOW_MAKE) WORK_HOME=$(BUILD_DIR)/syn/$(MTH_BUILD) MTH_BUILD=$(MTH_BUILD) MTH_UNIT=mth_top \
+	  run RUN_SCRIPT=$(ROOT)/syn/synth_report.tcl RUN_LOG_NAME_STEM=synth_report \
+	  MTH_SUMMARY=$(BUILD_DIR)/syn/$(MTH_BUILD)/summary.txt
+	@cat $(BUILD_DIR)/syn/$(MTH_BUILD)/summary.txt
+
+# LAYOUT
+# One unit of the target build at a time, because the whole block is past the
+# cell count that routes on this machine.
+pnr:
+	@$(call need,yosys openroad)
+	@$(need_flow)
+	@test -n "$(filter $(MTH_UNIT),$(UNITS))" || { echo "error: MTH_UNIT must be one of $(UNITS)" >&2; exit 1; }
+	@mkdir -p $(BUILD_DIR)/pnr/$(MTH_UNIT)
+	$(FLOW_MAKE) WORK_HOME=$(BUILD_DIR)/pnr/$(MTH_UNIT) MTH_BUILD=$(PNR_BUILD) MTH_UNIT=$(MTH_UNIT) finish
+	$(FLOW_MAKE) WORK_HOME=$(BUILD_DIR)/pnr/$(MTH_UNIT) MTH_BUILD=$(PNR_BUILD) MTH_UNIT=$(MTH_UNIT) \
+	  run RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
+	  MTH_SUMMARY=$(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt
+	@cat $(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt
+
+# MUTATION TESTING
+# MUTANT_UNITS=ci runs the units listed in dv/mutants/ci_units.txt.
+MUTANT_UNITS ?= all
+mutants:
+	@$(call need,$(PYTHON) verilator)
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS)
+
+# FORMAL
+# SymbiYosys proofs at M = 4 and their concurrent-assertion twins in Verilator.
+formal:
+	@$(call need,sby yosys yices-smt2 verilator)
+	dv/formal/run_formal.sh
+
+# FORMAT
+format-check:
+	@$(call need,verible-verilog-format)
+	status=0; for file in rtl/*.sv; do verible-verilog-format --verify $$file || status=1; done; exit $$status
+	@echo "format: clean"
+
+clean:
+	rm -rf $(INFRA_DIR) $(BUILD_DIR)/mutants

@@ -1,0 +1,413 @@
+#!/usr/bin/env python3
+"""Draw the mutants of dv/mutants/mutants.tsv and run them on copies of the repository."""
+
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+RTL = ROOT / "rtl"
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
+BUILD = ROOT / "build" / "mutants"
+
+SEED = 20260412
+ROWS_PER_CLASS = 15
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test"]
+UNITS = [
+    "mth_ingress",
+    "mth_correct",
+    "mth_deriv",
+    "mth_xcorr",
+    "mth_solve",
+    "mth_guard_bank",
+    "mth_regs",
+    "mth_clk_gate",
+]
+TIMEOUT_S = 1800
+
+# Control logic: a line that names state, a counter, an enable or a flag.
+CONTROL_WORDS = {
+    "state", "count", "cnt", "en", "enable", "valid", "busy", "done", "req",
+    "pending", "wrap", "last", "commit", "start", "mode", "flag", "timer",
+    "ready", "phase", "sel", "load", "capture", "clean", "step", "idx", "index",
+}
+
+
+# FAULT OPERATORS
+def op_swap_eq(text):
+    if "==" in text:
+        return text.replace("==", "!=", 1)
+    if "!=" in text:
+        return text.replace("!=", "==", 1)
+    return None
+
+
+def op_invert_cond(text):
+    match = re.search(r"\b(if|while)\s*\(", text)
+    if not match:
+        match = re.search(r"=\s*\(", text) if "?" in text else None
+        if not match:
+            return None
+    start = match.end() - 1
+    depth = 0
+    for pos in range(start, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[pos], 0)
+        if depth == 0:
+            return text[:start] + "(!" + text[start:pos + 1] + ")" + text[pos + 1:]
+    return None
+
+
+def op_off_by_one(text):
+    match = re.search(r"\b(\d+)'d(\d+)\b", text)
+    if match:
+        value = int(match.group(2)) + 1
+        return text[:match.start(2)] + str(value) + text[match.end(2):]
+    code = text.split("//")[0]
+    for match in re.finditer(r"(?<![\w'\[:])(\d+)(?![\w'\]:])", code):
+        if in_size(text, match.start()):
+            continue
+        value = int(match.group(1)) + 1
+        return text[:match.start(1)] + str(value) + text[match.end(1):]
+    return None
+
+
+def in_size(text, pos):
+    """True inside a cast width or a replication count, such as (W + 1)'(x)."""
+    depth = 0
+    for start in range(pos, -1, -1):
+        depth += {")": 1, "(": -1}.get(text[start], 0)
+        if depth < 0:
+            break
+    else:
+        return False
+    depth = 0
+    for end in range(start, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[end], 0)
+        if depth == 0:
+            return text[end + 1:].lstrip()[:1] in ("'", "{")
+    return False
+
+
+def op_swap_add_sub(text):
+    for match in re.finditer(r" ([+-]) ", text):
+        if not in_size(text, match.start()):
+            sign = "-" if match.group(1) == "+" else "+"
+            return text[:match.start(1)] + sign + text[match.end(1):]
+    return None
+
+
+def op_drop_term(text):
+    match = re.search(r"\s*(&&|\|\||&|\|)\s*!?~?[\w.]+(\[[^\]]*\])?(?=\s*[);])", text)
+    if not match:
+        return None
+    return text[:match.start()] + text[match.end():]
+
+
+def op_bit_index(text):
+    match = re.search(r"\[(\d+)\]", text)
+    if not match:
+        return None
+    index = int(match.group(1))
+    index = index + 1 if index == 0 else index - 1
+    return text[:match.start(1)] + str(index) + text[match.end(1):]
+
+
+def op_swap_and_or(text):
+    for old, new in (("&&", "||"), ("||", "&&"), (" & ", " | "), (" | ", " & ")):
+        if old in text:
+            return text.replace(old, new, 1)
+    return None
+
+
+def op_stuck_enable(text):
+    match = re.match(r"(\s*)([\w.\[\]]+)(\s*<?=\s*)(.+);(.*)$", text)
+    if not match or not is_control(match.group(2)):
+        return None
+    stuck = "'1" if match.group(4).strip() in ("'0", "1'b0") else "'0"
+    return f"{match.group(1)}{match.group(2)}{match.group(3)}{stuck};{match.group(5)}"
+
+
+OPERATORS = [
+    ("invert_cond", op_invert_cond),
+    ("swap_eq", op_swap_eq),
+    ("off_by_one", op_off_by_one),
+    ("swap_add_sub", op_swap_add_sub),
+    ("drop_term", op_drop_term),
+    ("bit_index", op_bit_index),
+    ("swap_and_or", op_swap_and_or),
+    ("stuck_enable", op_stuck_enable),
+]
+
+
+def is_control(text):
+    for name in re.findall(r"[A-Za-z_]\w*", text):
+        if set(name.lower().split("_")) & CONTROL_WORDS:
+            return True
+    return False
+
+
+def unit_of(path):
+    for unit in sorted(UNITS, key=len, reverse=True):
+        if path.stem == unit or path.stem.startswith(unit + "_"):
+            return unit
+    return None
+
+
+# CANDIDATE LINES
+# Logic lines of the unit files. Declarations, loop headers, generate
+# conditions, reset conditions, functions and assertion blocks are left out.
+def candidates():
+    rows = []
+    for path in sorted(RTL.glob("mth_*.sv")):
+        unit = unit_of(path)
+        if unit is None or path.stem.endswith("_pkg"):
+            continue
+        skipping = False
+        in_function = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            code = text.split("//")[0].strip()
+            # Assertions and the cell-level clock gate are not simulated as logic.
+            if code.startswith(("`ifndef SYNTHESIS", "`ifdef MTH_ASAP7_CELLS")):
+                skipping = True
+            if skipping:
+                if code.startswith(("`endif", "`else")):
+                    skipping = False
+                continue
+            # Function bodies mostly build constant tables at elaboration.
+            if re.match(r"(function|task)\b", code):
+                in_function = True
+            if in_function:
+                if re.match(r"end(function|task)\b", code):
+                    in_function = False
+                continue
+            if not code or code.startswith(("`", "input", "output", "parameter", "localparam",
+                                             "logic", "typedef", "module", "import", "int",
+                                             "end", "case", "default", "begin", "assert", "genvar",
+                                             "for")):
+                continue
+            if re.search(r":\s*g_\w+\s*$", code):
+                continue
+            if not re.search(r"=|\bif\b", code) or re.search(r"\bif\s*\(\s*!i_rst_n\s*\)", code):
+                continue
+            applicable = [(name, op) for name, op in OPERATORS if op(text) not in (None, text)]
+            if not applicable:
+                continue
+            name, op = applicable[number % len(applicable)]
+            rows.append(dict(
+                unit=unit,
+                file=str(path.relative_to(ROOT)),
+                line=str(number),
+                old=text.strip(),
+                new=op(text).strip(),
+                operator=name,
+                **{"class": "control" if is_control(code) else "data"},
+                test="",
+            ))
+    return rows
+
+
+def shuffled(items, seed):
+    """Order items with shuf, seeded by a keystream derived from the seed."""
+    keys = "\n".join(str(i) for i in range(len(items))) + "\n"
+    source = f"<(openssl enc -aes-256-ctr -pass pass:{seed} -nosalt -pbkdf2 </dev/zero 2>/dev/null)"
+    result = subprocess.run(["bash", "-c", f"shuf --random-source={source}"],
+                            input=keys, capture_output=True, text=True, check=True)
+    return [items[int(k)] for k in result.stdout.split()]
+
+
+# TABLE
+def read_table():
+    if not TABLE.exists():
+        return []
+    lines = TABLE.read_text().splitlines()
+    header = lines[0].split("\t")
+    if header != COLUMNS:
+        sys.exit(f"error: {TABLE} header is not {' '.join(COLUMNS)}")
+    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with open(TABLE, "w") as out:
+        out.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            out.write("\t".join(row[c] for c in COLUMNS) + "\n")
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(r["file"], r["old"]) for r in rows}
+    pool = [c for c in candidates() if (c["file"], c["old"]) not in taken]
+    units = sorted({c["unit"] for c in pool})
+    print(f"drawing from units: {' '.join(units)}")
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
+    added = []
+    for cls in ("control", "data"):
+        members = shuffled([c for c in pool if c["class"] == cls], args.seed)
+        limit = -(-args.per_class // len(units))
+        per_unit = {}
+        picked = []
+        # Spread over the units first, then fill up in the same order.
+        for cand in members:
+            if len(picked) < args.per_class and per_unit.get(cand["unit"], 0) < limit:
+                per_unit[cand["unit"]] = per_unit.get(cand["unit"], 0) + 1
+                picked.append(cand)
+        for cand in members:
+            if len(picked) < args.per_class and cand not in picked:
+                picked.append(cand)
+        added += picked
+    for cand in added:
+        cand["id"] = f"m{next_id:02d}"
+        next_id += 1
+    write_table(rows + added)
+    print(f"added {len(added)} rows to {TABLE.relative_to(ROOT)} (seed {args.seed})")
+    return 0
+
+
+# RUN
+def locate(row, lines):
+    """Line index of the row's text: its recorded line, else its only occurrence."""
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return hits[0] if len(hits) == 1 else None
+
+
+def test_command(test, copy):
+    runner, _, name = test.partition(":")
+    if runner == "unit":
+        return [sys.executable, str(copy / "dv" / "unit" / "run_unit.py"), "--only", name,
+                "--workers", "1", "--build", str(copy / "build" / "unit")]
+    if runner == "tests":
+        return [sys.executable, str(copy / "dv" / "run_tests.py"), name,
+                "--wall-limit", str(TIMEOUT_S)]
+    return None
+
+
+def make_copy(name):
+    copy = BUILD / name
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    # Tests read documents and scripts too, so take everything but the builds.
+    for part in ROOT.iterdir():
+        if part.name in ("build", ".git"):
+            continue
+        if part.is_dir():
+            shutil.copytree(part, copy / part.name)
+        else:
+            shutil.copy2(part, copy / part.name)
+    return copy
+
+
+def run_test(test, copy):
+    """Outcome of one test on a copy: pass, fail, no-build, timeout, known-fail or no-test."""
+    command = test_command(test, copy)
+    if command is None:
+        return "no-test", f"no runner for '{test}'"
+    log = copy / "mutant.log"
+    try:
+        result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
+                                timeout=TIMEOUT_S + 600)
+    except subprocess.TimeoutExpired:
+        return "timeout", f"over {TIMEOUT_S} s"
+    output = result.stdout + result.stderr
+    log.write_text(" ".join(command) + "\n" + output)
+    if re.search(r"build failed", output):
+        return "no-build", "the test did not build"
+    if re.search(r"no result within", output):
+        return "timeout", f"over {TIMEOUT_S} s"
+    # A test on the known-failure list passes the suite whatever it sees.
+    if re.search(r"^KNOWN ", output, re.M):
+        return "known-fail", "the test is a known failure"
+    if result.returncode != 0:
+        return "fail", output.strip().splitlines()[-1] if output.strip() else ""
+    return "pass", ""
+
+
+def run_one(row):
+    copy = make_copy(row["id"])
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = locate(row, lines)
+    if index is None:
+        return "gone", "line not found"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    built = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-F",
+                            str(copy / "rtl" / "mth_default.f")],
+                           capture_output=True, text=True)
+    if built.returncode != 0:
+        (copy / "mutant.log").write_text(built.stdout + built.stderr)
+        return "no-build", "lint of the mutated copy failed"
+
+    outcome, note = run_test(row["test"], copy)
+    return {"fail": "killed", "pass": "survived"}.get(outcome, outcome), note
+
+
+def run(args):
+    rows = read_table()
+    if args.units == "ci":
+        if not CI_UNITS.exists():
+            sys.exit(f"error: {CI_UNITS} is missing")
+        lines = [line.split("#")[0].strip() for line in CI_UNITS.read_text().splitlines()]
+        units = [line for line in lines if line]
+    elif args.units == "all":
+        units = UNITS
+    else:
+        units = args.units.split(",")
+    rows = [r for r in rows if r["unit"] in units and (not args.only or r["id"] in args.only)]
+    if not rows:
+        print(f"no mutant for units: {' '.join(units) or 'none'}")
+        return 0
+
+    # BASELINE
+    # A kill counts only when the same test passes on the unchanged RTL.
+    baseline = {}
+    copy = make_copy("baseline")
+    for test in sorted({r["test"] for r in rows}):
+        outcome, note = run_test(test, copy)
+        baseline[test] = outcome
+        print(f"baseline {test:36s} {outcome} {note}", flush=True)
+
+    # MUTANTS
+    counts = {}
+    for row in rows:
+        start = time.time()
+        if baseline[row["test"]] != "pass":
+            outcome, note = "bad-test", f"baseline {baseline[row['test']]}"
+        else:
+            outcome, note = run_one(row)
+        counts[outcome] = counts.get(outcome, 0) + 1
+        print(f"{row['id']} {row['unit']:15s} {row['operator']:13s} {outcome:10s} "
+              f"{time.time() - start:6.1f} s  {note}", flush=True)
+    print(" ".join(f"{k} {v}" for k, v in sorted(counts.items())))
+    # Every mutant must build, have a test and be killed.
+    killed = counts.get("killed", 0)
+    print(f"mutants: {killed} passed, {len(rows) - killed} failed")
+    return 0 if killed == len(rows) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw", help="add rows drawn from the current RTL")
+    draw_parser.add_argument("--seed", type=int, default=SEED)
+    draw_parser.add_argument("--per-class", type=int, default=ROWS_PER_CLASS)
+    run_parser = sub.add_parser("run", help="apply each row to a copy and run its test")
+    run_parser.add_argument("--units", default="all", help="all, ci or a comma-separated list")
+    run_parser.add_argument("--only", nargs="*", help="row ids")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,70 @@
+# BUILD AND UNIT
+# MTH_BUILD names a file list rtl/mth_<build>.f, MTH_UNIT the module that is
+# taken as the top (mth_top for the whole block, one unit for a layout run).
+MTH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+MTH_BUILD ?= default
+MTH_UNIT ?= mth_top
+
+mth_flist := $(MTH_ROOT)/rtl/mth_$(MTH_BUILD).f
+ifeq ($(wildcard $(mth_flist)),)
+  $(error no file list $(mth_flist))
+endif
+
+mth_param = $(shell sed -n 's/^-G$(1)=\([0-9]*\).*/\1/p' $(mth_flist))
+mth_m := $(call mth_param,M)
+mth_in_w := $(call mth_param,IN_W)
+mth_taps := $(call mth_param,TAPS)
+mth_deriv2 := $(call mth_param,DERIV2)
+mth_lanes := $(shell echo $$((2 * $(mth_m))))
+
+# Parameters of each top. Both differentiators share mth_deriv, and a unit run
+# takes the first one, which reads lvl (LVL_W = 18 bits, no input shift).
+mth_params_full := M $(mth_m) IN_W $(mth_in_w) TAPS $(mth_taps) DERIV2 $(mth_deriv2)
+mth_params_mth_top := $(mth_params_full)
+mth_params_mth_regs := $(mth_params_full)
+mth_params_mth_correct := $(mth_params_full)
+mth_params_mth_ingress := M $(mth_m) IN_W $(mth_in_w)
+mth_params_mth_deriv := LANES $(mth_lanes) IN_W 18 IN_SHIFT 0 TAPS $(mth_taps)
+mth_params_mth_xcorr := M $(mth_m)
+mth_params_mth_solve := M $(mth_m)
+mth_params_mth_guard_bank := M $(mth_m)
+
+# Parts of the two units that are past the cell count of a unit layout at
+# M = 4 (mth_correct about 79,000 cells, mth_deriv about 56,000).
+mth_params_mth_correct_coef := M $(mth_m) DERIV2 $(mth_deriv2)
+mth_params_mth_correct_level := M $(mth_m) IN_W $(mth_in_w)
+mth_params_mth_correct_skew := M $(mth_m) DERIV2 $(mth_deriv2)
+mth_params_mth_deriv_lane := XW 18 TAPS $(mth_taps)
+ifeq ($(origin mth_params_$(MTH_UNIT)),undefined)
+  $(error unknown unit $(MTH_UNIT))
+endif
+
+# DESIGN
+export PLATFORM = asap7
+export DESIGN_NAME = $(MTH_UNIT)
+export DESIGN_NICKNAME = $(MTH_UNIT)
+export VERILOG_FILES = $(addprefix $(MTH_ROOT)/rtl/,$(shell sed -e 's|//.*||' $(MTH_ROOT)/rtl/mth.f))
+export VERILOG_TOP_PARAMS = $(mth_params_$(MTH_UNIT))
+export VERILOG_DEFINES = -D MTH_ASAP7_CELLS
+export SDC_FILE = $(MTH_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS
+# The adder map is left empty, so the carry logic from synthesis is not
+# rebuilt as chains of full-adder cells.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE =
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export HOLD_SLACK_MARGIN = 10

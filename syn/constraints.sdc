@@ -1,0 +1,41 @@
+# CLOCK
+# 320 MHz, in ps as in the ASAP7 libraries.
+set clk_period 3125
+create_clock -name core_clock -period $clk_period [get_ports i_clk]
+# The uncertainty applies to hold as well, so short register-to-register
+# paths such as the lane delay lines get hold buffers.
+set_clock_uncertainty 50 [get_clocks core_clock]
+
+# INPUTS AND OUTPUTS
+# Every other port is timed against core_clock. The budgets assume registered
+# logic on the far side, which leaves 60 % of the cycle to the block at an
+# input and 70 % at an output. The driving registers hang on a clock tree like
+# ours, so the earliest input change comes after their insertion delay (150 to
+# 160 ps in the ingress layout) plus clock-to-Q.
+set in_max 1250
+set in_min 300
+set out_max 940
+set out_min 0
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay -max $in_max -clock core_clock $data_inputs
+set_input_delay -min $in_min -clock core_clock $data_inputs
+set_output_delay -max $out_max -clock core_clock $data_outputs
+set_output_delay -min $out_min -clock core_clock $data_outputs
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 $data_outputs
+
+# RESET AND TEST MODE
+# i_rst_n and i_test_mode are ordinary inputs, so they carry the budgets above.
+# Their nets reach every register and stay unbuffered until placement repairs
+# them. Reports taken before placement set MTH_PRE_PLACE, which leaves their
+# paths out and times the data pins only.
+if {[info exists ::env(MTH_PRE_PLACE)]} {
+  set slow_ports [get_ports -quiet {i_rst_n i_test_mode}]
+  if {[llength $slow_ports] > 0} {
+    set_false_path -from $slow_ports
+  }
+}

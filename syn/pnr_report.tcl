@@ -1,0 +1,73 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] report_util.tcl]
+
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { [file exists $spef] } {
+  read_spef $spef
+} else {
+  estimate_parasitics -global_routing
+}
+
+set out [open $::env(MTH_SUMMARY) w]
+puts $out "Layout of $::env(DESIGN_NAME), build $::env(MTH_BUILD), ASAP7, 320 MHz"
+puts $out ""
+mth_report_cells $out
+set failures {}
+
+# ROUTING
+set block [ord::get_db_block]
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+set drc 0
+if { [file exists $drc_file] } {
+  set fh [open $drc_file r]
+  set drc [regexp -all -line {^violation type} [read $fh]]
+  close $fh
+}
+puts $out "Unrouted nets: $unrouted"
+puts $out "Router DRC violations: $drc"
+if { $unrouted > 0 } { lappend failures "unrouted nets" }
+if { $drc > 0 } { lappend failures "router DRC" }
+puts $out ""
+
+# TIMING
+foreach corner {WC BC} {
+  foreach {kind delay} {setup max hold min} {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
+    if { [llength $paths] == 0 } {
+      puts $out "Worst $kind slack at $corner: no path"
+      continue
+    }
+    set slack [get_property [lindex $paths 0] slack]
+    puts $out [format "Worst %s slack at %s: %.1f ps" $kind $corner $slack]
+    if { $slack < 0 } { lappend failures "$kind at $corner" }
+  }
+}
+puts $out ""
+mth_report_setup $out WC 10 0
+
+if { [llength $failures] == 0 } {
+  puts $out "Result: pass"
+} else {
+  puts $out "Result: fail ([join $failures {, }])"
+}
+close $out
+
+report_checks -path_delay max -corner WC -group_path_count 5 \
+  -fields {fanout cap slew} -digits 1 > $::env(REPORTS_DIR)/pnr_worst_setup.rpt
+report_checks -path_delay min -corner BC -group_path_count 5 \
+  -fields {fanout cap slew} -digits 1 > $::env(REPORTS_DIR)/pnr_worst_hold.rpt
+
+if { [llength $failures] > 0 } {
+  exit 1
+}
