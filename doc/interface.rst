@@ -33,6 +33,7 @@ i_pwdata           in   32           APB4 write data
 i_pstrb            in   4            APB4 write strobes
 i_pprot            in   3            APB4, ignored
 o_prdata           out  32           APB4 read data, zero outside a read access phase
+                                     and not defined in reset
 o_pready           out  1            equals ``i_rst_n``, so no access completes in reset
 o_pslverr          out  1            unmapped address or a reserved mode
 o_irq              out  1            level interrupt

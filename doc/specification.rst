@@ -116,7 +116,10 @@ The second-order term is subtracted. The differentiator does not use the
 centre sample, so xd and x2 estimate the derivatives at the nominal instant
 nT, not at the skewed instant nT + Δt. Expanding x = s(nT + Δt) about nT then
 gives s(nT) ≈ x − Δt·x' − ½Δt²·x''. The form x − Δt·x' + ½Δt²·x'' holds only
-for derivatives taken at the skewed instant. On the five-tone set with
+for derivatives taken at the skewed instant, which is the case when every
+channel carries the same Δt. The subtracted term then leaves Δt²·x''. With
+channel 1 as the reference at Δt = 0 that case does not arise in calibration,
+but it does after a factory load of equal skews. On the five-tone set with
 digital correction alone, the double-precision model of the algorithm
 (``dv/scripts/double_model.py --five-tone``, 250 blocks) settles at a largest
 residual of 2.4·10⁻³ T with the added term, 1.5·10⁻³ T with no term

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import fcntl
 import hashlib
+import importlib.util
 import os
 import re
 import subprocess
@@ -14,6 +16,11 @@ DV = ROOT / "dv"
 BUILD = ROOT / "build" / "dv"
 CASES = DV / "tests" / "cases"
 KNOWN = DV / "tests" / "known_failures.txt"
+UNIT_RUNNER = DV / "unit" / "run_unit.py"
+
+# Unit configurations of the ci suite: every xcorr_solve one and one deriv
+# configuration per LANES, each matching the differentiator of a ci build.
+UNIT_CI_DERIV = ("deriv_l8_w18_s0_t31", "deriv_l16_w21_s3_t23", "deriv_l32_w18_s0_t31")
 
 # Variants without a source list of their own use rtl/mth.f with -G options.
 EXPLICIT = {
@@ -45,6 +52,11 @@ VERILATOR_FLAGS = [
 ]
 
 
+def shown(path):
+    """Path for a message, relative to the repository when it is inside."""
+    return path.relative_to(ROOT) if ROOT in path.parents else path
+
+
 def variant_args(name):
     """Source-list arguments and parameters of a build variant."""
     if name in EXPLICIT:
@@ -54,7 +66,7 @@ def variant_args(name):
         return args, params, [ROOT / "rtl" / "mth.f"]
     flist = ROOT / "rtl" / f"mth_{name}.f"
     if not flist.exists():
-        raise RuntimeError(f"no source list {flist.relative_to(ROOT)}")
+        raise RuntimeError(f"no source list {shown(flist)}")
     params = {}
     for m in re.finditer(r"^-G(\w+)=(\d+)", flist.read_text(), re.M):
         params[m.group(1)] = int(m.group(2))
@@ -96,15 +108,24 @@ def build_variant(name):
     for f in rtl_sources(flists) + flists + TB_SOURCES + TB_HEADERS:
         if f.exists():
             digest.update(f.read_bytes())
-    stamp = out / "stamp"
-    if binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest():
-        return binary, None
-    log = out / "build.log"
-    with open(log, "w") as fh:
-        rc = subprocess.run(cmd, cwd=out, stdout=fh, stderr=subprocess.STDOUT).returncode
-    if rc != 0 or not binary.exists():
-        return None, f"build failed, see {log.relative_to(ROOT)}"
-    stamp.write_text(digest.hexdigest())
+
+    # Two runners building the same folder overwrite each other's precompiled
+    # header and crash the compiler, so a build holds the folder's lock.
+    with open(out / "lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = out / "stamp"
+        if binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest():
+            return binary, None
+        stamp.unlink(missing_ok=True)
+        # A precompiled header left by an interrupted build crashes the compiler
+        for header in out.glob("*.gch"):
+            header.unlink()
+        log = out / "build.log"
+        with open(log, "w") as fh:
+            rc = subprocess.run(cmd, cwd=out, stdout=fh, stderr=subprocess.STDOUT).returncode
+        if rc != 0 or not binary.exists():
+            return None, f"build failed, see {shown(log)}"
+        stamp.write_text(digest.hexdigest())
     return binary, None
 
 
@@ -129,6 +150,46 @@ def model_check():
         return True, f"{time.monotonic() - start:.1f} s", ""
     fails = [l for l in lines if l.startswith("FAIL")]
     return False, fails[0] if fails else f"exit status {res.returncode}", ""
+
+
+def unit_configs(suite):
+    """Names of the unit configurations of a suite, or an error text."""
+    try:
+        spec = importlib.util.spec_from_file_location("run_unit", UNIT_RUNNER)
+        module = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(module)
+        names = [c["name"] for c in module.CONFIGS]
+    except Exception as e:  # any fault of the unit runner is a failure
+        return None, f"cannot read the unit configurations: {e}"
+    if suite == "full":
+        return names, None
+    chosen = [n for n in names if n.startswith("xcorr_solve")]
+    missing = [n for n in UNIT_CI_DERIV if n not in names]
+    if missing or not chosen:
+        return None, "unit configurations missing: " + " ".join(missing or ["xcorr_solve"])
+    return chosen + list(UNIT_CI_DERIV), None
+
+
+def run_unit(name, wall_limit):
+    """Builds and runs one unit configuration with the unit runner."""
+    log = BUILD / "out" / f"unit_{name}.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    cmd = [sys.executable, str(UNIT_RUNNER), "--build", str(BUILD / "unit"), "--only", name,
+           "--workers", "1"]
+    start = time.monotonic()
+    try:
+        res = subprocess.run(cmd, capture_output=True, text=True, timeout=wall_limit)
+    except subprocess.TimeoutExpired:
+        return False, f"no result within {wall_limit} s", ""
+    log.write_text(res.stdout + res.stderr)
+    ran = [l.split() for l in res.stdout.splitlines() if l.split()[:1] in (["pass"], ["FAIL"])]
+    elapsed = f"{time.monotonic() - start:.1f} s"
+    if len(ran) != 1 or ran[0][1] != name:
+        return False, f"the unit runner did not run exactly {name} (log {shown(log)})", ""
+    if res.returncode == 0 and ran[0][0] == "pass":
+        return True, elapsed, ""
+    detail = " ".join(ran[0][4:]) if len(ran[0]) > 4 else f"exit status {res.returncode}"
+    return False, f"{detail} (log {shown(log)})", ""
 
 
 def read_case_header(path):
@@ -180,31 +241,48 @@ def run_case(name, path, binary, wall_limit):
         return True, elapsed, metrics
     if last.startswith("FAIL"):
         return False, last[5:].strip(), metrics
-    return False, f"exit status {res.returncode}, no result line (log {log.relative_to(ROOT)})", metrics
+    return False, f"exit status {res.returncode}, no result line (log {shown(log)})", metrics
 
 
 def main():
+    global BUILD
     ap = argparse.ArgumentParser(description="Build and run the top-level tests")
     ap.add_argument("tests", nargs="*", help="test names, all of the suite when empty")
     ap.add_argument("--suite", choices=("ci", "full"), default="ci")
     ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 4)
     ap.add_argument("--wall-limit", type=int, default=900, help="seconds per test")
+    ap.add_argument("--cases", type=Path, default=CASES, help="folder of the case files")
+    ap.add_argument("--build", type=Path, default=BUILD, help="folder for builds and logs")
     args = ap.parse_args()
+    BUILD = args.build.resolve()
+    case_dir = args.cases.resolve()
+    if not case_dir.is_dir():
+        print(f"no case folder {args.cases}")
+        print("0 passed, 1 failed")
+        return 1
 
     cases = {}
+    units = []
     failures = {}
     if args.tests:
         for name in args.tests:
-            path = CASES / f"{name}.case"
-            if path.exists():
+            path = case_dir / f"{name}.case"
+            if name.startswith("unit_"):
+                units.append(name[len("unit_"):])
+            elif path.exists():
                 cases[name] = path
-            else:
+            elif name != "model_check":
                 failures[name] = "no case file"
     else:
-        for path in sorted(CASES.glob("*.case")):
+        for path in sorted(case_dir.glob("*.case")):
             _, suite = read_case_header(path)
             if args.suite == "full" or suite == "ci":
                 cases[path.stem] = path
+        if args.cases.resolve() == CASES.resolve():
+            units, err = unit_configs(args.suite)
+            if err:
+                units = []
+                failures["unit"] = err
 
     variants = {}
     for name, path in cases.items():
@@ -232,7 +310,9 @@ def main():
         futures = {}
         if not args.tests or "model_check" in args.tests:
             futures[pool.submit(model_check)] = "model_check"
-            failures.pop("model_check", None)
+        # Unit builds first, because they take longest
+        for unit in units:
+            futures[pool.submit(run_unit, unit, args.wall_limit)] = f"unit_{unit}"
         for v, names in variants.items():
             if v not in binaries:
                 continue

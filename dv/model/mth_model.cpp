@@ -179,7 +179,7 @@ uint32_t TopModel::c2_of(int32_t dt) {
 
 int32_t TopModel::skew(int32_t lvl, int32_t dt, uint32_t c2, int32_t xd, int32_t x2, bool* sat) {
   const int64_t sum = int64_t{lvl} * (int64_t{1} << 19) - int64_t{dt} * xd +
-                      floor_shift(int64_t{c2} * x2, 2);
+                      floor_shift(-(int64_t{c2} * x2), 2);
   const int64_t v = floor_shift(sum + (int64_t{1} << 18), 19);
   const int64_t s = sat_bits(v, 16);
   *sat = s != v;
@@ -265,8 +265,10 @@ void TopModel::form_aligned(int64_t time) {
       a.tag[s] = tag[s];
     }
     const ChannelSet& cs = a.set[s / b_.m]->ch[s % b_.m];
+    const bool identity = cfg.mode == kBypass;
     bool sat = false;
-    a.lvl[s] = level(valid ? raw[s] : 0, cs.offset, cs.gain, &sat);
+    a.lvl[s] = level(valid ? raw[s] : 0, identity ? 0 : cs.offset, identity ? kGainOne : cs.gain,
+                     &sat);
     a.lvl_sat[s] = sat;
   }
   stream_.push_back(std::move(a));
@@ -312,8 +314,9 @@ void TopModel::finish_cycle(Aligned& a) {
     const CoefSet& set = *a.set[s / b_.m];
     const ChannelSet& cs = set.ch[s % b_.m];
     const int32_t x2 = (b_.deriv2 && set.x2en) ? a.x2[s] : 0;
+    const bool identity = a.side.bypass;
     bool sat = false;
-    y[s] = skew(a.lvl[s], cs.dt, cs.c2, a.xd[s], x2, &sat);
+    y[s] = skew(a.lvl[s], identity ? 0 : cs.dt, identity ? 0 : cs.c2, a.xd[s], x2, &sat);
     flag[s] = a.tag[s] | a.lvl_sat[s] | (sat ? 1 : 0);
   }
 
@@ -329,8 +332,8 @@ void TopModel::finish_cycle(Aligned& a) {
   o.ovr.assign(lanes, 0);
   if (o.valid) {
     for (int s = 0; s < lanes; ++s) {
-      o.data[s] = a.side.bypass ? a.xs[s] : y[s];
-      o.ovr[s] = a.side.bypass ? a.tag[s] : flag[s];
+      o.data[s] = y[s];
+      o.ovr[s] = flag[s];
     }
   }
   out_[a.time + b_.latency() - 2] = std::move(o);
@@ -340,7 +343,7 @@ void TopModel::finish_cycle(Aligned& a) {
 
 bool TopModel::mapped(uint32_t addr) const {
   addr &= 0xFFCu;
-  if (addr <= kIrqEn) return true;
+  if (addr < kResult) return true;  // the reserved range is mapped
   if (addr >= kResult && addr < kResult + 8u * b_.m) return true;
   if (addr >= kResultCnt && addr < kResultCnt + 4u * b_.m) return true;
   if (addr >= kFact && addr < kFact + 16u * b_.m) return true;
@@ -363,7 +366,7 @@ uint32_t TopModel::read_reg(uint32_t addr) const {
       return kIdValue;
     case kBuild:
       return uint32_t(m) | uint32_t(b_.in_w) << 8 | uint32_t(b_.taps) << 16 |
-             uint32_t(b_.deriv2) << 24;
+             uint32_t(b_.deriv2) << 24 | uint32_t(b_.dly_max()) << 26;
     case kCtrl:
       return uint32_t(ctrl_mode_);
     case kCmd:
@@ -449,14 +452,16 @@ void TopModel::write_reg(uint32_t addr, uint32_t data, uint32_t strb, uint32_t* 
       return;
     }
     case kAlign:
-      if (strb & 1) shadow_.rot = data & 31;
+      if (strb & 1) shadow_.rot = static_cast<int>(data & 31) % b_.lanes();
       return;
     case kLaneDly0:
     case kLaneDly1: {
       const int base = addr == kLaneDly0 ? 0 : 16;
       const uint32_t v = merge_bytes(read_reg(addr), data, strb);
       for (int l = 0; l < 16; ++l) {
-        if (base + l < b_.lanes()) shadow_.dly[base + l] = (v >> (2 * l)) & 3;
+        if (base + l < b_.lanes()) {
+          shadow_.dly[base + l] = std::min(b_.dly_max(), static_cast<int>((v >> (2 * l)) & 3));
+        }
       }
       return;
     }

@@ -2,6 +2,7 @@
 #ifndef MTH_MODEL_H
 #define MTH_MODEL_H
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <map>
@@ -25,6 +26,7 @@ struct Build {
   int nb() const { return (half() + lanes() - 1) / lanes(); }
   int latency() const { return 2 + 3 + (nb() + 4) * (1 + deriv2) + 4 + 1; }
   int clean_reach() const { return nb() * (1 + deriv2); }
+  int dly_max() const { return std::min(3, 24 - latency()); }
 };
 
 // PORTS

@@ -79,6 +79,12 @@ int Plant::trim_at(int ch, int64_t frame) const {
   return code;
 }
 
+std::vector<int64_t> Plant::trim_frames() const {
+  std::vector<int64_t> frames;
+  for (const TrimChange& c : trims_) frames.push_back(c.frame);
+  return frames;
+}
+
 bool Plant::observe_trim(int64_t t, const std::vector<int>& codes) {
   if (!trim_on_ || codes == last_codes_) return true;
   last_codes_ = codes;

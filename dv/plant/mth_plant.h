@@ -46,6 +46,8 @@ class Plant {
   // Trim code in force for channel ch (0-based) on aggregate frame f.
   int trim_at(int ch, int64_t frame) const;
   double inl(int code) const;
+  // Frames on which the trim DAC model applied a new code.
+  std::vector<int64_t> trim_frames() const;
 
   const std::vector<Tone>& tones() const { return tones_; }
   int rot() const { return rot_; }

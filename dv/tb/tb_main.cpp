@@ -62,9 +62,8 @@ double parse_real(const std::string& s) {
 
 class Harness {
  public:
-  Harness(const std::string& root, const std::string& out, uint64_t seed, bool strict_reset)
-      : root_(root), out_(out), model_(build()), plant_(MTH_M, MTH_IN_W, seed), rng_(seed),
-        strict_reset_(strict_reset) {
+  Harness(const std::string& root, const std::string& out, uint64_t seed)
+      : root_(root), out_(out), model_(build()), plant_(MTH_M, MTH_IN_W, seed), rng_(seed) {
     ctx_ = std::make_unique<VerilatedContext>();
     ctx_->randReset(2);
     ctx_->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
@@ -129,7 +128,7 @@ class Harness {
     reset_run_ = in.rst_n ? 0 : reset_run_ + 1;
     if (in.rst_n && first_high_ < 0 && reset_seen_) first_high_ = t_;
     const PortOut exp = model_.outputs(in);
-    if (in.rst_n || reset_run_ > 1 || strict_reset_) compare(in, exp);
+    compare(in, exp, !in.rst_n && reset_run_ == 1);
     seen_valid_ = dut_->o_valid;
     seen_prdata_ = dut_->o_prdata;
     seen_pslverr_ = dut_->o_pslverr;
@@ -203,6 +202,8 @@ class Harness {
         addr = 0x080 + static_cast<uint32_t>(rng_() % (0x100 + 4 * (m + 1) - 0x80)) / 4 * 4;
       } else if (pick < 13) {
         addr = 0x400 + static_cast<uint32_t>(rng_() % 0xC00) / 4 * 4;
+      } else if (pick < 14) {
+        addr = 0x030 + static_cast<uint32_t>(rng_() % 0x50) / 4 * 4;
       } else {
         addr = static_cast<uint32_t>(rng_() % 12) * 4;
         if (addr == 0x004) addr = 0x010;
@@ -213,15 +214,11 @@ class Harness {
       uint32_t strb = (rng_() % 3) ? 0xF : static_cast<uint32_t>(rng_() & 0xF);
       const uint32_t word = addr & 0xFFC;
       if (word == 0x008) {
-        // Estimation modes only with the estimator model, reserved modes
-        // only with the mode byte strobed. Bypass is left out because the
-        // level stage next to a bypass boundary is tested on its own.
-        static const uint32_t modes[] = {0, 4, 4, 5, 6, 2, 3};
-        uint32_t mode = modes[rng_() % (with_estimator ? 7 : 5)];
-        if (!(strb & 1) && mode > 4) mode = 4;
+        // Estimation modes only with the estimator model
+        static const uint32_t modes[] = {0, 1, 4, 4, 5, 7, 2, 3};
+        const uint32_t mode = modes[rng_() % (with_estimator ? 8 : 6)];
         data = (data & ~7u) | mode;
       }
-      if (word == 0x01C) data = (data & ~31u) | static_cast<uint32_t>(rng_() % b_.lanes());
       if (word == 0x00C && rng_() % 2) data &= ~7u;
       bool err = false;
       apb(write, addr, data, strb, &err);
@@ -234,8 +231,13 @@ class Harness {
   void check_ideal(double tol, bool on) {
     chk_ideal_ = on;
     ideal_tol_ = tol;
-    if (on) ideal_max_ = 0.0;
-    else std::printf("METRIC ideal_max_error %.2f\n", ideal_max_);
+    if (on) {
+      ideal_max_ = 0.0;
+      ideal_skipped_ = 0;
+    } else {
+      std::printf("METRIC ideal_max_error %.2f\n", ideal_max_);
+      std::printf("METRIC ideal_skipped %lld\n", static_cast<long long>(ideal_skipped_));
+    }
   }
 
   void check_latency() {
@@ -260,7 +262,9 @@ class Harness {
     if (seen != v) throw Failure(fmt("o_trim_code channel %d expected %d seen %d", ch, v, seen));
   }
 
-  void sfdr(int n, double low, double high, const std::string& name) {
+  // SFDR or SNDR of a recorded stretch of output, as spectrum.py measures it
+  void spectrum(const std::string& figure, int n, double low, double high,
+                const std::string& name) {
     record_.clear();
     recording_ = true;
     while (static_cast<int>(record_.size()) < n) cycle();
@@ -281,16 +285,18 @@ class Harness {
     if (!p) throw Failure("cannot run spectrum.py");
     char line[512];
     double value = NAN;
+    const std::string key = figure == "sfdr" ? "SFDR %lf" : "SNDR %lf";
     while (std::fgets(line, sizeof line, p)) {
       std::printf("%s", line);
       double v;
-      if (std::sscanf(line, "SFDR %lf", &v) == 1) value = v;
+      if (std::sscanf(line, key.c_str(), &v) == 1) value = v;
     }
     const int rc = pclose(p);
     if (rc != 0 || std::isnan(value)) throw Failure("spectrum.py failed");
-    std::printf("METRIC sfdr_db %.2f\n", value);
+    std::printf("METRIC %s_db %.2f\n", figure.c_str(), value);
     if (value < low || value > high) {
-      throw Failure(fmt("SFDR %.2f dB outside %.2f to %.2f dB", value, low, high));
+      throw Failure(fmt("%s %.2f dB outside %.2f to %.2f dB", figure == "sfdr" ? "SFDR" : "SNDR",
+                        value, low, high));
     }
   }
 
@@ -300,6 +306,18 @@ class Harness {
       throw Failure(fmt("cycle %lld: RTL assertion or $stop, see the log above",
                         static_cast<long long>(t_)));
     }
+  }
+
+  // A sample whose x' and x'' reach across an analog trim change mixes
+  // instants from both codes, so no bound on its distance to the ideal
+  // sample holds. The model comparison still covers it.
+  bool spans_trim_change(int64_t n) const {
+    const int64_t reach = int64_t{b_.half()} * (1 + b_.deriv2);
+    for (const int64_t frame : plant_.trim_frames()) {
+      const int64_t first = frame * b_.m;
+      if (n >= first - reach && n < first + reach) return true;
+    }
+    return false;
   }
 
   // Aligned cycle offset and lane of the plant sample on every output lane
@@ -331,9 +349,27 @@ class Harness {
                       model_.block_mode()));
   }
 
-  void compare(const PortIn& in, const PortOut& e) {
-    const int lanes = b_.lanes();
+  // The registered outputs may still show their old values in the first
+  // cycle of a reset pulse, because they clear at its first rising edge.
+  void compare(const PortIn& in, const PortOut& e, bool first_reset_cycle) {
     if (dut_->o_pready != e.pready) mismatch("o_pready", -1, e.pready, dut_->o_pready);
+    if (!first_reset_cycle) compare_registered(e);
+    const bool access = in.rst_n && in.psel && in.penable;
+    if (access) {
+      if (dut_->o_pslverr != e.pslverr) {
+        mismatch(fmt("o_pslverr at 0x%03x", in.paddr).c_str(), -1, e.pslverr, dut_->o_pslverr);
+      }
+      if (!in.pwrite && dut_->o_prdata != e.prdata) {
+        mismatch(fmt("o_prdata at 0x%03x", in.paddr).c_str(), -1, e.prdata, dut_->o_prdata);
+      }
+    }
+    if (!(access && !in.pwrite) && dut_->o_prdata != 0) {
+      mismatch("o_prdata outside a read access", -1, 0, dut_->o_prdata);
+    }
+  }
+
+  void compare_registered(const PortOut& e) {
+    const int lanes = b_.lanes();
     if (dut_->o_valid != e.valid) {
       hint_ = ", lanes carry " + lane_origins();
       mismatch("o_valid", -1, e.valid, dut_->o_valid);
@@ -365,19 +401,6 @@ class Harness {
       if (v != e.trim[c]) mismatch("o_trim_code channel", c + 1, e.trim[c], v);
     }
     if (dut_->o_irq != e.irq) mismatch("o_irq", -1, e.irq, dut_->o_irq);
-    const bool access = in.rst_n && in.psel && in.penable;
-    if (access) {
-      if (dut_->o_pslverr != e.pslverr) {
-        mismatch(fmt("o_pslverr at 0x%03x", in.paddr).c_str(), -1, e.pslverr, dut_->o_pslverr);
-      }
-      // Read data of an erroring access is not defined
-      if (!in.pwrite && !e.pslverr && dut_->o_prdata != e.prdata) {
-        mismatch(fmt("o_prdata at 0x%03x", in.paddr).c_str(), -1, e.prdata, dut_->o_prdata);
-      }
-    }
-    if (!(access && !in.pwrite) && dut_->o_prdata != 0) {
-      mismatch("o_prdata outside a read access", -1, 0, dut_->o_prdata);
-    }
   }
 
   void checks() {
@@ -401,7 +424,9 @@ class Harness {
                             (long long)t_, s, (long long)want, tag, (long long)d, o));
         }
       }
-      if (chk_ideal_) {
+      if (chk_ideal_ && spans_trim_change(int64_t{lanes} * k + s)) {
+        ++ideal_skipped_;
+      } else if (chk_ideal_) {
         const double want = plant_.ideal(int64_t{lanes} * k + s) * 32768.0;
         const double err = std::fabs(static_cast<double>(d) - want);
         if (err > ideal_max_) ideal_max_ = err;
@@ -426,7 +451,6 @@ class Harness {
   mth::TopModel model_;
   mth::Plant plant_;
   std::mt19937_64 rng_;
-  bool strict_reset_;
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vmth_top> dut_;
   PortIn apb_;
@@ -445,6 +469,7 @@ class Harness {
   bool chk_ideal_ = false;
   double ideal_tol_ = 0.0;
   double ideal_max_ = 0.0;
+  int64_t ideal_skipped_ = 0;
   bool recording_ = false;
   std::vector<int32_t> record_;
   std::string hint_;
@@ -501,7 +526,6 @@ int run_case(const std::string& path, const std::string& root, const std::string
   // Header
   int64_t seed = -1;
   int64_t timeout = 200000;
-  bool strict = false;
   bool needs_est = false;
   std::string variant;
   size_t i = 0;
@@ -511,14 +535,13 @@ int run_case(const std::string& path, const std::string& root, const std::string
     else if (w[0] == "suite" && w.size() == 2) continue;
     else if (w[0] == "seed" && w.size() == 2) seed = parse_int(w[1]);
     else if (w[0] == "timeout" && w.size() == 2) timeout = parse_int(w[1]);
-    else if (w[0] == "strict_reset" && w.size() == 1) strict = true;
     else if (w[0] == "needs" && w.size() == 2 && w[1] == "estimator") needs_est = true;
     else break;
   }
   if (seed < 0) throw Failure("case has no seed");
   if (variant != MTH_VARIANT) throw Failure("case is for build '" + variant + "'");
 
-  Harness h(root, out, static_cast<uint64_t>(seed), strict);
+  Harness h(root, out, static_cast<uint64_t>(seed));
   h.set_timeout(timeout);
   mth::Plant& p = h.plant();
 
@@ -634,9 +657,10 @@ int run_case(const std::string& path, const std::string& root, const std::string
         h.check_ideal(parse_real(w[1]), w[2] == "on");
       } else if (c == "check_latency") {
         h.check_latency();
-      } else if (c == "sfdr") {
+      } else if (c == "sfdr" || c == "sndr") {
         need(4, 4);
-        h.sfdr(static_cast<int>(parse_int(w[1])), parse_real(w[2]), parse_real(w[3]), name);
+        h.spectrum(c, static_cast<int>(parse_int(w[1])), parse_real(w[2]), parse_real(w[3]),
+                   name);
       } else if (c == "expect_trim") {
         need(3, 3);
         h.expect_trim(ch(w[1]) + 1, static_cast<int>(parse_int(w[2])));
