@@ -281,6 +281,12 @@ module mth_top
   a_data_idle :
   assert property (disable iff (!i_rst_n) !o_valid |-> (o_data == '0) && (o_ovr == '0));
 
+  // The x'' stage holds still while its gate is closed.
+  if (DERIV2) begin : g_x2_gate_check
+    a_x2_gated :
+    assert property (i_rst_n && !i_test_mode && !x2_busy |=> $stable(deriv_x2));
+  end
+
   // Registered outputs are cleared from the first edge of a reset on. The
   // sequence form avoids $past, which has no defined value at the first edge.
   a_reset_outputs :

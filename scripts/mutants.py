@@ -2,6 +2,7 @@
 """Draw the mutants of dv/mutants/mutants.tsv and run them on copies of the repository."""
 
 import argparse
+import concurrent.futures
 import re
 import shutil
 import subprocess
@@ -29,6 +30,7 @@ UNITS = [
     "mth_clk_gate",
 ]
 TIMEOUT_S = 1800
+JOBS = 3
 
 # Control logic: a line that names state, a counter, an enable or a flag.
 CONTROL_WORDS = {
@@ -285,8 +287,10 @@ def test_command(test, copy):
         return [sys.executable, str(copy / "dv" / "unit" / "run_unit.py"), "--only", name,
                 "--workers", "1", "--build", str(copy / "build" / "unit")]
     if runner == "tests":
-        return [sys.executable, str(copy / "dv" / "run_tests.py"), name,
-                "--wall-limit", str(TIMEOUT_S)]
+        return [sys.executable, str(copy / "dv" / "run_tests.py"), name, "-j", "2",
+                "--wall-limit", str(TIMEOUT_S), "--build", str(copy / "build" / "dv")]
+    if runner == "proof":
+        return ["sby", "-f", "-d", str(copy / "build" / "proof"), str(copy / name)]
     return None
 
 
@@ -303,15 +307,19 @@ def make_copy(name):
             shutil.copytree(part, copy / part.name)
         else:
             shutil.copy2(part, copy / part.name)
+    # A known failure passes the suite whatever it sees, so the copy has none.
+    known = copy / "dv" / "tests" / "known_failures.txt"
+    if known.exists():
+        known.write_text("")
     return copy
 
 
 def run_test(test, copy):
-    """Outcome of one test on a copy: pass, fail, no-build, timeout, known-fail or no-test."""
+    """Outcome of one test on a copy: pass, fail, no-build, timeout or no-test."""
     command = test_command(test, copy)
     if command is None:
         return "no-test", f"no runner for '{test}'"
-    log = copy / "mutant.log"
+    log = copy / ("test_" + re.sub(r"\W", "_", test) + ".log")
     try:
         result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
                                 timeout=TIMEOUT_S + 600)
@@ -321,20 +329,19 @@ def run_test(test, copy):
     log.write_text(" ".join(command) + "\n" + output)
     if re.search(r"build failed", output):
         return "no-build", "the test did not build"
-    if re.search(r"no result within", output):
+    if re.search(r"no result within|DONE \(TIMEOUT", output):
         return "timeout", f"over {TIMEOUT_S} s"
-    # A test on the known-failure list passes the suite whatever it sees.
-    if re.search(r"^KNOWN ", output, re.M):
-        return "known-fail", "the test is a known failure"
     if result.returncode != 0:
-        return "fail", output.strip().splitlines()[-1] if output.strip() else ""
+        failed = [line for line in output.splitlines() if line.startswith(("FAIL", "fail"))]
+        return "fail", (failed or output.strip().splitlines() or [""])[-1][:160]
     return "pass", ""
 
 
 def run_one(row):
     copy = make_copy(row["id"])
     target = copy / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
+    text = target.read_text()
+    lines = text.splitlines(keepends=True)
     index = locate(row, lines)
     if index is None:
         return "gone", "line not found"
@@ -348,6 +355,14 @@ def run_one(row):
     if built.returncode != 0:
         (copy / "mutant.log").write_text(built.stdout + built.stderr)
         return "no-build", "lint of the mutated copy failed"
+
+    # A proof compares the mutated module with the unchanged one, renamed.
+    if row["test"].startswith("proof:"):
+        gold = copy / "build" / "gold" / target.name
+        gold.parent.mkdir(parents=True, exist_ok=True)
+        gold.write_text(re.sub(r"^module\s+(\w+)", r"module \1_gold", text, count=1, flags=re.M))
+        outcome, note = run_test(row["test"], copy)
+        return {"fail": "differs", "pass": "proved"}.get(outcome, outcome), note
 
     outcome, note = run_test(row["test"], copy)
     return {"fail": "killed", "pass": "survived"}.get(outcome, outcome), note
@@ -367,33 +382,58 @@ def run(args):
     rows = [r for r in rows if r["unit"] in units and (not args.only or r["id"] in args.only)]
     if not rows:
         print(f"no mutant for units: {' '.join(units) or 'none'}")
-        return 0
+        return 1
+    start = time.time()
 
     # BASELINE
     # A kill counts only when the same test passes on the unchanged RTL.
     baseline = {}
+    tests = sorted({r["test"] for r in rows if r["test"].startswith(("unit:", "tests:"))})
     copy = make_copy("baseline")
-    for test in sorted({r["test"] for r in rows}):
-        outcome, note = run_test(test, copy)
-        baseline[test] = outcome
-        print(f"baseline {test:36s} {outcome} {note}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_test, test, copy): test for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            outcome, note = future.result()
+            baseline[test] = outcome
+            print(f"baseline {test:36s} {outcome} {note}", flush=True)
 
     # MUTANTS
-    counts = {}
-    for row in rows:
-        start = time.time()
-        if baseline[row["test"]] != "pass":
+    def mutant(row):
+        begin = time.time()
+        if row["test"] == "waived":
+            outcome, note = "waived", "see the waivers"
+        elif row["test"] in baseline and baseline[row["test"]] != "pass":
             outcome, note = "bad-test", f"baseline {baseline[row['test']]}"
         else:
             outcome, note = run_one(row)
+        return outcome, note, time.time() - begin
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(mutant, row): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, note, seconds = future.result()
+            results[row["id"]] = outcome
+            print(f"{row['id']} {row['unit']:15s} {row['operator']:13s} {outcome:10s} "
+                  f"{seconds:6.1f} s  {note}", flush=True)
+
+    with open(BUILD / "results.tsv", "w") as out:
+        out.write("id\tunit\ttest\tresult\n")
+        for row in rows:
+            out.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{results[row['id']]}\n")
+
+    counts = {}
+    for outcome in results.values():
         counts[outcome] = counts.get(outcome, 0) + 1
-        print(f"{row['id']} {row['unit']:15s} {row['operator']:13s} {outcome:10s} "
-              f"{time.time() - start:6.1f} s  {note}", flush=True)
     print(" ".join(f"{k} {v}" for k, v in sorted(counts.items())))
-    # Every mutant must build, have a test and be killed.
-    killed = counts.get("killed", 0)
-    print(f"mutants: {killed} passed, {len(rows) - killed} failed")
-    return 0 if killed == len(rows) else 1
+    print(f"wall time {time.time() - start:.0f} s")
+
+    # A row passes when it is killed, proved equivalent or waived.
+    good = sum(counts.get(k, 0) for k in ("killed", "proved", "waived"))
+    print(f"mutants: {good} passed, {len(rows) - good} failed")
+    return 0 if good == len(rows) else 1
 
 
 def main():
@@ -405,6 +445,7 @@ def main():
     run_parser = sub.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--units", default="all", help="all, ci or a comma-separated list")
     run_parser.add_argument("--only", nargs="*", help="row ids")
+    run_parser.add_argument("-j", "--jobs", type=int, default=JOBS, help="mutants run at once")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
