@@ -29,76 +29,79 @@ First review
      - high
      - Drift is checked on the static skew Δt − 1024·code, which a move leaves
        unchanged.
-     - Not yet run (trim and guard not built): a track move inside a drift
-       window with the limit at one trim LSB.
+     - Not yet run (trim and guard not built): plan_drift_static_skew in the
+       test plan.
    * - An offset step of −(mean_m − mean_1)·2^−k_off grows a +2 LSB offset by
        12.5 % per block, because the level stage subtracts the offset.
      - high
      - The offset moves by +(mean_m − mean_1)·2^−k_off.
-     - Not yet run (gain and offset loops not built).
+     - Not yet run (gain and offset loops not built): plan_offset_convergence.
    * - Even-k critical-frequency detectors read channel means, so an offset
        pattern [0, +6, 0, −6] freezes every block and nothing adapts.
      - high
      - In the offset phase the even-k detectors do not freeze the offset loop.
        The plausibility rule of case 4 of the second review extends this.
-     - Not yet run (guard not built).
+     - Not yet run (guard not built): plan_offset_convergence.
    * - A factory load changed only the current set, so the next drift window
        rolled the bank back to zero forever.
      - high
      - A factory load and every entry into track write current, snapshot and
        window reference together.
-     - Not yet run (guard not built). The load itself is covered by the
-       factory-load tests.
+     - Not yet run (guard not built): plan_factory_load_track. The load
+       itself is checked by the hold_factory cases against the model.
    * - Above about 0.47 fs the differentiator gain falls, the loop settles at
        residual/G and the trim rule toggles a code forever.
      - high
      - A move that reverses the previous move is blocked until a hold-off,
        acquire, load or rollback.
-     - Not yet run (trim not built): sweep points 249/512 and 252/512.
+     - Not yet run (trim not built): plan_reverse_move.
    * - An 18-bit integrator rounds a five-tone step to zero below a 16 LSB
        residual, which caps SFDR near 84 dB.
      - high
      - The loop state is 24 bits and the skew stage gets the rounded 18-bit Δt.
-     - Per-block loop state compared with the bit-accurate model in the
-       estimator tests.
+     - The est_ cases, whose loop-state reads are compared with the model.
    * - A 23-tap differentiator leaves the five-tone set near −84 dB for one
        channel and −75 dB for three aligned channels.
      - high
      - The M = 4 target build uses 31 taps. The 23-tap figure is reported
        beside it.
-     - Five-tone convergence test on the M = 4 target build.
+     - est_five_tone_m4 (31 taps) and est_five_tone_m4_t23. Both miss
+       85 dB without the trim handoff, see the known issues.
    * - The M = 4 build is about 70,000 to 90,000 cells, past the 40,000-cell
        limit for one layout.
      - high
      - make pnr lays out the M = 4 target build unit by unit from one config
        and SDC.
-     - make synth and make pnr.
+     - make synth MTH_BUILD=m4 measured 237,939 cells, well past the plan's
+       estimate, so mth_correct and mth_deriv are past the limit themselves
+       and make pnr has sub-unit tops. Only some units were laid out.
    * - With a rotation, a one-cycle gap zeroes samples of two aligned cycles
        that were marked valid.
      - medium
      - o_valid means every sample of the cycle came from a valid input cycle.
-     - Gap test with nonzero rotation and lane delays against the model.
+     - gaps_default against the model.
    * - Off gated the block timer and changes waited for a boundary, so off
        could only be left through reset.
      - medium
      - In off the timer stands at a boundary every cycle, so a mode write
        applies two cycles later.
-     - Mode change out of off in the register tests.
+     - regs_collisions_default.
    * - A configuration committed at the boundary between blocks j and j+1
        reached block j's end work.
      - medium
      - The block-end work uses the configuration latched with the block
        (the previous-block copy in ingress).
-     - μ and L written mid-block, per-block d, R'ss and Δt against the model.
+     - est_config_boundary against the model.
    * - A gain residual δ biases the skew estimate by about δ·cot(ω)/ω.
      - medium
      - The gain carries 22 fractional bits.
-     - Not yet run (gain loop not built).
+     - Not yet run (gain loop not built): the sweep with plant gain
+       mismatch.
    * - N = M·Γ⁻¹ applied without the 1/M makes the M = 16 loop diverge.
      - low
      - The full scaling −(N·d)·2^(20 − k − log2 M)/R is specified.
-     - Γ⁻¹ test value for M = 4, N for M = 8 and 16, single-tone convergence
-       on the M = 8 and M = 16 builds.
+     - unit_xcorr_solve_m4, _m8 and _m16, est_single_tone_default and
+       est_single_tone_m16.
 
 Second review
 -------------
@@ -119,8 +122,8 @@ Second review
      - The track window accumulates group 0 in its first half and group 1 in
        its second half. The two halves are a quarter period apart at every
        odd multiple of fs/(4M), so the constant terms cancel.
-     - Track test at 32/512 on the M = 4 build (skew loop). The gain part is
-       not yet run.
+     - est_track_fs16_m4 (skew loop). The gain part is not yet run:
+       plan_gain_track_fs16.
    * - Whole-frame exclusion on overrange removes the phases where y(3) or
        y(4) peak but not their mirror images, so a clipping tone at zero skew
        biases d_1 and d_3 and the loop walks to a −53 dBc spur.
@@ -128,7 +131,7 @@ Second review
      - Each correlator has its own exclusion on y(m−1), y(m) and y(m+1), and
        R'ss on y(1) to y(3). The sets are symmetric, so zero skew gives zero
        d_m.
-     - Clipping tone at zero skew, Δt stays within the quantization bound.
+     - est_clip_zero_skew.
    * - A quiet input at start-up lets every phase end on zero steps or a
        timeout, so track starts uncalibrated and the drift limit then rolls
        back every real correction.
@@ -136,28 +139,27 @@ Second review
      - Only unfrozen blocks count towards settling and timeout. A timeout
        raises its flag and interrupt and stays in the phase. Track is entered
        only after all three loops have settled.
-     - Not yet run (power sequencing not built). The rule is in the
-       specification.
+     - Not yet run (power sequencing not built): plan_quiet_start.
    * - An offset pattern that appears after a long hold freezes every loop,
        offset included, through the even-k detectors, and nothing clears it.
      - high
      - In every phase the offset loop keeps running under an even-k detection
        while every channel-mean difference is below a programmed largest
        plausible offset error. Above it the offset loop freezes too.
-     - Not yet run (guard not built). The rule is in the specification.
+     - Not yet run (guard not built): plan_offset_plausible.
    * - After a rollback, a window that is half hold and half adaptation stays
        under the drift limit and becomes the snapshot, so the snapshot walks
        away one step per pair of windows.
      - high
      - The drift window restarts when a hold ends and counts only blocks that
        adapt. The snapshot is updated only after a full window of them.
-     - Not yet run (guard not built). The rule is in the specification.
+     - Not yet run (guard not built): plan_snapshot_after_hold.
    * - A synchronous reset does not reach registers behind a closed clock
        gate, so o_trim_code and the bank can keep old values after reset.
      - high
      - Every clock-gate enable is forced high while i_rst_n is low, so one
        reset cycle reaches every register.
-     - Reset while the x'' stage is gated, then the output against the model.
+     - reset_x2_gated_m4 against the model, and the a_x2_gated assertion.
 
 Review of the changed plan
 --------------------------
@@ -175,54 +177,54 @@ Review of the changed plan
      - high
      - Lane delays are clamped to DLY_MAX = min(3, 24 − LAT), which BUILD
        reports.
-     - Register tests that write a delay of 3 on the M = 4 build, and the
-       bypass latency tests with alignment.
+     - regs_dly_m4, bypass_dly3_m4 and bypass_align_m4.
    * - With per-correlator counts, channel 2 overrange in 60 % of the frames
        of an M = 8 block gives count ratios of 2.5, and a tone near 0.49 fs
        then has a loop eigenvalue of −1.46, so the skew loop diverges.
      - medium
      - The solver gives zero steps when the smallest count is below seven
        eighths of the largest, so the ratio stays within 8/7.
-     - Unit testbench of the correlators and solver (count balance cases).
+     - unit_xcorr_solve_m4, _m8 and _m16 (count balance cases).
    * - Bypass by identity coefficients made lvl of bypass cycles differ from
        the specification, so x' near a bypass-to-acquire boundary disagreed
        with the model by hundreds of LSBs.
      - medium
      - The specification defines offset 0 and gain 1.0 at the level stage and
        Δt = 0 at the skew stage for bypass cycles.
-     - Bypass-to-hold boundary test against the model.
+     - bypass_hold_boundary_default against the model.
    * - The cycle in which a factory load samples the FACT registers and the
        capture cycle were not given, so a FACT write in block cycle 318
        could be read either way.
      - medium
      - FACT is sampled in block cycle 318, and RB and IRQ_RAW.CAPT change at
        the end of cycle 319.
-     - Collision tests in the register suite.
+     - regs_collisions_default.
    * - Registered outputs still show traffic in the first cycle of a
        synchronous reset, which the interface text forbade.
      - medium
      - The interface states the outputs from the first reset edge on, and
        only o_pready follows i_rst_n directly.
-     - Reset tests and the reset assertion at the top level.
+     - reset_strict_default, reset_traffic_default and the a_reset_outputs
+       assertion.
    * - It was not stated whether a commit uses the TRIM_LAT and x'' enable of
        the ending or the new block.
      - medium
      - The commit frame, the x'' enable and load and capture belong to the
        new block. Only μ and the estimation attribute come from the block
        that ended.
-     - μ and L written mid-block against the model, commit frame tests.
+     - est_config_boundary and the commit_ cases against the model.
    * - The trim code direction was not stated, so the drift quantity could
        move on every move.
      - medium
      - A positive code delays sampling, a move of s codes changes Δt by
        +1024·s, and the static skew Δt − 1024·code is invariant.
-     - Not yet run (trim not built).
+     - Not yet run (trim not built): plan_drift_static_skew.
    * - Off was not carried per aligned cycle, so o_valid around a change into
        or out of off was undefined.
      - low
      - Aligned cycles of an off block are invalid, so o_valid follows the
        block's mode at the output latency.
-     - Mode change into and out of off against the model.
+     - regs_collisions_default and random_default against the model.
    * - At k = 15 a five-tone step rounds to zero below a residual of
        128 Δt LSBs, which leaves a spur near −75 dBc.
      - low
@@ -233,12 +235,12 @@ Review of the changed plan
        interface and the package.
      - low
      - BMODE resets to 1 (bypass) and X2EN is masked by DERIV2.
-     - Register reset test.
+     - regs_reset_default.
    * - Coefficients change on the commit frame, not at a block boundary.
      - low
      - The specification states that coefficients change only on the commit
        frame in the settle interval, which is the property proved.
-     - Formal proof of commit alignment at M = 4.
+     - make formal (commit alignment at M = 4).
    * - The x'' term was added as +½Δt²·x''. The differentiator skips the
        centre sample, so x' and x'' are derivatives at the nominal instant,
        and the added term doubles the channel's own second-order error

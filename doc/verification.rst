@@ -346,6 +346,44 @@ unit_CONFIGURATION               unit configurations        the unit testbenches
 
 Estimation tests are listed in the estimator verification note.
 
+Planned tests
+-------------
+
+These cases belong to units that are not built yet (the trim unit, the
+guard checks, the gain and offset loops and power sequencing). Each comes
+from a case of the design review and will be written when its unit lands.
+
+=============================  ==================================================
+Planned test                   Checks
+=============================  ==================================================
+plan_quiet_start               acquire on a silent input, then a 0.055 T skew
+                               arriving: frozen blocks do not count towards
+                               settling or timeout, a timeout stays in its
+                               phase, track starts only after all three loops
+                               settled, and the drift limit does not roll the
+                               correction back
+plan_offset_plausible          M = 8, an alternating ±40 LSB offset appearing
+                               after a long hold with a −40 dBFS tone: the
+                               offset loop keeps running under the even-k
+                               detection below the plausible-offset limit and
+                               freezes above it, in every phase
+plan_snapshot_after_hold       track with W = 16, a drift limit of 0.004 T and a
+                               false drift of 0.0003 T per block: the window
+                               restarts after the post-rollback hold, and the
+                               snapshot never takes a half-hold window
+plan_drift_static_skew         a track move inside a drift window with the
+                               limit at one trim LSB, with no rollback
+plan_factory_load_track        a factory load followed by track with a tight
+                               drift limit, with no rollback
+plan_reverse_move              sweep points 249/512 and 252/512 on the seeded
+                               skew sets, with no reverse move
+plan_gain_track_fs16           M = 4, track, tone at 32/512: the gain loop
+                               settles to the plant gains
+plan_offset_convergence        plant offsets on every channel, including
+                               [0, +6, 0, −6] LSB with a −40 dBFS tone, through
+                               all three phases
+=============================  ==================================================
+
 Open points
 -----------
 
