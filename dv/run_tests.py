@@ -27,6 +27,7 @@ EXPLICIT = {
     "m4_t15": {"M": 4, "IN_W": 12, "TAPS": 15, "DERIV2": 0},
     "m8_t27": {"M": 8, "IN_W": 13, "TAPS": 27, "DERIV2": 1},
     "m16_t19": {"M": 16, "IN_W": 14, "TAPS": 19, "DERIV2": 0},
+    "m4_t23": {"M": 4, "IN_W": 12, "TAPS": 23, "DERIV2": 1},
 }
 
 TB_SOURCES = [

@@ -185,9 +185,13 @@ def recip_entry(f):
     return ((1 << 21) + q) // (2 * q)
 
 
-def solve_bit(d, r, mu_k, m, n):
+def counts_unbalanced(counts):
+    return min(counts) < max(counts) - max(counts) // 8
+
+
+def solve_bit(d, r, counts, mu_k, m, n):
     steps = [0] * m
-    if r == 0:
+    if r == 0 or counts_unbalanced(counts):
         return steps
     mag = abs(r)
     e = mag.bit_length() - 1
@@ -206,8 +210,8 @@ def solve_bit(d, r, mu_k, m, n):
     return steps
 
 
-def solve_double(d, r, mu_k, m, n):
-    if r == 0:
+def solve_double(d, r, counts, mu_k, m, n):
+    if r == 0 or counts_unbalanced(counts):
         return [0.0] * m
     scale = 2.0 ** (26 - mu_k - math.log2(m))
     return [0.0] + [-float(np.dot(n[c - 2], d)) * scale / r for c in range(2, m + 1)]
@@ -238,7 +242,8 @@ def correct_bit(code, ovr_in, first, m, in_w, coef, dt, deriv2):
     channel = (np.arange(start, start + len(lvl_c)) % m).astype(np.int64)
     dt_lane = np.asarray(dt, dtype=np.int64)[channel]
     c2 = (dt_lane * dt_lane + (1 << 14)) >> 15
-    total = lvl_c * (1 << 19) - dt_lane * xd_c + ((c2 * x2) >> 2)
+    # The x'' term is subtracted and rounded up, so floor of the negated product
+    total = lvl_c * (1 << 19) - dt_lane * xd_c + ((-(c2 * x2)) >> 2)
     raw = (total + (1 << 18)) >> 19
     y = sat(raw, 16)
     bad = (raw != y) | ovr_in[2 * half : len(ovr_in) - 2 * half]
@@ -255,7 +260,7 @@ def correct_double(code, first, m, in_w, coef, dt_t, deriv2):
     start = first + 2 * half
     channel = np.arange(start, start + len(lvl_c)) % m
     dt_lane = np.asarray(dt_t)[channel]
-    return lvl_c - dt_lane * xd_c + 0.5 * dt_lane * dt_lane * x2
+    return lvl_c - dt_lane * xd_c - 0.5 * dt_lane * dt_lane * x2
 
 
 # BOUNDS
@@ -341,13 +346,13 @@ def run(args):
         y_win = y[offset : offset + frames * m + 1]
         good_win = good[offset : offset + frames * m + 1]
         d_bit, r_bit, counts = correlate(y_win, good_win, acc_mask, m, exact=False)
-        step_bit = solve_bit(d_bit, r_bit, args.mu_k, m, n)
+        step_bit = solve_bit(d_bit, r_bit, counts, args.mu_k, m, n)
 
         # Same dt, double arithmetic: the quantization difference of one block
         y_open = correct_double(code, first, m, args.in_w, coef, dt_t, args.deriv2)
         y_open_win = y_open[offset : offset + frames * m + 1]
         d_open, r_open, _ = correlate(y_open_win, good_win, acc_mask, m, exact=True)
-        step_open = solve_double(d_open, r_open, args.mu_k, m, n)
+        step_open = solve_double(d_open, r_open, counts, args.mu_k, m, n)
 
         e = sample_error_bound(coef, max(abs(v) for v in dt_t), x2_max)
         d_bound, r_bound = term_bounds(y_open_win, good_win, acc_mask, m, e)
@@ -367,8 +372,8 @@ def run(args):
         dt_double_t = [s / float(1 << 25) for s in state_double]
         y_closed = correct_double(code, first, m, args.in_w, coef, dt_double_t, args.deriv2)
         y_closed_win = y_closed[offset : offset + frames * m + 1]
-        d_closed, r_closed, _ = correlate(y_closed_win, good_win, acc_mask, m, exact=True)
-        step_closed = solve_double(d_closed, r_closed, args.mu_k, m, n)
+        d_closed, r_closed, counts_closed = correlate(y_closed_win, good_win, acc_mask, m, exact=True)
+        step_closed = solve_double(d_closed, r_closed, counts_closed, args.mu_k, m, n)
 
         state = [sat_int(s + st, STATE_W) for s, st in zip(state, step_bit)]
         state_double = [s + st for s, st in zip(state_double, step_closed)]

@@ -9,6 +9,10 @@ skipped.
   --write-ci      write the CI subset (every eighth k, four sets) as test cases
   --full          write the full grid (k = 1 to 252, 20 sets) under the build
                   folder and run it through the harness runner
+  --chain         run the bit-accurate chain of double_model.py as a closed loop
+                  on the CI subset and print each point's SNDR beside the RTL's
+                  pass limit
+  --k, --sets     restrict --full or --chain to some frequencies and sets
 
 The zero-skew reference comes from the bit-accurate chain of double_model.py on
 the plant formula, which is exact for a coherent record because the
@@ -17,7 +21,7 @@ quantization error of a k/512 tone repeats every 512 samples.
 
 import argparse
 import math
-import subprocess
+import os
 import sys
 from pathlib import Path
 
@@ -82,6 +86,26 @@ def zero_skew_sndr(k, coef):
     return sndr(y[:RECORD].astype(np.float64), [bin_index])
 
 
+def chain_sndr(k, set_name, coef, coefficients):
+    """SNDR of the bit-accurate chain after BLOCKS closed-loop blocks, with the final Δt."""
+    skew = skew_set(set_name)
+    args = argparse.Namespace(
+        m=M, in_w=IN_W, taps=TAPS, deriv2=1, llog=LLOG, mu_k=MU_K, mode="acquire", blocks=BLOCKS,
+        five_tone=False, freq=[k / BINS], phase=[0.0], amplitude=AMPLITUDE, skew=skew, noise=0.0,
+        seed=1, coefficients=coefficients, json=None,
+    )
+    # The double closed loop diverges above the differentiator's band and
+    # overflows. Only the bit-accurate rows are used here, so that is ignored.
+    with np.errstate(over="ignore", invalid="ignore"):
+        rows, _, _ = dm.run(args)
+    dt = [round(v * (1 << 19)) for v in rows[-1]["dt_bit"]]
+    count = RECORD + 8 * len(coef)
+    code, ovr = dm.plant(0, count, M, IN_W, [(k / BINS, AMPLITUDE, 0.0)], skew, 0.0, 1)
+    y, _, _, _ = dm.correct_bit(code, ovr, 0, M, IN_W, coef, dt, 1)
+    residual = max(abs(a - b) for a, b in zip(rows[-1]["dt_bit"], skew))
+    return sndr(y[:RECORD].astype(np.float64), [k * RECORD // BINS]), residual
+
+
 # CASE TEXT
 
 
@@ -131,34 +155,66 @@ def write_cases(folder, ks, sets, suite, coef, prefix):
     return names
 
 
+def run_cases(folder, build, names, jobs):
+    """Runs cases from folder through the harness runner, with its own build folder."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    import run_tests  # noqa: E402
+
+    sys.argv = ["run_tests.py", "-j", str(jobs), "--cases", str(folder), "--build", str(build)] + names
+    return run_tests.main()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--write-ci", action="store_true")
     parser.add_argument("--full", action="store_true")
+    parser.add_argument("--chain", action="store_true")
+    parser.add_argument("--k", type=int, nargs="*", help="frequencies of --full or --chain")
+    parser.add_argument("--sets", nargs="*", help="skew sets of --full or --chain")
     parser.add_argument("--coefficients", help="file with C_1..C_HALF instead of the document")
     parser.add_argument("--build", default=str(ROOT / "build" / "dv-est" / "sweep"))
-    parser.add_argument(
-        "--runner",
-        default="python3 {root}/dv/run_tests.py --cases {folder} {names}",
-        help="command that runs cases from a folder and prints one line per test",
-    )
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 4)
     args = parser.parse_args()
-    if not (args.write_ci or args.full):
-        parser.error("give --write-ci or --full")
+    if not (args.write_ci or args.full or args.chain):
+        parser.error("give --write-ci, --full or --chain")
+    unknown = [name for name in args.sets or [] if name not in SET_SEEDS]
+    if unknown:
+        parser.error(f"unknown skew sets {' '.join(unknown)}")
 
     coef = dm.load_coefficients(TAPS, args.coefficients)
+    status = 0
     if args.write_ci:
         names = write_cases(CASES, range(1, 253, 8), CI_SETS, "ci", coef, "sweep_ci")
         print(f"{len(names)} CI sweep cases written")
 
     if args.full:
+        sets = args.sets or list(SET_SEEDS)
         folder = Path(args.build) / "cases"
-        names = write_cases(folder, range(1, 253), list(SET_SEEDS), "full", coef, "sweep_full")
-        command = args.runner.format(root=ROOT, folder=folder, names=" ".join(names))
-        print(f"{len(names)} points, running: {command[:120]} ...")
-        result = subprocess.run(command, shell=True)
-        return result.returncode
-    return 0
+        names = write_cases(folder, args.k or range(1, 253), sets, "full", coef, "sweep_full")
+        if not names:
+            print("FAIL: every requested point is next to a critical frequency")
+            return 1
+        print(f"{len(names)} points in {folder}", flush=True)
+        status = run_cases(folder, Path(args.build) / "top", names, args.jobs)
+
+    if args.chain:
+        chosen = list(points(args.k or range(1, 253, 8), args.sets or CI_SETS))
+        if not chosen:
+            print("FAIL: every requested point is next to a critical frequency")
+            return 1
+        within = 0
+        references = {}
+        print(f"{'point':8}  {'chain SNDR':>10}  {'reference':>9}  residual (T)")
+        for k, name in chosen:
+            if k not in references:
+                references[k] = zero_skew_sndr(k, coef)
+            value, residual = chain_sndr(k, name, coef, args.coefficients)
+            ok = value >= references[k] - MARGIN_DB
+            within += ok
+            print(f"k{k:03d}_{name}  {value:10.2f}  {references[k]:9.2f}  {residual:.3e}"
+                  f"  {'within' if ok else 'miss'}", flush=True)
+        print(f"{within} of {len(chosen)} points within {MARGIN_DB:g} dB of the zero-skew reference")
+    return status
 
 
 if __name__ == "__main__":
