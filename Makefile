@@ -59,7 +59,7 @@ test:
 
 sweep:
 	@$(call need,$(PYTHON) verilator)
-	$(PYTHON) dv/scripts/sweep.py
+	$(PYTHON) dv/scripts/sweep.py --full
 
 # SYNTHESIS
 # Stock flow synthesis of the whole block, then a timing and cell count summary.

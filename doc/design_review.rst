@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-faults they could show. A second review later added six cases, and the changes
-we made to the plan while building the correction path and the skew loop went
+The architecture was reviewed against the requirements before design work,
+by working concrete cases through it and keeping only the faults that a case
+could show. A second review added six cases, and the changes to the
+architecture made while the correction path and the skew loop were built went
 through the same kind of review. Every finding is listed here with the fix and
 what covers it. "Not yet run" means the covering test is in the test plan but
 the part it needs is not built.
@@ -72,9 +72,10 @@ First review
      - high
      - make pnr lays out the M = 4 target build unit by unit from one config
        and SDC.
-     - make synth MTH_BUILD=m4 measured 237,939 cells, well past the plan's
-       estimate, so mth_correct and mth_deriv are past the limit themselves
-       and make pnr has sub-unit tops. Only some units were laid out.
+     - make synth MTH_BUILD=m4 measured 237,939 cells, well past the
+       architecture's estimate, so mth_correct and mth_deriv are past the limit themselves
+       and make pnr has sub-unit tops. make pnr MTH_UNIT=mth_ingress and
+       MTH_UNIT=mth_guard_bank were run.
    * - With a rotation, a one-cycle gap zeroes samples of two aligned cycles
        that were marked valid.
      - medium
@@ -95,11 +96,11 @@ First review
    * - A gain residual δ biases the skew estimate by about δ·cot(ω)/ω.
      - medium
      - The gain carries 22 fractional bits.
-     - Not yet run (gain loop not built): the sweep with plant gain
-       mismatch.
+     - Not yet run (gain loop not built): plan_gain_coupling.
    * - N = M·Γ⁻¹ applied without the 1/M makes the M = 16 loop diverge.
      - low
-     - The full scaling −(N·d)·2^(20 − k − log2 M)/R is specified.
+     - The full scaling, −(N·d)·2^(20 − k − log2 M)/R in Δt LSBs, is
+       specified.
      - unit_xcorr_solve_m4, _m8 and _m16, est_single_tone_default and
        est_single_tone_m16.
 
@@ -161,8 +162,8 @@ Second review
        reset cycle reaches every register.
      - reset_x2_gated_m4 against the model, and the a_x2_gated assertion.
 
-Review of the changed plan
---------------------------
+Review of the changed architecture
+----------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +230,7 @@ Review of the changed plan
        128 Δt LSBs, which leaves a spur near −75 dBc.
      - low
      - None. The default k is 6 and the five-tone figure is run at k = 6. The
-       limit is listed among the known issues.
+       limit is listed among the known issues of the README.
      - Not run.
    * - STATUS.BMODE and CONFIG.X2EN reset values disagreed between the
        interface and the package.

@@ -172,7 +172,8 @@ track block one cycle longer                           boundary gap
 skew active set also loaded on accumulated frames      skew active set
 =====================================================  ========================
 
-These runs are not part of the formal target.
+These runs are not part of the formal target, and the changed copies were
+not kept, so they cannot be repeated from the repository as it stands.
 
 Random simulation
 -----------------

@@ -115,258 +115,9 @@ These are deliberate test bugs. They are applied to copies only and never
 reach the RTL. The line numbers in the table file are those of the draw, and
 the old text is found again when a line has moved.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 5 12 34 34 10 7 18 8
-
-   * - id
-     - unit
-     - old
-     - new
-     - operator
-     - class
-     - test
-     - result
-   * - m01
-     - mth_solve
-     - ``SOLVE_DRAIN: if (done_nxt) state_nxt = SOLVE_IDLE;``
-     - ``SOLVE_DRAIN: if (!(done_nxt)) state_nxt = SOLVE_IDLE;``
-     - invert_cond
-     - control
-     - unit:xcorr_solve_m4
-     - killed
-   * - m02
-     - mth_regs
-     - ``assign result_cnt_index = i_paddr[RESULT_CNT_SPAN-1-:INDEX_W];``
-     - ``assign result_cnt_index = i_paddr[RESULT_CNT_SPAN-2-:INDEX_W];``
-     - off_by_one
-     - control
-     - tests:regs_reset_default
-     - killed
-   * - m03
-     - mth_solve
-     - ``num_valid_r <= v1_valid_r;``
-     - ``num_valid_r <= '0;``
-     - stuck_enable
-     - control
-     - unit:xcorr_solve_m4
-     - killed
-   * - m04
-     - mth_clk_gate
-     - ``assign o_gclk = i_clk && enable_r;``
-     - ``assign o_gclk = i_clk;``
-     - drop_term
-     - control
-     - tests:reset_x2_gated_m4
-     - killed
-   * - m05
-     - mth_regs
-     - ``irq_enable_r <= '0;``
-     - ``irq_enable_r <= '1;``
-     - stuck_enable
-     - control
-     - tests:regs_reset_default
-     - killed
-   * - m06
-     - mth_correct
-     - ``window_valid = window_valid && side_line_r[k].valid;``
-     - ``window_valid = window_valid || side_line_r[k].valid;``
-     - swap_and_or
-     - control
-     - tests:est_overrange_gaps
-     - killed
-   * - m07
-     - mth_guard_bank
-     - ``if (i_step_valid) begin``
-     - ``if (!(i_step_valid)) begin``
-     - invert_cond
-     - control
-     - waived
-     - waived
-   * - m08
-     - mth_clk_gate
-     - ``assign enable = i_en || !i_rst_n;``
-     - ``assign enable = i_en && !i_rst_n;``
-     - swap_and_or
-     - control
-     - tests:reset_x2_gated_m4
-     - killed
-   * - m09
-     - mth_ingress
-     - ``assign next_est = (blk_cfg_nxt.mode == MODE_ACQUIRE) || (blk_cfg_nxt.mode == MODE_TRACK);``
-     - ``assign next_est = (blk_cfg_nxt.mode == MODE_ACQUIRE) && (blk_cfg_nxt.mode == MODE_TRACK);``
-     - swap_and_or
-     - control
-     - tests:est_track_fs16_m4
-     - killed
-   * - m10
-     - mth_xcorr
-     - ``count = (CNT_W + 1)'(cnt_r[sum]) + (CNT_W + 1)'(term_inc_r[sum]);``
-     - ``count = (CNT_W + 1)'(cnt_r[sum]) - (CNT_W + 1)'(term_inc_r[sum]);``
-     - swap_add_sub
-     - control
-     - unit:xcorr_solve_m4
-     - killed
-   * - m11
-     - mth_xcorr
-     - ``term_last_r <= 1'b0;``
-     - ``term_last_r <= '1;``
-     - stuck_enable
-     - control
-     - unit:xcorr_solve_m4
-     - killed
-   * - m12
-     - mth_ingress
-     - ``wrap_r <= (blk_cfg_nxt.mode == MODE_OFF) || next_last;``
-     - ``wrap_r <= (blk_cfg_nxt.mode != MODE_OFF) || next_last;``
-     - swap_eq
-     - control
-     - tests:regs_collisions_default
-     - killed
-   * - m13
-     - mth_correct
-     - ``window_valid = i_side.valid;``
-     - ``window_valid = '0;``
-     - stuck_enable
-     - control
-     - tests:est_overrange_gaps
-     - killed
-   * - m14
-     - mth_guard_bank
-     - ``live_state_nxt[c] = adapt_state_r[c];``
-     - ``live_state_nxt[c] = '0;``
-     - stuck_enable
-     - control
-     - tests:est_track_fs16_m4
-     - killed
-   * - m16
-     - mth_ingress
-     - ``side_nxt.acc_g1 = block_est && next_window && !(block_track && !next_late);``
-     - ``side_nxt.acc_g1 = block_est || next_window && !(block_track && !next_late);``
-     - swap_and_or
-     - data
-     - tests:est_track_fs16_m4
-     - killed
-   * - m17
-     - mth_correct
-     - ``assign xs = {i_x[s], XS_SHIFT'(0)};``
-     - ``assign xs = {i_x[s], XS_SHIFT'(1)};``
-     - off_by_one
-     - data
-     - tests:bypass_default
-     - killed
-   * - m18
-     - mth_solve
-     - ``if (r_stage_r[2]) begin``
-     - ``if (!(r_stage_r[2])) begin``
-     - invert_cond
-     - data
-     - unit:xcorr_solve_m4
-     - killed
-   * - m20
-     - mth_correct
-     - ``if (i_bypass) begin``
-     - ``if (!(i_bypass)) begin``
-     - invert_cond
-     - data
-     - tests:bypass_hold_boundary_default
-     - killed
-   * - m21
-     - mth_xcorr
-     - ``if (take[group]) tap_y_r[group] <= frame_y[group];``
-     - ``if (!(take[group])) tap_y_r[group] <= frame_y[group];``
-     - invert_cond
-     - data
-     - unit:xcorr_solve_m4
-     - killed
-   * - m22
-     - mth_deriv
-     - ``assign tree[OUT_BASE+2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;``
-     - ``assign tree[OUT_BASE+2*g+1] = ((a) | (a & c) | (b & c)) << 1;``
-     - drop_term
-     - data
-     - unit:deriv_l8_w18_s0_t31
-     - killed
-   * - m23
-     - mth_regs
-     - ``assign write_config = write && (word == ADDR_CONFIG[ADDR_W-1:2]);``
-     - ``assign write_config = write && (word != ADDR_CONFIG[ADDR_W-1:2]);``
-     - swap_eq
-     - data
-     - tests:regs_pstrb_default
-     - killed
-   * - m24
-     - mth_clk_gate
-     - ``if (!i_clk) begin``
-     - ``if (!(!i_clk)) begin``
-     - invert_cond
-     - data
-     - tests:reset_x2_gated_m4
-     - killed
-   * - m25
-     - mth_regs
-     - ``assign in_result = (i_paddr[ADDR_W-1:RESULT_SPAN] == ADDR_RESULT[ADDR_W-1:RESULT_SPAN])``
-     - ``assign in_result = (i_paddr[ADDR_W-1:RESULT_SPAN] != ADDR_RESULT[ADDR_W-1:RESULT_SPAN])``
-     - swap_eq
-     - data
-     - tests:regs_reset_default
-     - killed
-   * - m26
-     - mth_xcorr
-     - ``if (take[group]) tap_bad_r[group] <= frame_bad[group];``
-     - ``if (!(take[group])) tap_bad_r[group] <= frame_bad[group];``
-     - invert_cond
-     - data
-     - unit:xcorr_solve_m4
-     - killed
-   * - m27
-     - mth_ingress
-     - ``side_nxt.acc_g0 = block_est && next_window && !(block_track && next_late);``
-     - ``side_nxt.acc_g0 = block_est && next_window && !(block_track);``
-     - drop_term
-     - data
-     - tests:est_track_fs16_m4
-     - killed
-   * - m28
-     - mth_deriv
-     - ``assign widened = {in_r[l][IN_W-1], in_r[l]} + (IN_W + 1)'(1 << (IN_SHIFT - 1));``
-     - ``assign widened = {in_r[l][IN_W-1], in_r[l]} - (IN_W + 1)'(1 << (IN_SHIFT - 1));``
-     - swap_add_sub
-     - data
-     - waived
-     - waived
-   * - m29
-     - mth_correct
-     - ``assign level_weighted = {level_pipe_r[PASS_DEPTH-1][s], 1'b1, (RESULT_SHIFT - 1)'(0)};``
-     - ``assign level_weighted = {level_pipe_r[PASS_DEPTH-1][s], 1'b1, (RESULT_SHIFT - 1)'(1)};``
-     - off_by_one
-     - data
-     - tests:hold_factory_default
-     - killed
-   * - m30
-     - mth_solve
-     - ``assign rounded = ($signed({s1_q_r[Q_W-1], s1_q_r}) + $signed((Q_W + 1)'(1))) >>> 1;``
-     - ``assign rounded = ($signed({s1_q_r[Q_W-1], s1_q_r}) - $signed((Q_W + 1)'(1))) >>> 1;``
-     - swap_add_sub
-     - data
-     - unit:xcorr_solve_m4
-     - killed
-   * - m31
-     - mth_solve
-     - ``assign f_sel = F_W'((mag_r << (E_W'(ACC_W - 1) - e_r)) >> (ACC_W - 1 - F_W));``
-     - ``assign f_sel = F_W'((mag_r << (E_W'(ACC_W + 1) - e_r)) >> (ACC_W - 1 - F_W));``
-     - swap_add_sub
-     - control
-     - unit:xcorr_solve_m4
-     - killed
-   * - m32
-     - mth_regs
-     - ``assign o_pslverr = slave_error && i_rst_n;``
-     - ``assign o_pslverr = slave_error || i_rst_n;``
-     - swap_and_or
-     - data
-     - tests:regs_pstrb_default
-     - killed
+Every row of ``dv/mutants/mutants.tsv`` is such a bug, with its old and new
+text and its test. The last run killed every row except m07 and m28, which
+are waived below.
 
 Waivers
 -------
@@ -388,12 +139,12 @@ We waive two rows that we believe are equivalent at the ports of the block.
   subtraction. floor((x − 4)/8) is exactly floor((x + 4)/8) − 1 for every x,
   and neither value leaves the XW-bit range, so every history sample drops by
   exactly 1. Each lane forms the pair differences x[n+i] − x[n−i] before any
-  other arithmetic, so the offset cancels and o_xd does not change. A bounded
-  SymbiYosys check of the whole unit (smtbmc with yices, LANES 8, IN_W 21,
-  IN_SHIFT 3, TAPS 15 and 31) was stopped after about two minutes each without a result, because
-  the solver has to see through the carry-save tree. The deriv unit
-  testbench cannot catch the mutant for the same reason, so it misses nothing
-  here.
+  other arithmetic, so the offset cancels and o_xd does not change. An
+  equivalence check of the whole unit with SymbiYosys (smtbmc with yices,
+  LANES 8, IN_W 21, IN_SHIFT 3, TAPS 15 and 31) was tried and stopped after
+  about two minutes each, before it reached any depth worth stating, so the
+  argument above is not proved. No testbench can catch the mutant, because
+  the outputs do not change.
 
 m04 (the clock gate output tied to the clock) does not change the outputs,
 because the gate only stops the x'' stage while its enable is off and the
@@ -416,7 +167,7 @@ other jobs.
   and 2 waived, with a wall time of 5 min 16 s. mth_clk_gate has joined the
   list since, and the CI share with it was not timed separately.
 
-Compared with the earlier run, m14 and m20 now use a test that reaches the
+Compared with a run before the last RTL fixes, m14 and m20 now use a test that reaches the
 mutated line (est_track_fs16_m4 adapts the loop state, and
 bypass_hold_boundary_default loads a non-unity gain and an offset next to
 bypass blocks), and the seven rows whose baseline failed then now pass their

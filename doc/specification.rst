@@ -203,8 +203,8 @@ frames. Until the trim unit is built, codes change only on a factory load.
 
 Coefficients change only on the commit frame, which lies in the settle
 interval, so every accumulation window is measured with one coefficient set.
-This is how we read the requirement that coefficient sets are committed only
-at block boundaries, and it is the property that the commit proof states.
+In this sense coefficient sets are committed only at block boundaries, and
+this is the property that the commit proof states.
 
 The configuration that software committed, and a mode change, apply at a block
 boundary. The block's configuration is latched at the boundary and holds for
@@ -261,6 +261,13 @@ For channel c (2 to M), with row c−1 of N and μ = 2^−k of the block::
     p        = −sign(R'ss) · num_c · RECIP[f]
     step_c   = sat_24( p · 2^sh )              when sh ≥ 0
     step_c   = sat_24( floor((p + 2^(−sh−1)) / 2^(−sh)) )   when sh < 0
+
+With digital correction alone, x' is formed from uncorrected neighbours,
+whose own skews enter it to first order. The loop then settles with a
+residual that grows faster than linearly with the skew (about 1.3·10⁻³ T for
+the five-tone set of the reference paper). The design therefore relies on the
+trim handoff to keep the digital Δt within about one trim LSB, and the
+five-tone target of 85 dB rests on it.
 
 The step is in loop-state LSBs (2^−25 T). Every step is zero when the
 smallest of the M included-frame counts is below the largest minus one eighth

@@ -8,8 +8,9 @@ run in lockstep, and every cycle the harness compares ``o_valid``,
 ``o_pslverr`` with the model. The first mismatch ends the test with the cycle,
 the port, the lane, the expected and the seen value.
 
-Units are verified separately by their own testbenches under dv/unit. This
-note covers the top-level environment and the datapath tests.
+The differentiator and the correlator and solver pair also have unit
+testbenches under dv/unit. This note covers the top-level environment and the
+datapath tests.
 
 Environment
 -----------
@@ -75,6 +76,7 @@ m8_t15     8    14    15    0       15   rtl list
 m4_t15     4    12    15    0       15   explicit, full suite only
 m8_t27     8    13    27    1       20   explicit, full suite only
 m16_t19    16   14    19    0       15   explicit, full suite only
+m4_t23     4    12    23    1       22   explicit, full suite only
 =========  ===  ====  ====  ======  ===  ===========================
 
 Objects go to build/dv/VARIANT, and a variant is rebuilt only when a source,
@@ -291,7 +293,7 @@ Test plan
 ---------
 
 Every test also runs the lockstep comparison with the model, so the list
-names only what the case adds. Cases on the three explicit variants run in
+names only what the case adds. Cases on the four explicit variants run in
 the full suite only, and every other case of this list is in the ci suite.
 
 ===============================  =========================  =================================================
@@ -379,6 +381,8 @@ plan_reverse_move              sweep points 249/512 and 252/512 on the seeded
                                skew sets, with no reverse move
 plan_gain_track_fs16           M = 4, track, tone at 32/512: the gain loop
                                settles to the plant gains
+plan_gain_coupling             low-frequency sweep points with plant gain
+                               mismatch, skew within the stated bound
 plan_offset_convergence        plant offsets on every channel, including
                                [0, +6, 0, −6] LSB with a −40 dBFS tone, through
                                all three phases

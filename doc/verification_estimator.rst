@@ -1,7 +1,7 @@
 Estimator verification
 ======================
 
-The estimator is checked at three levels. A bit-accurate C++ model of the
+A bit-accurate C++ model of the
 correlators and the solver (dv/model/mth_est_model.*) is the reference for the
 unit testbenches and for the top-level model. A double-precision model
 (dv/scripts/double_model.py) runs the same algorithm without rounding and
@@ -143,17 +143,13 @@ sweep_ci_*                  m4       single-tone sweep subset
 
 Every case resets with ``reset 2``. The single-tone, gap and sweep cases run
 with L = 4096 or less and μ = 1/8 so that a point converges in about 80
-blocks and the suite fits its time budget. The five-tone cases keep the full
-L and μ of the requirement.
+blocks and the suite fits its time budget. The five-tone cases keep
+L = 8192 and μ = 1/64 of the reference paper.
 
 The clipping case allows 2048 loop LSBs (6.1·10⁻⁵ T). With this stimulus the
 bit-accurate chain wanders within ±900 loop LSBs from block 20 on, while the
 double chain stays within ±254, so a tighter limit would fail a design that
 follows the specification exactly.
-
-The m4_t23 variant (M 4, IN_W 12, TAPS 23, DERIV2 1) is not one of the
-runner's variants yet, so est_five_tone_m4_t23 stops at its build until it
-is added.
 
 Sweep
 -----
@@ -195,9 +191,10 @@ time. The machine was shared with other jobs (load average 15 to 25).
   ``sfdr 8192 -200 200`` after every ``wait_boundary 10`` up to block 510 was
   run with the same command and ``--cases``. Its figure at block 510 equals
   that of est_five_tone_m4.
-* est_five_tone_m4_t23 and the same settling copy on 23 taps were run with
-  the m4_t23 variant added to the runner's explicit variants in a separate
-  build folder. These two figures therefore come from outside the environment.
+* ``python3 dv/run_tests.py --suite full est_five_tone_m4_t23`` on the m4_t23
+  variant of the runner gave 47.60 dB at block 510. The settling figures of
+  both five-tone rows come from copies of the cases with a ``sfdr`` check
+  every ten blocks, which are not kept.
 * ``python3 dv/scripts/sweep.py --chain`` gives the same verdict as the RTL
   on each of the 112 points. Its SNDR agrees with the RTL's within 0.1 dB up
   to k = 233 and within 5.3 dB at k = 241 and 249, where the loop does not
@@ -209,7 +206,7 @@ Measurement                                  Result
 five-tone SFDR, m4 (31 taps), block 510      47.01 dB (85 dB required)
 five-tone SFDR, m4, settling                 peak 48.55 dB at block 100, within 0.1 dB
                                              of 47.01 dB from block 220 on
-five-tone SFDR, m4_t23, block 510            47.60 dB (outside the environment)
+five-tone SFDR, m4_t23, block 510            47.60 dB (85 dB required)
 five-tone SFDR, m4_t23, settling             peak 47.88 dB at block 130, within 0.1 dB
                                              of 47.60 dB from block 190 on
 single tone, default, RB against double      largest difference 94 loop LSBs
@@ -233,8 +230,7 @@ an RTL fault.
 * Five-tone. With digital correction alone the five-tone set settles at a
   residual of about 1.3·10⁻³ T, which limits the SFDR to 47.01 dB at block
   510 on m4 and 47.60 dB on 23 taps. The 85 dB target rests on the trim
-  handoff, which is not built. est_five_tone_m4_t23 also needs the m4_t23
-  variant in the runner.
+  handoff, which is not built.
 * Sweep. 76 of the 112 points stay more than 3 dB below the zero-skew
   reference of 73.81 dB. The residual skew left by digital correction grows
   faster than linearly with the plant skew (see Double-precision model), so the
@@ -269,8 +265,7 @@ suite, and its settling copy took 111 s when run on its own.
 The 112 sweep cases alone (``python3 dv/run_tests.py -j 4 --build DIR`` with
 their names) took 3 min 1 s of wall time and 592 s of CPU time, which is
 about 75 s on eight free cores. The suite was not timed with eight jobs,
-because the machine was shared. From the CPU times it should take about 5
-min, within the 8 min budget.
+because the machine was shared.
 
 Not run
 -------
@@ -278,9 +273,9 @@ Not run
 The full sweep was not run. ``python3 dv/scripts/sweep.py --full --k 1 105
 --sets s03 s05`` was run to check the script. It skips k = 1 as critical,
 and both points at k = 105 miss (65.42 and 65.69 dB). The full suite was not
-run, so est_five_tone_m4_t23 ran only outside the environment as described
-under Results. Of the unit testbenches only the six ci configurations ran,
-inside the ci suite, and all passed.
+run with these cases, only est_five_tone_m4_t23 from it as described under
+Results. Of the unit testbenches only the six ci configurations ran, inside
+the ci suite, and all passed.
 
 The trim handoff, the guard and power sequencing are not built, so nothing
 here tests them.

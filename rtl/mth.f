@@ -1,4 +1,3 @@
-// Sources in dependency order. Read with -F so the paths resolve from this folder.
 mth_pkg.sv
 mth_deriv_coef_pkg.sv
 mth_solve_tab_pkg.sv

@@ -1,4 +1,4 @@
-// Correction datapath: level stage, operand alignment, clean rule, skew stage and output register.
+// Correction path from the level stage to the output register.
 module mth_correct
   import mth_pkg::*;
 #(

@@ -1,4 +1,3 @@
-// Default build. Verilator, slang and read_slang all take this list with -F.
 -F mth.f
 -GM=8
 -GIN_W=12

@@ -1,4 +1,4 @@
-// Input register, lane alignment, cycle validity and the block timer.
+// Lane alignment and the block timer.
 module mth_ingress
   import mth_pkg::*;
 #(

@@ -1,4 +1,3 @@
-// Sixteen channels. Verilator, slang and read_slang all take this list with -F.
 -F mth.f
 -GM=16
 -GIN_W=12

@@ -1,4 +1,3 @@
-// Thirteen-bit input on four channels. Verilator, slang and read_slang all take this list with -F.
 -F mth.f
 -GM=4
 -GIN_W=13

@@ -1,4 +1,4 @@
-// Differenced correlators and R'ss with frame exclusion, counts and block registers.
+// Differenced correlators and R'ss with their block registers.
 module mth_xcorr
   import mth_pkg::*;
 #(

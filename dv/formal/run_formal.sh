@@ -42,6 +42,8 @@ sources=()
 for unit in "${rtl[@]}"; do sources+=("$root/rtl/$unit.sv"); done
 for unit in "${wrappers[@]}"; do sources+=("$root/dv/formal/$unit.sv"); done
 
+# The wrappers leave unit outputs and package constants unread and keep
+# several modules per file, so those lint classes are off for this build only.
 if verilator --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-DECLFILENAME -Wno-PROCASSINIT \
   -Mdir "$build/sim" --top-module mth_formal_tb \
   -GCYCLES="$sim_cycles" -GSEED="$sim_seed" "${sources[@]}" >"$build/sim_build.log" 2>&1 &&

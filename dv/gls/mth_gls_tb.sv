@@ -149,30 +149,32 @@ module mth_gls_tb;
   endtask
 
   // CHECKS
-  task automatic fail(string port, int lane, logic [31:0] expected, logic [31:0] seen);
-    if (errors < ERROR_PRINTS) begin
-      $display("gls: cycle %0d %s lane %0d expected %h seen %h", cycle, port, lane, expected, seen);
-    end
+  task automatic fail(string message);
+    if (errors < ERROR_PRINTS) $display("gls: cycle %0d %s", cycle, message);
     errors++;
   endtask
 
   task automatic check_known(string port, logic [31:0] value, int width);
     logic [31:0] mask;
     mask = (width == 32) ? '1 : (32'd1 << width) - 1;
-    if ((^(value & mask)) === 1'bx) fail({port, " X or Z"}, 0, '0, value);
+    if ((^(value & mask)) === 1'bx) fail($sformatf("%s is X or Z, seen %b", port, value & mask));
   endtask
 
+  // A lane of -1 marks a scalar port.
   task automatic check_equal(string port, int lane, logic [31:0] expected, logic [31:0] seen);
-    if (seen !== expected) fail(port, lane, expected, seen);
+    if (seen !== expected) begin
+      if (lane < 0) fail($sformatf("%s expected %h seen %h", port, expected, seen));
+      else fail($sformatf("%s lane %0d expected %h seen %h", port, lane, expected, seen));
+    end
   endtask
 
   task automatic check_reset();
-    check_equal("o_pready", 0, 0, o_pready);
+    check_equal("o_pready", -1, 0, o_pready);
 
     // Registered outputs are cleared at the first edge of reset.
     if (cycle > -RESET_CYCLES) begin
-      check_equal("o_valid", 0, 0, o_valid);
-      check_equal("o_irq", 0, 0, o_irq);
+      check_equal("o_valid", -1, 0, o_valid);
+      check_equal("o_irq", -1, 0, o_irq);
       for (int lane = 0; lane < LANES; lane++) begin
         check_equal("o_data", lane, 0, o_data[lane]);
         check_equal("o_ovr", lane, 0, o_ovr[lane]);
@@ -194,16 +196,16 @@ module mth_gls_tb;
     check_known("o_irq", o_irq, 1);
     check_known("o_trim_code", o_trim_code, M * TRIM_W);
 
-    check_equal("o_pready", 0, 1, o_pready);
-    check_equal("o_pslverr", 0, 0, o_pslverr);
-    check_equal("o_irq", 0, 0, o_irq);
+    check_equal("o_pready", -1, 1, o_pready);
+    check_equal("o_pslverr", -1, 0, o_pslverr);
+    check_equal("o_irq", -1, 0, o_irq);
     for (int channel = 0; channel < M; channel++) begin
       check_equal("o_trim_code", channel, 0, o_trim_code[channel]);
     end
 
     // Bypass output is the input sample in output scale.
     c = cycle - LAT;
-    check_equal("o_valid", 0, input_valid(c), o_valid);
+    check_equal("o_valid", -1, input_valid(c), o_valid);
     if (input_valid(c)) valid_cycles++;
     for (int lane = 0; lane < LANES; lane++) begin
       if (input_valid(c)) begin
@@ -221,10 +223,10 @@ module mth_gls_tb;
     access = cycle >= READ_START && read < READS && ((cycle - READ_START) % 2) == 1;
     if (access) begin
       check_known({"o_prdata ", read_name[read]}, o_prdata, 32);
-      check_equal({"o_prdata ", read_name[read]}, 0, read_value[read], o_prdata);
+      check_equal({"o_prdata ", read_name[read]}, -1, read_value[read], o_prdata);
       reads_checked++;
     end else begin
-      check_equal("o_prdata idle", 0, 0, o_prdata);
+      check_equal("o_prdata outside a read", -1, 0, o_prdata);
     end
   endtask
 
@@ -261,8 +263,9 @@ module mth_gls_tb;
     if (errors == 0) begin
       $display("gls: PASS");
       $finish;
+    end else begin
+      $fatal(1, "gls: FAIL with %0d errors", errors);
     end
-    $fatal(1, "gls: FAIL with %0d errors", errors);
   end
 
 endmodule

@@ -104,6 +104,8 @@ def run_config(config, build_root, jobs):
         "unique",
         "--x-initial",
         "unique",
+        # The RTL is linted by make lint; here warnings of the testbench
+        # wrappers must not stop a build.
         "-Wno-fatal",
         "--top-module",
         config["top"],
