@@ -25,7 +25,7 @@ FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=
 need = for tool in $(1); do command -v $$tool >/dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 need_flow = test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
 
-.PHONY: check lint elab test sweep synth pnr mutants formal format-check clean
+.PHONY: check lint elab test sweep synth pnr gls mutants formal format-check clean
 check: lint elab test
 
 # LINT
@@ -86,6 +86,13 @@ pnr:
 	  run RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
 	  MTH_SUMMARY=$(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt
 	@cat $(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt
+
+# GATE LEVEL
+# Icarus on the netlist of make synth MTH_BUILD=m4. GLS_NETLIST overrides it.
+gls:
+	@$(call need,iverilog vvp)
+	@$(need_flow)
+	GLS_NETLIST="$(GLS_NETLIST)" dv/gls/run_gls.sh
 
 # MUTATION TESTING
 # MUTANT_UNITS=ci runs the units listed in dv/mutants/ci_units.txt.

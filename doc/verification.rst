@@ -388,6 +388,45 @@ plan_offset_convergence        plant offsets on every channel, including
                                all three phases
 =============================  ==================================================
 
+Gate-level simulation
+---------------------
+
+We simulate the synthesized netlist of the target build (M = 4, 31 taps,
+DERIV2 = 1) in Icarus Verilog with the ASAP7 RVT cell models of the OpenROAD
+flow. Icarus skips the specify blocks of the models, so the run is zero delay.
+Every register starts at X, and reset is held for six cycles with the stream
+and APB idle.
+
+The testbench checks that:
+
+* ``o_pready`` is low in reset, and ``o_valid``, ``o_data``, ``o_ovr``,
+  ``o_trim_code`` and ``o_irq`` are zero from the second reset cycle on
+* ``o_valid``, ``o_pready``, ``o_pslverr``, ``o_irq`` and ``o_trim_code`` are
+  known from the first cycle after reset, and ``o_prdata`` is known in every
+  read access phase and zero outside one
+* in bypass, 48 input cycles of known codes (the extreme codes, then a ramp)
+  with one gap leave on the same lanes multiplied by 16, with ``o_ovr`` equal
+  to ``i_ovr`` and ``o_valid`` high exactly LAT = 22 cycles after each valid
+  input cycle
+* ID reads 0x4D54_4801, BUILD reads 0x091F_0C04 and CTRL reads 1.
+
+Expected values are computed in the testbench from the specification. A
+missing tool, cell model or netlist, a compile error and a run past 20 minutes
+fail the check.
+
+The netlist comes from ``make synth MTH_BUILD=m4``, and ``make gls`` runs the
+check. ``GLS_NETLIST`` selects another netlist.
+
+=========  ===========  ======  =======  ==========  ======
+Build      Cells        Cycles  Compile  Simulation  Result
+=========  ===========  ======  =======  ==========  ======
+M = 4      237,939      80      23 s     60 s        pass
+=========  ===========  ======  =======  ==========  ======
+
+Simulation costs about 0.75 s per cycle. The x'' stage runs on a gated clock,
+so a zero-delay run of a correcting mode could race it; we have not run the
+netlist with timing, in a mode other than bypass or with APB writes.
+
 Open points
 -----------
 
