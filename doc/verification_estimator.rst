@@ -24,7 +24,7 @@ Unit testbenches
 ----------------
 
 ``python3 dv/unit/run_unit.py`` builds and runs every configuration under
-build/dv-est/unit, with assertions on and random initial values. A missing
+build/unit, with assertions on and random initial values. A missing
 source or document row is a failure.
 
 =====================  =========================================================
@@ -165,7 +165,7 @@ samples. It is 73.81 dB for every odd k.
 
 ``python3 dv/scripts/sweep.py --write-ci`` regenerates the subset.
 ``python3 dv/scripts/sweep.py --full`` writes every k from 1 to 252 with 20
-sets under build/dv-est/sweep and runs them through dv/run_tests.py with that
+sets under build/sweep and runs them through dv/run_tests.py with that
 folder as its build folder. ``python3 dv/scripts/sweep.py --chain`` runs the
 bit-accurate chain of double_model.py as a closed loop for 80 blocks on every
 point of the subset and prints its SNDR over 4096 samples with the final Δt,

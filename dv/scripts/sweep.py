@@ -173,7 +173,7 @@ def main():
     parser.add_argument("--k", type=int, nargs="*", help="frequencies of --full or --chain")
     parser.add_argument("--sets", nargs="*", help="skew sets of --full or --chain")
     parser.add_argument("--coefficients", help="file with C_1..C_HALF instead of the document")
-    parser.add_argument("--build", default=str(ROOT / "build" / "dv-est" / "sweep"))
+    parser.add_argument("--build", default=str(ROOT / "build" / "sweep"))
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 4)
     args = parser.parse_args()
     if not (args.write_ci or args.full or args.chain):

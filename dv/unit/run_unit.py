@@ -156,7 +156,7 @@ def run_config(config, build_root, jobs):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default=str(ROOT / "build" / "dv-est" / "unit"))
+    parser.add_argument("--build", default=str(ROOT / "build" / "unit"))
     parser.add_argument("--only", help="run configurations whose name contains this text")
     parser.add_argument("--workers", type=int, default=4)
     args = parser.parse_args()
