@@ -71,7 +71,7 @@ are for the slow (WC) and fast (BC) ASAP7 corners at 320 MHz.
 | Layout of mth_ingress, M = 4 (4,348 cells) | routed, no DRC, no negative slack | 0 DRC, setup +1185 ps WC, hold +68.4 ps WC and +7.6 ps BC | `make pnr MTH_UNIT=mth_ingress` |
 | Layout of mth_guard_bank, M = 4 (3,614 cells) | routed, no DRC, no negative slack | 0 DRC, setup +542.3 ps WC, hold +71.6 ps WC and +8.6 ps BC | `make pnr MTH_UNIT=mth_guard_bank` |
 | Gate level, M = 4 netlist from X | control outputs known after reset, one test | pass (reset, 48 bypass cycles, ID and BUILD reads) | `make gls` |
-PNR_ROWS| Formal, M = 4 | proofs complete | 4 properties proved unbounded | `make formal` |
+| Formal, M = 4 | proofs complete | 4 properties proved unbounded | `make formal` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 waived | `make mutants` |
 | Power in track at duty 1/16 | estimator logic at most 10 % | not measured | |
 
