@@ -75,8 +75,10 @@ are for the slow (WC) and fast (BC) ASAP7 corners at 320 MHz.
 | Mutants | every one killed, at most two waived | 28 killed, 2 waived | `make mutants` |
 | Power in track at duty 1/16 | estimator logic at most 10 % | not measured | |
 
-The default-build synthesis ran on the RTL of an earlier commit of this
-session. The RTL changed little since, but the figure was not remeasured.
+The default-build synthesis ran on an earlier revision of the RTL, before
+the count-balance pipeline of the solver and the sign of the x'' term
+changed, and was not remeasured. The M = 4 figures are from the current
+RTL.
 
 ## Known issues
 
@@ -107,7 +109,8 @@ The failing tests run in every suite and are listed with their figures in
   56,000) are past the 40,000-cell limit of one layout, so `make pnr` has
   sub-unit tops for them, and none of those was laid out. The x'' stage uses
   the full-length filter, which a shorter one could replace.
-- The default-build synthesis figures come from an earlier commit of the RTL.
+- The default-build synthesis figures come from an earlier revision of the
+  RTL.
 - The second-order term is subtracted, y = x − Δt·x' − ½Δt²·x'', while the
   requirements write it with a plus. The differentiator gives derivatives at
   the nominal instant, for which the minus is right (see the Skew stage
