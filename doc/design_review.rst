@@ -74,8 +74,8 @@ First review
        and SDC.
      - make synth MTH_BUILD=m4 measured 237,939 cells, well past the
        architecture's estimate, so mth_correct and mth_deriv are past the limit themselves
-       and make pnr has sub-unit tops. make pnr MTH_UNIT=mth_ingress and
-       MTH_UNIT=mth_guard_bank were run.
+       and make pnr has sub-unit tops. make pnr MTH_UNIT=mth_ingress,
+       mth_guard_bank and mth_solve were run.
    * - With a rotation, a one-cycle gap zeroes samples of two aligned cycles
        that were marked valid.
      - medium

@@ -70,9 +70,11 @@ are for the slow (WC) and fast (BC) ASAP7 corners at 320 MHz.
 | Worst setup slack before placement, default | ≥ 0 | +366.0 ps (APB read path) | `make synth` |
 | Layout of mth_ingress, M = 4 (4,348 cells) | routed, no DRC, no negative slack | 0 DRC, setup +1185 ps WC, hold +68.4 ps WC and +7.6 ps BC | `make pnr MTH_UNIT=mth_ingress` |
 | Layout of mth_guard_bank, M = 4 (3,614 cells) | routed, no DRC, no negative slack | 0 DRC, setup +542.3 ps WC, hold +71.6 ps WC and +8.6 ps BC | `make pnr MTH_UNIT=mth_guard_bank` |
+| Layout of mth_solve, M = 4 (7,948 cells) | routed, no DRC, no negative slack | 0 DRC, setup +551.6 ps WC, hold +68.5 ps WC and +7.1 ps BC | `make pnr MTH_UNIT=mth_solve` |
 | Gate level, M = 4 netlist from X | control outputs known after reset, one test | pass (reset, 48 bypass cycles, ID and BUILD reads) | `make gls` |
 | Formal, M = 4 | proofs complete | 4 properties proved unbounded | `make formal` |
-| Mutants | every one killed, at most two waived | 28 killed, 2 waived | `make mutants` |
+| Mutants | every one killed, at most two waived | 28 killed, 2 waived | `make mutants MUTANT_UNITS=ci` (every unit is listed) |
+| CI (`.ci/run`: lint, elab, test, CI mutants) | about 10 minutes | 9 min 39 s on 8 cores, 94 passed, 0 failed, 77 known failures, 30 mutants killed or waived | `bash .ci/run` |
 | Power in track at duty 1/16 | estimator logic at most 10 % | not measured | |
 
 The default-build synthesis ran on an earlier revision of the RTL, before
