@@ -165,7 +165,8 @@ other jobs.
   a_x2_gated assertion was added, and was killed.
 * ``make mutants MUTANT_UNITS=ci`` over the seven units listed then: 25 killed
   and 2 waived, with a wall time of 5 min 16 s. mth_clk_gate has joined the
-  list since, and the CI share with it was not timed separately.
+  list since. With it, the CI share inside ``bash .ci/run`` in a fresh
+  clone ran all 30 rows: 28 killed and 2 waived, in 261 s of wall time.
 
 Compared with a run before the last RTL fixes, m14 and m20 now use a test that reaches the
 mutated line (est_track_fs16_m4 adapts the loop state, and
