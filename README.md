@@ -120,9 +120,10 @@ The failing tests run in every suite and are listed with their figures in
 - At μ = 2^−15 a five-tone step rounds to zero below a residual of about
   128 Δt LSBs, which by estimate (not measured) leaves a spur near −75 dBc.
   The default is μ = 1/64.
-- Coverage is not set up, and the formal proofs (`make formal`) and the
-  full mutant set (`make mutants`) run outside CI. Mutants m07 and m28 are
-  waived as equivalent by written argument, not by proof.
+- Coverage is not set up, and the formal proofs (`make formal`) run outside
+  CI. Every unit is in the CI mutant list, so all 30 mutants run in CI.
+  Mutants m07 and m28 are waived as equivalent by written argument, not by
+  proof.
 - The CI sweep plant has no dither, so at low frequency its coherent
   quantization biases the estimate (9/512 fs, set s01: a residual of
   7.2·10⁻³ T at 12 bits against 2.9·10⁻³ T at 14 bits, from
