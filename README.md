@@ -47,8 +47,8 @@ make lint elab test
 ```
 
 `.ci/run` installs what it needs and runs this command, then the mutants of
-the units listed in `dv/mutants/ci_units.txt`. `make formal`, `make sweep`,
-`make mutants`, `make synth MTH_BUILD=<build>` and
+the units listed in `dv/mutants/ci_units.txt` (every unit at present).
+`make formal`, `make gls`, `make sweep`, `make synth MTH_BUILD=<build>` and
 `make pnr MTH_UNIT=<unit>` run outside CI.
 
 ## Measured results
