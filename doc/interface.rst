@@ -89,7 +89,24 @@ Address                  Name         Access  Contents
 0x024                    LANE_DLY1    shadow  delays of lanes 16 to 31
 0x028                    IRQ_RAW      RW1C    raw interrupt causes
 0x02C                    IRQ_EN       RW      interrupt enables
-0x030 to 0x07C           reserved     none    guard, trim and power sequencing
+0x030                    LOOP_CFG     shadow  loop shifts, duty, auto track, trim enable
+0x034                    SETTLE_CFG   shadow  settle count and phase timeout
+0x038                    SETTLE_THR   shadow  offset and gain settle thresholds
+0x03C                    SETTLE_SKEW  shadow  skew settle threshold
+0x040                    QUIET_THR    shadow  quiet-input threshold
+0x044                    DET_CFG      shadow  detector and R'ss thresholds
+0x048                    OFS_PLAUS    shadow  largest plausible offset error
+0x04C                    STEP_LIM     shadow  skew step limit
+0x050                    DRIFT_LIM    shadow  drift limit
+0x054                    WINDOW_CFG   shadow  drift window, hold, acquire wait
+0x058                    TRIM_CFG     shadow  trim threshold, count and hold-off
+0x05C                    SEQ_STATUS   RO      phase, settled and timeout flags
+0x060                    FREEZE_STAT  RO      freeze reasons and detector hits
+0x064                    CLAMP_STAT   RO      clamp and saturation per channel
+0x068                    TRIM_STAT    RO      end stop and reverse block per channel
+0x06C                    COUNT0       RO      freeze and clamp counters
+0x070                    COUNT1       RO      rollback and move counters
+0x074 to 0x07C           reserved     none
 0x080 + 8·i              RESULT_LO    RO      bits 31:0 of block result i
 0x084 + 8·i              RESULT_HI    RO      bits 47:32 of block result i, sign-extended
 0x100 + 4·i              RESULT_CNT   RO      included frames of block result i
@@ -103,6 +120,16 @@ Address                  Name         Access  Contents
 0x30C + 16·c             RB_CODE      RO      captured trim code of channel c+1
 =======================  ===========  ======  ========================================
 
+Bit c of a per-channel field is channel c+1, and bits of channels the build
+does not have read zero. The counters saturate at 0xFFFF. FREEZE_STAT,
+CLAMP_STAT.CLAMP and TRIM_STAT describe the last commit after an estimation
+block and hold at other commits. CLAMP_STAT.SAT follows the loop state at
+every commit. These fields, the counters and the causes ROLL, DET, END, TOUT,
+CLAMP and DTSAT change only at the end of block cycle 318, when the commit is
+written. TRACK is set at the boundary that enters track.
+SEQ_STATUS.PHASE and EST change at a boundary, the settled and timeout flags
+at a commit or an acquire entry, and HOLD with the hold counter.
+
 Block result i is R'ss for i = 0 and d_i for i = 1 to M−1. Result addresses
 with i ≥ M, and channel addresses with c ≥ M, are unmapped. The reserved range
 reads zero and ignores writes without an error, so software written for this
@@ -112,43 +139,101 @@ table is unmapped.
 Fields
 ~~~~~~
 
-===========  ======  =====  =========================================  ================
-Register     Bits    Name   Meaning                                    Reset
-===========  ======  =====  =========================================  ================
-ID           31:0           0x4D54_4801                                constant
-BUILD        4:0     M      channels                                   build
-BUILD        12:8    IN_W   input width                                build
-BUILD        20:16   TAPS   differentiator taps                        build
-BUILD        24      D2     x'' stage built                            build
-BUILD        27:26   DMAX   largest lane delay, DLY_MAX                build
-BLOCK_COUNT  31:0           count, wraps                               0
-CTRL         2:0     MODE   0 off, 1 bypass, 2 acquire, 3 track,       1
-                            4 hold; 5 to 7 reserved
-CMD          0       COMMIT apply the shadow configuration             0
-CMD          1       LOAD   load the factory coefficients              0
-CMD          2       CAPT   capture the live coefficients              0
-STATUS       0       CFGP   commit pending                             0
-STATUS       1       LOADP  load pending                               0
-STATUS       2       CAPTP  capture pending                            0
-STATUS       6:4     BMODE  mode of the current block                  1
-CONFIG       4:0     LLOG   log2 L, 10 to 16                           13
-CONFIG       11:8    MUK    k of μ = 2^−k                              6
-CONFIG       16      X2EN   x'' stage enabled (zero when not built)    DERIV2
-CONFIG       30:24   TLAT   trim latency in frames                     0
-ALIGN        4:0     ROT    lane rotation, stored modulo LANES         0
-LANE_DLY0    2l+1:2l DLY    delay of lane l, cycles                    0
-LANE_DLY1    2l+1:2l DLY    delay of lane 16+l, cycles                 0
-IRQ_RAW      0       BLK    new block results                          0
-IRQ_RAW      1       CAPT   capture served                             0
-IRQ_EN       1:0     EN     enables of the causes above                0
-FACT_OFFSET  15:0           signed offset, output LSBs                 0
-FACT_GAIN    23:0           unsigned gain, 1.0 = 0x40_0000             0x40_0000
-FACT_DT      17:0           signed Δt, LSB 2^−19 T                     0
-FACT_CODE    6:0            signed trim code                           0
-RB_*         as FACT        captured value; RB_DT_STATE is 23:0,       0, gain 0x40_0000
-                            signed, LSB 2^−25 T
-RESULT_*     as above       block result and its count                 0
-===========  ======  =====  =========================================  ================
+===========  =======  ======  ============================================  ================
+Register     Bits     Name    Meaning                                       Reset
+===========  =======  ======  ============================================  ================
+ID           31:0             0x4D54_4801                                   constant
+BUILD        4:0      M       channels                                      build
+BUILD        12:8     IN_W    input width                                   build
+BUILD        20:16    TAPS    differentiator taps                           build
+BUILD        24       D2      x'' stage built                               build
+BUILD        27:26    DMAX    largest lane delay, DLY_MAX                   build
+BLOCK_COUNT  31:0             count, wraps                                  0
+CTRL         2:0      MODE    0 off, 1 bypass, 2 acquire, 3 track,          1
+                              4 hold; 5 to 7 reserved
+CMD          0        COMMIT  apply the shadow configuration                0
+CMD          1        LOAD    load the factory coefficients                 0
+CMD          2        CAPT    capture the live coefficients                 0
+CMD          3        CLR     clear COUNT0 and COUNT1                       0
+STATUS       0        CFGP    commit pending                                0
+STATUS       1        LOADP   load pending                                  0
+STATUS       2        CAPTP   capture pending                               0
+STATUS       3        MODEP   mode request pending                          0
+STATUS       6:4      BMODE   mode of the current block                     1
+CONFIG       4:0      LLOG    log2 L, 10 to 16                              13
+CONFIG       11:8     MUK     k of μ = 2^−k                                 6
+CONFIG       16       X2EN    x'' stage enabled (zero when not built)       DERIV2
+CONFIG       30:24    TLAT    trim latency in frames                        0
+ALIGN        4:0      ROT     lane rotation, stored modulo LANES            0
+LANE_DLY0    2l+1:2l  DLY     delay of lane l, cycles                       0
+LANE_DLY1    2l+1:2l  DLY     delay of lane 16+l, cycles                    0
+IRQ_RAW      0        BLK     new block results                             0
+IRQ_RAW      1        CAPT    capture served                                0
+IRQ_RAW      2        ROLL    drift event, bank rolled back                 0
+IRQ_RAW      3        DET     critical-frequency detection                  0
+IRQ_RAW      4        END     a trim move was limited at an end stop        0
+IRQ_RAW      5        TOUT    an acquire phase timed out                    0
+IRQ_RAW      6        CLAMP   a skew step was clamped                       0
+IRQ_RAW      7        TRACK   acquire entered track by itself               0
+IRQ_RAW      8        DTSAT   a loop state reached its saturation           0
+IRQ_EN       8:0      EN      enables of the causes above                   0
+LOOP_CFG     3:0      KOFF    k_off, offset step 2^−k_off                   2
+LOOP_CFG     7:4      KGAIN   k_gain, gain step 2^−k_gain                   3
+LOOP_CFG     10:8     DUTY    n, one track block in 2^n estimates           4
+LOOP_CFG     12       AUTO    enter track when all loops settle             0
+LOOP_CFG     13       TRIM    trim moves enabled                            0
+SETTLE_CFG   7:0      K       settled blocks in a row, SETTLE_K             4
+SETTLE_CFG   31:16    TOUT    phase timeout in blocks, TIMEOUT              64
+SETTLE_THR   15:0     OFS     offset settle threshold, output LSBs          1
+SETTLE_THR   31:16    GAIN    gain settle threshold, gain LSBs              256
+SETTLE_SKEW  23:0     SKEW    skew settle threshold, loop-state LSBs        4096
+QUIET_THR    31:0     THR     AC power threshold, output LSB², 0 off        0
+DET_CFG      7:0      DET     detector threshold DET_THR, 0 off             0
+DET_CFG      25:16    RSS     R'ss threshold RSS_THR, 0 off                 0
+OFS_PLAUS    15:0     OFS     largest plausible offset, output LSBs         0xFFFF
+STEP_LIM     23:0     LIM     skew step limit, loop-state LSBs, 0 none      0
+DRIFT_LIM    23:0     LIM     drift limit, loop-state LSBs, 0 off           0
+WINDOW_CFG   7:0      WIN     drift window WINDOW, blocks (0 acts as 1)     16
+WINDOW_CFG   15:8     HOLD    post-rollback hold, blocks                    8
+WINDOW_CFG   23:16    WAIT    acquire jump wait ACQ_WAIT, blocks            8
+TRIM_CFG     15:0     THR     track threshold TRIM_THR, Δt LSBs             512
+TRIM_CFG     23:16    COUNT   track count TRIM_COUNT, blocks                4
+TRIM_CFG     31:24    HOFF    reverse hold-off TRIM_HOLDOFF, blocks         255
+SEQ_STATUS   1:0      PHASE   acquire phase of the current block:           3
+                              0 offset, 1 gain, 2 skew, 3 none
+SEQ_STATUS   4        SOFS    offset loop settled                           0
+SEQ_STATUS   5        SGAIN   gain loop settled                             0
+SEQ_STATUS   6        SSKEW   skew loop settled                             0
+SEQ_STATUS   8        TOFS    offset phase timed out                        0
+SEQ_STATUS   9        TGAIN   gain phase timed out                          0
+SEQ_STATUS   10       TSKEW   skew phase timed out                          0
+SEQ_STATUS   12       HOLD    post-rollback hold counter not zero           0
+SEQ_STATUS   13       EST     the current block estimates                   0
+FREEZE_STAT  6:0      WHY     reasons of the last estimation commit:        0
+                              quiet, det_odd, det_even,
+                              ofs_implausible, rss_low, frames, hold
+                              (bit 0 to 6)
+FREEZE_STAT  10:8     ADAPT   loops the last estimation commit moved:       0
+                              offset, gain, skew (bit 8 to 10)
+FREEZE_STAT  31:16    HITS    detector hits, bit 16 + k − 1 for k           0
+CLAMP_STAT   15:0     CLAMP   channel's step clamped at the last            0
+                              estimation commit
+CLAMP_STAT   31:16    SAT     channel's loop state at its saturation        0
+TRIM_STAT    15:0     END     channel's last move limited at an end stop 0
+TRIM_STAT    31:16    REV     channel's last move blocked as a reverse      0
+COUNT0       15:0     FRZ     estimation commits with any allowed loop      0
+                              frozen
+COUNT0       31:16    CLMP    commits with a clamp                          0
+COUNT1       15:0     ROLL    rollbacks                                     0
+COUNT1       31:16    MOVE    channel moves of the trim codes               0
+FACT_OFFSET  15:0             signed offset, output LSBs                    0
+FACT_GAIN    23:0             unsigned gain, 1.0 = 0x40_0000                0x40_0000
+FACT_DT      17:0             signed Δt, LSB 2^−19 T                        0
+FACT_CODE    6:0              signed trim code                              0
+RB_*         as FACT          captured value; RB_DT_STATE is 23:0,          0, gain 0x40_0000
+                              signed, LSB 2^−25 T
+RESULT_*     31:0             block result and its count                    0
+===========  =======  ======  ============================================  ================
 
 A write of LLOG outside 10 to 16 stores the nearest value in range. A DLY
 field written above DMAX stores DMAX. LANE_DLY fields of lanes the build does
@@ -164,20 +249,33 @@ where it becomes STATUS.BMODE. From off it applies two cycles after the write
 =======  =====================================================================
 Mode     Behaviour
 =======  =====================================================================
-off      ``o_valid`` low, ``o_data`` zero, block timer stopped at a boundary
-bypass   ``o_data`` is the scaled input, xs, at the same latency; no estimation
-acquire  correction applied, the estimator runs every block and the skew loop
-         adapts
-track    as acquire, with the track window (L cycles, group 0 then group 1)
+off      ``o_valid`` low, ``o_data`` zero, block timer stopped at a boundary,
+         ``o_trim_code`` held
+bypass   ``o_data`` is the scaled input, xs, at the same latency; no
+         estimation; a factory load is still served
+acquire  correction applied; every block estimates; the offset, gain and skew
+         phases follow each other as their loops settle
+track    correction applied; one block in 2^DUTY estimates, with the track
+         window (L cycles, group 0 then group 1); every loop adapts and the
+         trim codes move one LSB at a time
 hold     correction applied with the current coefficients; no estimation
 =======  =====================================================================
+
+STATUS.BMODE is the sequencer's mode. After acquire has entered track by
+itself, CTRL.MODE still reads acquire and BMODE reads track, and a new mode
+request is needed to leave track. The sequencing rules are in the
+specification under Power sequencing.
 
 Shadow configuration and requests
 ---------------------------------
 
-CONFIG, ALIGN and LANE_DLY are shadow registers. Writing them changes nothing
+CONFIG, ALIGN, LANE_DLY and the registers from LOOP_CFG to TRIM_CFG are
+shadow registers. Writing them changes nothing
 in the datapath. CMD.COMMIT sets STATUS.CFGP, and at the next block boundary
 the shadow becomes active and CFGP clears.
+
+CMD.CLR clears COUNT0 and COUNT1 in the cycle of the write. If a commit
+increments a counter in the same cycle, the counter takes the increment.
 
 CMD.LOAD sets STATUS.LOADP. The next block boundary clears LOADP and marks the
 new block, whose commit writes every channel's offset, gain, Δt and code from
@@ -212,6 +310,11 @@ FACT write up to block cycle 317 of the loading block    the load takes the writ
 FACT write from block cycle 318 on                       the next load takes it
 hardware set and a write-one-to-clear in one cycle       the bit is set
 CTRL write while a change is pending                     the last value written applies
+CTRL write with byte 0 disabled                          no mode request
+mode request and automatic track entry at one boundary   the request wins
+hardware increment and CMD.CLR in one cycle              the counter takes the increment
+shadow write of a loop register during a block           the block-end work uses the value
+                                                         latched with the block
 reset in mid-block                                       every request and the block timer are
                                                          cleared
 =======================================================  ============================================

@@ -137,41 +137,173 @@ o_done        out  1               every step is on o_step
 o_step        out  M×DT_STATE_W    step per channel, entry 0 is zero
 ============  ===  ==============  ==========================================
 
-mth_guard_bank
-~~~~~~~~~~~~~~
+mth_gainoff
+~~~~~~~~~~~
 
-The coefficient state bank. It applies the priority order of the
-specification at ``i_commit`` and drives the coefficient set and the trim
-codes.
+Gain and offset statistics of whole frames at the tap (S, A and Q per
+channel, the frame count and channel 1's half sums), their block registers,
+and the offset and gain proposals. The accumulators sit behind operand
+registers that hold while the block is not accumulating.
 
-==============  ===  ==============  ==========================================
-Port            Dir  Type            Meaning
-==============  ===  ==============  ==========================================
-i_commit        in   1               block cycle COMMIT_CYCLE − 2
-i_load          in   1               this block serves a factory load
-i_adapt         in   1               the previous block was an estimation block
-i_step_valid    in   1               solver done pulse
-i_step          in   M×DT_STATE_W    solver steps
-i_fact_*        in   per channel     factory registers
-o_set_valid     out  1               pulses in block cycle COMMIT_CYCLE − 1
-o_offset        out  M×OFS_W         current set
-o_gain          out  M×GAIN_W        current set
-o_dt            out  M×DT_W          rounded from the loop state
-o_dt_state      out  M×DT_STATE_W    loop state
-o_code          out  M×TRIM_W        current codes
-o_trim_code     out  M×TRIM_W        o_code one cycle later, zero in reset
-==============  ===  ==============  ==========================================
+==============  ===  ================  ==========================================
+Port            Dir  Type              Meaning
+==============  ===  ================  ==========================================
+i_y, i_ovr      in   tap               tap samples and flags
+i_side          in   mth_side_t        tap sideband
+i_prev_cfg      in   mth_cfg_t         configuration of the block that ended
+o_stat_done     out  1                 block registers updated, within 40 cycles
+                                       after the last window cycle passed the tap
+o_sum           out  M×STAT_SUM_W      S_c, channel 1 in entry 0
+o_alt           out  M×STAT_SUM_W      A_c
+o_sq            out  M×STAT_SQ_W       Q_c
+o_frames        out  CNT_W             N
+o_half_sum      out  2×STAT_SUM_W      S1_0, S1_1
+o_half_sq       out  2×STAT_SQ_W       Q1_0, Q1_1
+o_step_done     out  1                 proposals valid, before DECIDE_CYCLE
+o_ofs_step      out  M×OFS_W           step_ofs_c, entry 0 zero
+o_gain_step     out  M×GAIN_STEP_W     step_gain_c, entry 0 zero
+==============  ===  ================  ==========================================
 
-A solver result is used by the next commit only if it arrived after the
-previous commit.
+Block registers and proposals hold until the next ``o_stat_done``.
+
+mth_guard_det
+~~~~~~~~~~~~~
+
+Freeze checks of one block: quiet input, the M critical-frequency
+detectors, plausible offsets, low R'ss and frame balance. One time-shared
+complex multiply-accumulate with the constant twiddle table forms Re_k and
+Im_k, and one squarer the energies.
+
+==============  ===  ================  ==========================================
+Port            Dir  Type              Meaning
+==============  ===  ================  ==========================================
+i_start         in   1                 ``o_stat_done`` of mth_gainoff
+i_sum ..        in   from mth_gainoff  o_sum, o_alt, o_sq, o_half_sum, o_half_sq
+i_half_sq
+i_r             in   ACC_W             R'ss of the same block (from mth_xcorr)
+i_cnt           in   M×CNT_W           correlator counts (from mth_xcorr)
+i_prev_cfg      in   mth_cfg_t         configuration of the block that ended
+o_done          out  1                 o_freeze and o_hits valid, before
+                                       DECIDE_CYCLE
+o_freeze        out  mth_freeze_t      reasons, hold always zero
+o_hits          out  M                 hit_k in bit k−1
+==============  ===  ================  ==========================================
+
+mth_guard and mth_guard_bank
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+mth_guard decides each commit. At ``i_decide`` (block cycle DECIDE_CYCLE)
+it combines the freeze reasons with the hold counter and the mode and phase
+of the block that ended, clamps the skew steps, forms state_p and the drift
+check, and hands the proposals to mth_trim. In the commit cycle it applies
+the priority order through mth_guard_bank, which holds the current set, the
+snapshot and z_ref, and reports the outcome. Only mth_guard_bank writes the
+coefficient state, and only in the commit cycle.
+
+==============  ===  ==================  ==========================================
+Port            Dir  Type                Meaning
+==============  ===  ==================  ==========================================
+i_decide        in   1                   block cycle DECIDE_CYCLE
+i_commit        in   1                   block cycle COMMIT_CYCLE − 2
+i_blk_cfg       in   mth_cfg_t           current block (load, track_entry)
+i_prev_cfg      in   mth_cfg_t           block that ended
+i_step_valid    in   1                   solver done
+i_step          in   M×DT_STATE_W        solver steps
+i_stat_valid    in   1                   o_step_done of mth_gainoff
+i_ofs_step,     in   from mth_gainoff    proposals
+i_gain_step
+i_det_valid     in   1                   o_done of mth_guard_det
+i_freeze        in   mth_freeze_t        reasons
+i_hits          in   M                   detector hits
+i_move_valid    in   1                   o_move_valid of mth_trim
+i_move          in   M×MOVE_W            applied moves
+i_end_stop,     in   M each              trim flags of this commit
+i_reverse
+i_fact_*        in   per channel         factory registers
+o_prop_valid    out  1                   proposals valid, at most 4 cycles after
+                                         i_decide, held until the commit
+o_prop_state    out  M×DT_STATE_W        state_p
+o_skew_adapt    out  1                   the skew loop adapts at this commit (no
+                                         load, no rollback)
+o_rollback      out  1                   a drift event restores the snapshot
+o_set_valid     out  1                   pulses in block cycle COMMIT_CYCLE − 1
+o_offset        out  M×OFS_W             current set
+o_gain          out  M×GAIN_W            current set
+o_dt            out  M×DT_W              rounded from the loop state
+o_dt_state      out  M×DT_STATE_W        loop state
+o_code          out  M×TRIM_W            current codes
+o_trim_code     out  M×TRIM_W            o_code one cycle later, zero in reset
+o_report        out  mth_report_t        valid in the commit cycle
+o_status        out  mth_guard_status_t  valid in the commit cycle; hold is live
+==============  ===  ==================  ==========================================
+
+The solver, gain and offset and detector results must all be valid at
+``i_decide``, and ``i_move_valid`` must have pulsed before the commit.
+Assertions check both.
+
+mth_trim
+~~~~~~~~
+
+Per-channel move rules: acquire jumps, track counters and signs, the last
+track move and its hold-off count, and the end stops. Its state changes only
+in the commit cycle.
+
+==============  ===  ================  ==========================================
+Port            Dir  Type              Meaning
+==============  ===  ================  ==========================================
+i_commit        in   1                 block cycle COMMIT_CYCLE − 2
+i_prop_valid    in   1                 from mth_guard
+i_prop_state    in   M×DT_STATE_W      state_p
+i_code          in   M×TRIM_W          current codes
+i_skew_adapt    in   1                 the skew loop adapts at this commit
+i_rollback      in   1                 a rollback replaces this commit
+i_load          in   1                 a factory load replaces this commit
+i_prev_cfg      in   mth_cfg_t         block that ended (mode, phase, est, loop)
+o_move_valid    out  1                 pulses at most 8 cycles after
+                                       i_prop_valid
+o_move          out  M×MOVE_W          applied move s', held until the commit
+o_end_stop      out  M                 the end-stop clamp shortened the move
+o_reverse       out  M                 a reverse move was blocked
+==============  ===  ================  ==========================================
+
+mth_pwrseq
+~~~~~~~~~~
+
+The mode and phase state, the duty counter, settle counters, phase
+counters and timeout flags, and the clock enables of the estimator and of
+the guard and trim logic. It turns the software configuration from
+mth_regs into the next block's configuration.
+
+==============  ===  ================  ==========================================
+Port            Dir  Type              Meaning
+==============  ===  ================  ==========================================
+i_blk_wrap      in   1                 boundary cycle
+i_decide,       in   1 each            block events
+i_commit
+i_blk_cfg       in   mth_cfg_t         current block
+i_prev_cfg      in   mth_cfg_t         block that ended
+i_cfg_sw        in   mth_cfg_t         software configuration; its mode is CTRL
+i_mode_req      in   1                 a mode request is pending
+i_report        in   mth_report_t      commit outcome
+o_cfg_next      out  mth_cfg_t         configuration of the next block
+o_seq_status    out  mth_seq_status_t  status fields
+o_timeout_set   out  1                 a phase timed out at this commit
+o_track_set     out  1                 this boundary enters track by itself
+o_est_en        out  1                 clock enable of xcorr, gainoff, guard_det
+                                       and solve
+o_ctl_en        out  1                 clock enable of guard and trim
+==============  ===  ================  ==========================================
 
 mth_regs
 ~~~~~~~~
 
 The APB4 slave and the register map of the interface specification. It
-applies the shadow configuration and the mode request at ``i_blk_wrap``
-and drives ``o_cfg_next``, the configuration that the next boundary makes
-active. The result registers are written at ``i_result_req`` when
+applies the shadow configuration at ``i_blk_wrap`` and drives ``o_cfg_sw``,
+the software part of the next block's configuration, with CTRL.MODE as its
+mode and ``o_mode_req`` for a pending mode request. Status, counters and the
+causes take ``i_report``, ``i_status`` and ``i_seq_status`` in the commit
+cycle (``i_report.valid``), plus the sequencer's ``i_timeout_set`` and
+``i_track_set``. The result registers are written at ``i_result_req`` when
 ``i_prev_est`` is high, from xcorr's block registers.
 
 mth_clk_gate

@@ -177,7 +177,8 @@ Block cycle              Event
 =======================  =======================================================
 0                        first cycle of the block, its configuration fixed
 RESULT_CYCLE = 63        previous block's results stored at the end of the cycle
-COMMIT_CYCLE − 2 = 318   coefficient state written at the end of the cycle
+DECIDE_CYCLE = 300       every block-end proposal is ready
+COMMIT_CYCLE − 2 = 318   coefficient state, status and causes written at the end of the cycle
 COMMIT_CYCLE = 320       ``o_trim_code`` and the RB registers show the commit set
 G = 512                  first cycle of the accumulation window
 G + WIN − 1              last cycle of the block (the boundary cycle)
@@ -186,8 +187,9 @@ G + WIN − 1              last cycle of the block (the boundary cycle)
 The window is WIN = L/2 cycles with both groups accumulated, except in track,
 where it is L cycles with group 0 accumulated in its first half and group 1 in
 its second half. Either way every channel gets L frames per window, so the
-included-frame counts never exceed 2^16. Only estimation blocks (acquire and
-track) accumulate and mark their last window cycle. Other blocks have the same
+included-frame counts never exceed 2^16. Only estimation blocks (every acquire
+block, and one track block in 2^DUTY) accumulate and mark their last window
+cycle. Other blocks have the same
 length but leave the estimator idle.
 
 The commit frame of a block is block frame 2·COMMIT_CYCLE + TRIM_LAT, with
@@ -199,7 +201,7 @@ TRIM_LAT frames after the aligned frame that leaves ingress in the cycle the
 code first appears therefore lands its change on the commit frame. Because
 TRIM_LAT counts from the ingress output, it must cover the DAC and sub-ADC
 latency plus the path through ingress, which is at least 2·(2 + max DLY)
-frames. Until the trim unit is built, codes change only on a factory load.
+frames.
 
 Coefficients change only on the commit frame, which lies in the settle
 interval, so every accumulation window is measured with one coefficient set.
@@ -277,40 +279,229 @@ estimation block, so two starts are at least 1024 cycles apart. It is zero when 
 becomes sat_24(state + step_c) at the commit, and the Δt used by the skew
 stage is sat_18(floor((state + 32) / 64)).
 
-Coefficient state
-~~~~~~~~~~~~~~~~~
+Calibration loops
+-----------------
 
-Channel 1 is the reference and keeps its loaded values. At the commit of a
-block, in this order of priority:
+Every estimation block yields block statistics at the tap. In the settle
+interval of the next block the solver, the gain and offset unit and the
+guard's detectors turn them into proposals, which are ready by block cycle
+DECIDE_CYCLE = 300. The guard and the trim unit then decide the commit set,
+and the state bank takes it at the end of block cycle COMMIT_CYCLE − 2 = 318.
+Every status bit, counter and interrupt cause that a commit changes is
+updated on the same clock edge, so it reads back from block cycle 319. All
+block-end work uses the configuration of the block that ended (its mode,
+phase, estimation attribute and loop fields), latched with its sums.
 
-1. A factory load writes offset, gain, Δt and code of every channel from the
-   factory registers, with the loop state set to Δt·64.
-2. Otherwise, if the previous block was an estimation block (acquire or track)
-   and its solver finished, every channel's loop state takes its step.
-3. Otherwise the set is unchanged.
+Loops by mode and phase
+~~~~~~~~~~~~~~~~~~~~~~~
 
-Rules for the guard, trim and power sequencing
-----------------------------------------------
+A block's mode, acquire phase and estimation attribute are fixed at its
+start. The loops that the commit of an estimation block may move are:
 
-These units are not built yet. The rules below are fixed now because the
-review cases in the design review depend on them.
+================  ===========================================
+Block             Loops allowed to adapt
+================  ===========================================
+acquire, offset   offset
+acquire, gain     offset, gain
+acquire, skew     offset, gain, skew (with trim jumps)
+track             offset, gain, skew (with trim track moves)
+other modes       none (the block is not an estimation block)
+================  ===========================================
 
-* Phases of acquire count only unfrozen blocks towards settling and towards
-  their timeout. A timeout raises its flag and interrupt and the phase
-  continues. Track is entered only after the offset, gain and skew loops have
-  all settled.
-* Under an even-k critical-frequency detection the offset loop keeps running
-  while every channel-mean difference is below a programmed largest plausible
-  offset error, and freezes above it. This holds in every phase.
-* The drift window restarts when a post-rollback hold ends and counts only
-  blocks that adapt. The snapshot is updated only at the end of a full window
-  of such blocks with no clamp and no drift event.
-* A positive code delays the channel's sampling instant by T/512 per LSB. A
-  move of s codes changes the digital Δt by +1024·s, so the static skew
-  Δt − 1024·code does not change.
-* Drift is checked on the static skew Δt − 1024·code. A factory load and every
-  entry into track write current, snapshot and window reference together and
-  restart the window.
+The skew loop also needs a solver result that arrived after the previous
+commit. A loop that is allowed and not frozen adapts. Channel 1 never
+adapts and its trim code never moves.
+
+Gain and offset statistics
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame of an accumulated group is whole when every one of its M tap
+samples is good (the rule of the correlators: no tap overrange flag and a
+clean cycle). Only whole frames enter these sums, so every channel's sums
+cover the same frames. For channel c and block frame parity g (0 for group
+0, 1 for group 1)::
+
+    S_c = Σ y_c            A_c = Σ (−1)^g · y_c          Q_c = Σ y_c²
+    N   = number of whole frames
+
+Channel 1 also has half sums S1_h and Q1_h, where h is 0 in the first half
+of the accumulation window and 1 in the second (block cycles G to
+G + WIN/2 − 1, then the rest). The sums are exact (S and A 33-bit, Q 48-bit).
+With l = log2 L of the block that ended, the proposals are::
+
+    step_ofs_c  = sat_16( floor( (S_c − S_1 + 2^(sh−1)) / 2^sh ) ),   sh = l + k_off
+    e           = position of the leading one of Q_1
+    g_c         = Q_1 − Q_c
+    step_gain_c = sat_25( floor( (g_c + 2^(s−1)) / 2^s ) )   when s = e + k_gain − 22 > 0
+    step_gain_c = sat_25( g_c · 2^(−s) )                     when s ≤ 0
+
+step_gain_c is zero when Q_1 is zero, and both steps of channel 1 are zero.
+The level stage subtracts the offset, so a positive step_ofs moves a channel
+whose mean is above channel 1's down. The offset becomes
+sat_16(offset + step_ofs) and the gain clamp(gain + step_gain, 0, 2^24 − 1).
+Because Q_1/2^e lies in [1, 2), the gain loop gain per block lies between
+2^(1 − k_gain) and 2^(2 − k_gain). Note that the divisor of the offset step is
+L, not N, so excluded frames lower the loop gain a little.
+
+Freeze checks
+~~~~~~~~~~~~~
+
+The guard reads the same statistics, the correlators' R'ss and counts, and
+the block's configuration. A threshold of zero turns its check off.
+
+* Quiet input. AC_h = floor(Q1_h / 2^(l−1)) − floor(S1_h / 2^(l−1))² for each
+  half. The block is quiet when min(AC_0, AC_1) < QUIET_THR (signed). Input
+  that falls to zero or to a constant in either half makes that half's AC
+  power zero.
+* Critical frequencies. For k = 1 to M let V_c = A_c for odd k and S_c for
+  even k, and V'_c = floor(V_c / 2^l). With the twiddle table
+  TW[j] = round(256·cos(πj/16)), j = 0 to 31, and J = 16/M::
+
+      Re_k = Σ_{c=0}^{M−1} V'_c · TW[(k·c·J) mod 32]
+      Im_k = Σ_{c=0}^{M−1} V'_c · TW[(k·c·J + 24) mod 32]
+      E_k  = Re_k² + Im_k²
+      P'   = floor( (Σ_c Q_c) / 2^l )
+      hit_k  when  E_k > DET_THR · P' · 2^(8 + log2 M)
+
+  Channel index c counts from 0 here. A tone at k·fs/(2M), 0 < k < M,
+  holding a fraction ρ of the power gives E_k ≈ 128·ρ·P'·2^(8 + log2 M), so
+  it is detected when ρ exceeds about DET_THR/128. det_odd is any hit at odd
+  k and det_even any hit at even k.
+* Plausible offsets. ofs_implausible is set when ``|S_c − S_1| >
+  OFS_PLAUS · 2^l`` for any channel.
+* Low R'ss. rss_low is set when ``|R'ss| · 2^10 < RSS_THR · Q_1``.
+* Frame balance. frames is set when the smallest of the M correlator counts
+  is below the largest minus one eighth of it, or the largest is zero. This
+  is the solver's own rule, so those steps are zero as well.
+
+============================  ==========================================
+Reason                        Frozen loops
+============================  ==========================================
+quiet, det_odd, hold          offset, gain, skew
+det_even                      gain, skew, and offset when ofs_implausible
+rss_low, frames               skew
+============================  ==========================================
+
+An even-k detection reads the channel means, so an offset mismatch looks
+exactly like a tone at q·fs/M. The offset loop therefore keeps running under
+it while every mean difference is plausible, in every phase. A frozen loop
+keeps its state bit for bit, and a frozen skew loop moves no trim code and
+counts no window block. The solver runs regardless and its steps are
+dropped.
+
+Step limit, drift and snapshot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the skew loop adapts, each channel's step is clamped to ±STEP_LIM
+(loop-state LSBs, zero means no limit), and a clamp is flagged and counted.
+The proposed state is state_p = sat_24(state + step). Its static skew is
+z = state_p − 65536·code (65536 loop-state LSBs are one trim LSB), which a
+trim move leaves unchanged.
+
+The guard keeps, per channel, a snapshot of offset, gain, loop state and
+code, and a window reference z_ref. A window counter counts track commits
+in which the skew loop adapted. At such a commit:
+
+1. If DRIFT_LIM is not zero and ``|z − z_ref| > DRIFT_LIM`` for any channel, a
+   drift event rolls the whole bank back to the snapshot, bit for bit,
+   instead of the normal update. The hold counter is set to HOLD, the window
+   counter is cleared, and the ROLL interrupt cause is set.
+2. Otherwise the window counter counts the block. A clamp marks the window.
+   When the counter reaches WINDOW, the snapshot takes the new set if the
+   window is unmarked, z_ref takes the new static skews, and the counter and
+   mark clear.
+
+While the hold counter is not zero, every estimation block is frozen with
+reason hold, and its commit decrements the counter. The commit that brings
+it to zero sets z_ref to the current static skews and restarts the window,
+so a window never spans a hold. A factory load writes current set, snapshot
+and z_ref together, clears the hold and restarts the window, and so does
+the first commit of every track entry (after its normal update). The drift
+check runs in track only.
+
+Trim handoff
+~~~~~~~~~~~~
+
+Trim moves are made only when TRIM_EN is set and the skew loop adapts. Let
+dt_p = sat_18(floor((state_p + 32)/64)) be the proposed Δt of a channel.
+
+* Acquire, skew phase. s = −trunc(dt_p / 1024) (rounded toward zero), once
+  the skew loop has adapted in ACQ_WAIT earlier blocks of the present skew
+  phase. The wait lets the loop state approach the skew before the analog
+  code follows it, so the code is not moved on the first, largest steps.
+  A jump is never blocked as a reverse move.
+* Track. A channel counts consecutive adapting track blocks with
+  ``|dt_p| > TRIM_THR`` and the same sign. When the count reaches TRIM_COUNT
+  (zero acts as one) the move is s = −sign(dt_p) and the count clears. A
+  block at or below the threshold clears the count, a sign change restarts
+  it at one, and a frozen estimation block, a rollback, a factory load and
+  any commit after a block that was not track clear it. Commits after
+  non-estimation track blocks (the duty cycle's idle blocks) change nothing.
+* Reverse moves. A track move opposite to the channel's last track move is
+  blocked, and flagged, while fewer than TRIM_HOLDOFF adapting track blocks
+  have passed since that move (TRIM_HOLDOFF = 255 blocks it for ever). The
+  count then stays at TRIM_COUNT, so the move is made once it is allowed.
+  Any acquire commit, a rollback and a factory load forget the last move.
+* End stops. The new code is clamp(code + s, −64, 63). A move that the clamp
+  shortens sets the channel's end-stop flag and the ENDSTOP cause. The
+  digital Δt keeps the rest, up to the 24-bit state's saturation, which sets
+  the channel's saturation flag and the DTSAT cause.
+
+With the applied move s' the commit writes code + s' and
+sat_24(state_p + 65536·s'). ``o_trim_code`` shows the new code from block
+cycle COMMIT_CYCLE, and the new Δt takes effect on the commit frame, so the
+total skew of the channel changes only by the DAC's error. A rollback or a
+factory load that changes a code lands the same way.
+
+Commit order
+~~~~~~~~~~~~
+
+At the commit of a block, in this order of priority:
+
+1. A factory load writes offset, gain, Δt and code of every channel from
+   the factory registers, with the loop state set to Δt·64, and writes the
+   snapshot and z_ref the same way.
+2. Otherwise a drift event restores the snapshot.
+3. Otherwise every loop that adapts takes its step, and the trim moves are
+   applied.
+4. Otherwise the set is unchanged.
+
+Power sequencing
+----------------
+
+The sequencer owns the block mode. CTRL.MODE written with byte 0 enabled is
+a mode request (STATUS.MODEP), served at the next block boundary even when
+it repeats the present mode. At a boundary, in this order:
+
+1. A pending request sets the mode. A request for acquire starts the offset
+   phase and clears the settle counters, settled flags, phase counter and
+   timeout flags (acquire entry). A request for track from another mode is a
+   track entry.
+2. Otherwise, in acquire, the offset phase moves to the gain phase when the
+   offset loop is settled, the gain phase to the skew phase when the gain
+   loop is settled, and the skew phase enters track (a track entry, which
+   sets the TRACK cause) when AUTO is set and all three loops are settled.
+   The phase counter clears on every phase change.
+3. The new block's estimation attribute is set in every acquire block, and
+   in a track block when its index since the track entry is a multiple of
+   2^DUTY. Other modes never estimate.
+
+At each commit after an estimation block, every loop that adapted counts a
+settled block when its largest applied step over the channels (in its own
+LSBs, the skew step after the clamp and before any trim move) is at or
+below its SETTLE threshold, and otherwise clears its count. A loop is
+settled while its count is at least SETTLE_K. In acquire, a commit in which
+the present phase's loop adapted advances the phase counter, and when it
+reaches TIMEOUT in a phase that has not settled, the phase's timeout flag
+and the TIMEOUT cause are set. The phase continues. Frozen blocks and
+idle blocks count towards neither.
+
+In off every unit is gated. In bypass and hold the estimator, gain and
+offset statistics, solver, detectors and trim logic are gated. Their clocks
+run from the start of an estimation block until the commit of the block
+after it, and the guard's clock in block cycles DECIDE_CYCLE to
+COMMIT_CYCLE of every block, so a factory load is served in any mode but
+off. Every gate is open while ``i_rst_n`` is low or ``i_test_mode`` is high.
 
 Reset
 -----

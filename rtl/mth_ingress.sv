@@ -18,6 +18,7 @@ module mth_ingress
     input  mth_cfg_t i_cfg_next,
     output logic     o_blk_wrap,
     output logic     o_result_req,
+    output logic     o_decide_req,
     output logic     o_commit_req,
     output mth_cfg_t o_blk_cfg,
     output mth_cfg_t o_prev_cfg,
@@ -33,18 +34,25 @@ module mth_ingress
 
   localparam mth_side_t SIDE_RESET = '{
       bypass: CFG_RESET.mode == MODE_BYPASS,
-      est: (CFG_RESET.mode == MODE_ACQUIRE) || (CFG_RESET.mode == MODE_TRACK),
+      est: CFG_RESET.est,
       default: 1'b0
   };
 
+  // Window length, L/2 cycles with both groups and L cycles in track
+  function automatic logic [LLOG_W-1:0] window_log2(mth_mode_e mode, logic [LLOG_W-1:0] l_log2);
+    return (mode == MODE_TRACK) ? l_log2 : l_log2 - LLOG_W'(1);
+  endfunction
+
   // Block cycle of the boundary, G + WIN - 1
   function automatic mth_blk_count_t last_cycle(mth_mode_e mode, logic [LLOG_W-1:0] l_log2);
-    logic [LLOG_W-1:0] win_log2;
-    win_log2 = l_log2 - LLOG_W'(1);
-    if (mode == MODE_TRACK) begin
-      win_log2 = l_log2;
-    end
-    return mth_blk_count_t'(SETTLE_CYCLES) + (mth_blk_count_t'(1) << win_log2) - mth_blk_count_t'(1);
+    return mth_blk_count_t'(SETTLE_CYCLES) + (mth_blk_count_t'(1) << window_log2(mode, l_log2))
+        - mth_blk_count_t'(1);
+  endfunction
+
+  // First block cycle of the window's second half
+  function automatic mth_blk_count_t late_cycle(mth_mode_e mode, logic [LLOG_W-1:0] l_log2);
+    return mth_blk_count_t'(SETTLE_CYCLES)
+        + (mth_blk_count_t'(1) << (window_log2(mode, l_log2) - LLOG_W'(1)));
   endfunction
 
   // TIMER STATE
@@ -55,12 +63,13 @@ module mth_ingress
   mth_cfg_t prev_cfg_r;
   logic wrap_r;
   logic result_req_r;
+  logic decide_req_r;
   logic commit_req_r;
 
   // BLOCK EVENTS
   mth_blk_count_t count_inc;
   mth_blk_count_t last_count;
-  mth_blk_count_t late_count;  // first track window cycle of group 1
+  mth_blk_count_t late_count;  // first cycle of the window's second half
   mth_blk_count_t commit_count;  // block cycle of the commit frame
   logic block_est;
   logic block_track;
@@ -69,6 +78,7 @@ module mth_ingress
   logic next_late;
   logic next_commit;
   logic next_result_req;
+  logic next_decide_req;
   logic next_commit_req;
   logic next_est;
 
@@ -112,6 +122,7 @@ module mth_ingress
       prev_cfg_r <= CFG_RESET;
       wrap_r <= CFG_RESET.mode == MODE_OFF;
       result_req_r <= 1'b0;
+      decide_req_r <= 1'b0;
       commit_req_r <= 1'b0;
     end else begin
       count_r   <= count_nxt;
@@ -121,6 +132,7 @@ module mth_ingress
       end
       wrap_r <= (blk_cfg_nxt.mode == MODE_OFF) || next_last;
       result_req_r <= next_result_req;
+      decide_req_r <= next_decide_req;
       commit_req_r <= next_commit_req;
     end
   end
@@ -131,18 +143,19 @@ module mth_ingress
   // i_cfg_next out of the compare paths. In off every cycle is a boundary.
   assign count_inc = count_r + mth_blk_count_t'(1);
   assign last_count = last_cycle(blk_cfg_r.mode, blk_cfg_r.l_log2);
-  assign late_count = mth_blk_count_t'(SETTLE_CYCLES) + (mth_blk_count_t'(1) << (blk_cfg_r.l_log2 - LLOG_W'(1)));
+  assign late_count = late_cycle(blk_cfg_r.mode, blk_cfg_r.l_log2);
   assign commit_count = mth_blk_count_t'(COMMIT_CYCLE) + mth_blk_count_t'(blk_cfg_r.trim_lat[TRIM_LAT_W-1:1]);
   assign block_track = blk_cfg_r.mode == MODE_TRACK;
-  assign block_est = (blk_cfg_r.mode == MODE_ACQUIRE) || block_track;
+  assign block_est = blk_cfg_r.est;
 
   assign next_last = !wrap_r && (count_inc == last_count);
   assign next_window = !wrap_r && (count_inc >= mth_blk_count_t'(SETTLE_CYCLES));
   assign next_late = count_inc >= late_count;
   assign next_commit = !wrap_r && (count_inc == commit_count);
   assign next_result_req = !wrap_r && (count_inc == mth_blk_count_t'(RESULT_CYCLE));
+  assign next_decide_req = !wrap_r && (count_inc == mth_blk_count_t'(DECIDE_CYCLE));
   assign next_commit_req = !wrap_r && (count_inc == mth_blk_count_t'(COMMIT_CYCLE - 2));
-  assign next_est = (blk_cfg_nxt.mode == MODE_ACQUIRE) || (blk_cfg_nxt.mode == MODE_TRACK);
+  assign next_est = blk_cfg_nxt.est;
 
   // INPUT REGISTER AND DELAY LINE
   always_ff @(posedge i_clk) begin
@@ -189,6 +202,7 @@ module mth_ingress
     side_nxt.est = next_est;
     side_nxt.acc_g0 = block_est && next_window && !(block_track && next_late);
     side_nxt.acc_g1 = block_est && next_window && !(block_track && !next_late);
+    side_nxt.late = block_est && next_window && next_late;
     side_nxt.blk_last = block_est && next_last;
     side_nxt.commit_g0 = next_commit && !blk_cfg_r.trim_lat[0];
     side_nxt.commit_g1 = next_commit && blk_cfg_r.trim_lat[0];
@@ -210,6 +224,7 @@ module mth_ingress
   // OUTPUTS
   assign o_blk_wrap = wrap_r;
   assign o_result_req = result_req_r;
+  assign o_decide_req = decide_req_r;
   assign o_commit_req = commit_req_r;
   assign o_blk_cfg = blk_cfg_r;
   assign o_prev_cfg = prev_cfg_r;
@@ -263,7 +278,7 @@ module mth_ingress
   assert property ((blk_cfg_r.mode == MODE_OFF) |-> wrap_r && (side_r == SIDE_IDLE));
 
   a_off_no_request :
-  assert property ((blk_cfg_r.mode == MODE_OFF) |-> !result_req_r && !commit_req_r);
+  assert property ((blk_cfg_r.mode == MODE_OFF) |-> !result_req_r && !decide_req_r && !commit_req_r);
 
   a_count_restart :
   assert property (wrap_r |=> (count_r == '0));
@@ -307,7 +322,13 @@ module mth_ingress
   assert property (side_r.bypass == (blk_cfg_r.mode == MODE_BYPASS));
 
   a_est_mode :
-  assert property (side_r.est == (blk_cfg_r.mode inside {MODE_ACQUIRE, MODE_TRACK}));
+  assert property (side_r.est |-> (blk_cfg_r.mode inside {MODE_ACQUIRE, MODE_TRACK}));
+
+  a_est_attribute :
+  assert property (side_r.est == blk_cfg_r.est);
+
+  a_late_in_window :
+  assert property (side_r.late |-> side_r.acc_g0 || side_r.acc_g1);
 
   a_clean_is_valid :
   assert property (side_r.clean == side_r.valid);

@@ -22,6 +22,16 @@ package mth_pkg;
   localparam int unsigned CNT_W = 17;  // included-frame counters, up to 2^16
   localparam int unsigned RECIP_ENTRIES = 64;
   localparam int unsigned RECIP_W = 14;  // reciprocal table entry
+  localparam int unsigned STAT_SUM_W = 33;  // per-channel sum of y over up to 2^16 frames
+  localparam int unsigned STAT_SQ_W = 48;  // per-channel sum of y^2
+  localparam int unsigned GAIN_STEP_W = GAIN_W + 1;  // signed gain step
+  localparam int unsigned TRIM_STATE_LSB = TRIM_DT_LSB << DT_STATE_FRAC;  // loop-state LSBs per code
+  localparam int unsigned STATIC_W = DT_STATE_W + 2;  // static skew, state - TRIM_STATE_LSB * code
+  localparam int signed TRIM_CODE_MIN = -64;
+  localparam int signed TRIM_CODE_MAX = 63;
+  localparam int unsigned MOVE_W = TRIM_W + 1;  // signed code move, -127..127
+  localparam int unsigned TWIDDLE_W = 10;  // signed detector twiddle, 8 fractional bits
+  localparam int unsigned TWIDDLE_FRAC = 8;
 
   // APB4
   localparam int unsigned APB_ADDR_W = 12;
@@ -39,11 +49,20 @@ package mth_pkg;
   localparam int unsigned DLY_W = 2;  // per-lane delay, 0..3 cycles
   localparam int unsigned MAX_LANES = 32;
   localparam int unsigned MAX_M = 16;
+  localparam int unsigned KSHIFT_W = 4;  // k_off and k_gain, steps 2^-k
+  localparam int unsigned DUTY_W = 3;  // track duty 2^-n, n 0..7
+  localparam int unsigned BLOCKS_W = 8;  // block counts: settle, window, hold, trim count
+  localparam int unsigned TIMEOUT_W = 16;  // phase timeout in blocks
+  localparam int unsigned DET_THR_W = 8;  // detector fraction, LSB 2^-8
+  localparam int unsigned RSS_THR_W = 10;  // R'ss fraction, LSB 2^-10
+  localparam int unsigned QUIET_W = 32;  // AC power, output LSB^2
+  localparam int unsigned TRIM_THR_W = 16;  // Δt LSBs
 
   // BLOCK TIMING (block cycles, counted at the ingress output)
   localparam int unsigned SETTLE_CYCLES = 512;  // G
   localparam int unsigned RESULT_CYCLE = 63;  // previous block's results stored
   localparam int unsigned COMMIT_CYCLE = 320;  // o_trim_code and pending sets change here
+  localparam int unsigned DECIDE_CYCLE = 300;  // every block-end result is ready by this cycle
   localparam int unsigned BLK_CNT_W = 17;  // settle plus the longest window
 
   // PIPELINE DEPTHS
@@ -90,10 +109,75 @@ package mth_pkg;
     MODE_HOLD    = 3'd4
   } mth_mode_e;
 
+  // ACQUIRE PHASES
+  typedef enum logic [1:0] {
+    PHASE_OFFSET = 2'd0,
+    PHASE_GAIN   = 2'd1,
+    PHASE_SKEW   = 2'd2,
+    PHASE_NONE   = 2'd3   // every mode but acquire
+  } mth_phase_e;
+
+  // LOOP CONFIGURATION
+  // Software fields of the gain, offset, guard, trim and sequencing rules.
+  typedef struct packed {
+    logic [KSHIFT_W-1:0] k_off;
+    logic [KSHIFT_W-1:0] k_gain;
+    logic [DUTY_W-1:0] duty;
+    logic auto_track;
+    logic trim_en;
+    logic [BLOCKS_W-1:0] settle_k;
+    logic [TIMEOUT_W-1:0] timeout;
+    logic [OFS_W-1:0] settle_ofs;
+    logic [OFS_W-1:0] settle_gain;
+    logic [DT_STATE_W-1:0] settle_skew;
+    logic [QUIET_W-1:0] quiet_thr;
+    logic [DET_THR_W-1:0] det_thr;
+    logic [RSS_THR_W-1:0] rss_thr;
+    logic [OFS_W-1:0] ofs_plaus;
+    logic [DT_STATE_W-1:0] step_lim;
+    logic [DT_STATE_W-1:0] drift_lim;
+    logic [BLOCKS_W-1:0] window;
+    logic [BLOCKS_W-1:0] hold;
+    logic [TRIM_THR_W-1:0] trim_thr;
+    logic [BLOCKS_W-1:0] trim_count;
+    logic [BLOCKS_W-1:0] trim_holdoff;
+    logic [BLOCKS_W-1:0] acq_wait;
+  } mth_loop_cfg_t;
+
+  localparam mth_loop_cfg_t LOOP_CFG_RESET = '{
+      k_off: KSHIFT_W'(2),
+      k_gain: KSHIFT_W'(3),
+      duty: DUTY_W'(4),
+      auto_track: 1'b0,
+      trim_en: 1'b0,
+      settle_k: BLOCKS_W'(4),
+      timeout: TIMEOUT_W'(64),
+      settle_ofs: OFS_W'(1),
+      settle_gain: OFS_W'(256),
+      settle_skew: DT_STATE_W'(4096),
+      quiet_thr: '0,
+      det_thr: '0,
+      rss_thr: '0,
+      ofs_plaus: '1,
+      step_lim: '0,
+      drift_lim: '0,
+      window: BLOCKS_W'(16),
+      hold: BLOCKS_W'(8),
+      trim_thr: TRIM_THR_W'(512),
+      trim_count: BLOCKS_W'(4),
+      trim_holdoff: '1,
+      acq_wait: BLOCKS_W'(8)
+  };
+
   // BLOCK CONFIGURATION
   // One copy is active per block, latched by the block timer at the boundary.
   typedef struct packed {
     mth_mode_e mode;
+    mth_phase_e phase;  // acquire phase, PHASE_NONE outside acquire
+    logic est;  // the estimator accumulates in this block
+    logic track_entry;  // first block of track after another mode
+    logic acq_entry;  // first block of acquire after another mode or a mode request
+    mth_loop_cfg_t loop;
     logic [LLOG_W-1:0] l_log2;
     logic [MU_W-1:0] mu_k;
     logic [TRIM_LAT_W-1:0] trim_lat;
@@ -106,6 +190,11 @@ package mth_pkg;
 
   localparam mth_cfg_t CFG_RESET = '{
       mode: MODE_BYPASS,
+      phase: PHASE_NONE,
+      est: 1'b0,
+      track_entry: 1'b0,
+      acq_entry: 1'b0,
+      loop: LOOP_CFG_RESET,
       l_log2: LLOG_W'(13),
       mu_k: MU_W'(6),
       trim_lat: '0,
@@ -125,11 +214,68 @@ package mth_pkg;
     logic est;  // estimator active in this block
     logic acc_g0;  // frame 2a is accumulated
     logic acc_g1;  // frame 2a+1 is accumulated
+    logic late;  // second half of the accumulation window
     logic blk_last;  // last cycle of the accumulation window
     logic commit_g0;  // frame 2a is the commit frame
     logic commit_g1;  // frame 2a+1 is the commit frame
   } mth_side_t;
 
   localparam mth_side_t SIDE_IDLE = '0;
+
+  // BLOCK-END INTERFACES
+  // Freeze reasons of one block, decided from its statistics.
+  typedef struct packed {
+    logic quiet;  // AC power of channel 1 below QUIET_THR in a window half
+    logic det_odd;  // odd-k critical-frequency hit
+    logic det_even;  // even-k critical-frequency hit
+    logic ofs_implausible;  // a channel-mean difference above OFS_PLAUS
+    logic rss_low;  // |R'ss| below RSS_THR of channel 1's power
+    logic frames;  // included-frame counts out of balance
+    logic hold;  // post-rollback hold
+  } mth_freeze_t;
+
+  // Which loops a block's commit moves.
+  typedef struct packed {
+    logic offset;
+    logic gain;
+    logic skew;  // skew loop state and trim codes
+  } mth_adapt_t;
+
+  // Outcome of one commit, for sequencing, status and interrupts.
+  typedef struct packed {
+    logic valid;  // pulses with the commit
+    logic est;  // the block that ended was an estimation block
+    mth_mode_e mode;  // mode of the block that ended
+    mth_phase_e phase;  // phase of the block that ended
+    mth_adapt_t allowed;  // loops the mode and phase let adapt
+    mth_adapt_t adapted;  // loops that moved, after freeze
+    mth_freeze_t freeze;
+    logic frozen;  // an allowed loop was frozen
+    logic load;
+    logic rollback;
+    logic clamp;  // a skew step was clamped
+    logic [OFS_W-1:0] max_ofs_step;  // largest |offset step| applied
+    logic [OFS_W-1:0] max_gain_step;  // largest |gain step| applied, saturated
+    logic [DT_STATE_W-1:0] max_skew_step;  // largest |skew step| applied, after clamp
+  } mth_report_t;
+
+  // Per-channel flags of one commit, bit c for channel c+1.
+  typedef struct packed {
+    logic [MAX_M-1:0] clamp;  // skew step clamped
+    logic [MAX_M-1:0] sat;  // loop state at its saturation after the commit
+    logic [MAX_M-1:0] end_stop;  // trim move shortened by an end stop
+    logic [MAX_M-1:0] reverse;  // trim move blocked as a reverse move
+    logic [MAX_M-1:0] moved;  // trim code changed by a move
+    logic [MAX_M-1:0] hits;  // detector hit, bit k-1 for k
+    logic hold;  // post-rollback hold counter not zero
+  } mth_guard_status_t;
+
+  // Sequencer state for the status register.
+  typedef struct packed {
+    mth_phase_e phase;  // of the current block
+    logic est;  // the current block estimates
+    logic [2:0] settled;  // offset, gain, skew (bit 0 to 2)
+    logic [2:0] timeout;  // offset, gain, skew phase
+  } mth_seq_status_t;
 
 endpackage
