@@ -12,7 +12,8 @@ BUILDS := default m4 m16 m8_t15 m4_w13
 MTH_BUILD ?= default
 PNR_BUILD := m4
 MTH_UNIT ?= mth_ingress
-UNITS := mth_ingress mth_guard_bank mth_regs mth_xcorr mth_solve mth_deriv mth_correct
+UNITS := mth_ingress mth_guard_bank mth_guard mth_trim mth_gainoff mth_guard_det mth_pwrseq
+UNITS += mth_regs mth_xcorr mth_solve mth_deriv mth_correct
 UNITS += mth_correct_coef mth_correct_level mth_correct_skew mth_deriv_lane
 
 # Yosys abc hangs on a long TMPDIR.

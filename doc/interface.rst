@@ -178,7 +178,7 @@ IRQ_RAW      7        TRACK   acquire entered track by itself               0
 IRQ_RAW      8        DTSAT   a loop state reached its saturation           0
 IRQ_EN       8:0      EN      enables of the causes above                   0
 LOOP_CFG     3:0      KOFF    k_off, offset step 2^−k_off                   2
-LOOP_CFG     7:4      KGAIN   k_gain, gain step 2^−k_gain                   3
+LOOP_CFG     7:4      KGAIN   k_gain, 2 to 15, gain step 2^−k_gain          3
 LOOP_CFG     10:8     DUTY    n, one track block in 2^n estimates           4
 LOOP_CFG     12       AUTO    enter track when all loops settle             0
 LOOP_CFG     13       TRIM    trim moves enabled                            0
@@ -187,10 +187,10 @@ SETTLE_CFG   31:16    TOUT    phase timeout in blocks, TIMEOUT              64
 SETTLE_THR   15:0     OFS     offset settle threshold, output LSBs          1
 SETTLE_THR   31:16    GAIN    gain settle threshold, gain LSBs              256
 SETTLE_SKEW  23:0     SKEW    skew settle threshold, loop-state LSBs        4096
-QUIET_THR    31:0     THR     AC power threshold, output LSB², 0 off        0
-DET_CFG      7:0      DET     detector threshold DET_THR, 0 off             0
+QUIET_THR    31:0     THR     AC power threshold, output LSB², 0 off        256
+DET_CFG      15:0     DET     detector threshold DET_THR, LSB 2^−16         0
 DET_CFG      25:16    RSS     R'ss threshold RSS_THR, 0 off                 0
-OFS_PLAUS    15:0     OFS     largest plausible offset, output LSBs         0xFFFF
+OFS_PLAUS    15:0     OFS     largest plausible offset, output LSBs         128
 STEP_LIM     23:0     LIM     skew step limit, loop-state LSBs, 0 none      0
 DRIFT_LIM    23:0     LIM     drift limit, loop-state LSBs, 0 off           0
 WINDOW_CFG   7:0      WIN     drift window WINDOW, blocks (0 acts as 1)     16
@@ -198,7 +198,7 @@ WINDOW_CFG   15:8     HOLD    post-rollback hold, blocks                    8
 WINDOW_CFG   23:16    WAIT    acquire jump wait ACQ_WAIT, blocks            8
 TRIM_CFG     15:0     THR     track threshold TRIM_THR, Δt LSBs             512
 TRIM_CFG     23:16    COUNT   track count TRIM_COUNT, blocks                4
-TRIM_CFG     31:24    HOFF    reverse hold-off TRIM_HOLDOFF, blocks         255
+TRIM_CFG     31:24    HOFF    reverse hold-off TRIM_HOLDOFF, blocks         16
 SEQ_STATUS   1:0      PHASE   acquire phase of the current block:           3
                               0 offset, 1 gain, 2 skew, 3 none
 SEQ_STATUS   4        SOFS    offset loop settled                           0
@@ -235,7 +235,10 @@ RB_*         as FACT          captured value; RB_DT_STATE is 23:0,          0, g
 RESULT_*     31:0             block result and its count                    0
 ===========  =======  ======  ============================================  ================
 
-A write of LLOG outside 10 to 16 stores the nearest value in range. A DLY
+A write of LLOG outside 10 to 16 stores the nearest value in range, and a
+write of KGAIN below 2 stores 2, because the gain loop gain per block is up
+to 2^(2 − k_gain) and is unstable from 2 on. A DET_THR, QUIET_THR or RSS_THR
+of zero turns its check off. A DLY
 field written above DMAX stores DMAX. LANE_DLY fields of lanes the build does
 not have read zero and ignore writes.
 
@@ -274,8 +277,10 @@ shadow registers. Writing them changes nothing
 in the datapath. CMD.COMMIT sets STATUS.CFGP, and at the next block boundary
 the shadow becomes active and CFGP clears.
 
-CMD.CLR clears COUNT0 and COUNT1 in the cycle of the write. If a commit
-increments a counter in the same cycle, the counter takes the increment.
+CMD.CLR clears every field of COUNT0 and COUNT1 in the cycle of the write.
+If a commit increments a field in the same cycle, that field takes the
+commit's increment (for MOVE, the number of channels moved), and the other
+fields read zero.
 
 CMD.LOAD sets STATUS.LOADP. The next block boundary clears LOADP and marks the
 new block, whose commit writes every channel's offset, gain, Δt and code from
@@ -311,6 +316,9 @@ FACT write from block cycle 318 on                       the next load takes it
 hardware set and a write-one-to-clear in one cycle       the bit is set
 CTRL write while a change is pending                     the last value written applies
 CTRL write with byte 0 disabled                          no mode request
+factory load and a drift event at one commit             the load wins; no ROLL cause, no rollback
+                                                         count, the hold clears, and the report
+                                                         shows only the load
 mode request and automatic track entry at one boundary   the request wins
 hardware increment and CMD.CLR in one cycle              the counter takes the increment
 shadow write of a loop register during a block           the block-end work uses the value

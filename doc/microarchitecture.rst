@@ -123,7 +123,7 @@ mth_solve
 ~~~~~~~~~
 
 One time-shared datapath that steps through channels 2 to M. It starts on
-``i_start`` and must finish before block cycle COMMIT_CYCLE − 2 in every
+``i_start`` and must finish before block cycle DECIDE_CYCLE in every
 build.
 
 ============  ===  ==============  ==========================================

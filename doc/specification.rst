@@ -361,30 +361,41 @@ the block's configuration. A threshold of zero turns its check off.
       Im_k = Σ_{c=0}^{M−1} V'_c · TW[(k·c·J + 24) mod 32]
       E_k  = Re_k² + Im_k²
       P'   = floor( (Σ_c Q_c) / 2^l )
-      hit_k  when  E_k > DET_THR · P' · 2^(8 + log2 M)
+      E'_k = E_k       for k < M,      E'_M = floor(E_M / 2)
+      hit_k  when  E'_k > DET_THR · P' · 2^(log2 M − 1)
 
-  Channel index c counts from 0 here. A tone at k·fs/(2M), 0 < k < M,
-  holding a fraction ρ of the power gives E_k ≈ 128·ρ·P'·2^(8 + log2 M), so
-  it is detected when ρ exceeds about DET_THR/128. det_odd is any hit at odd
-  k and det_even any hit at even k.
+  Channel index c counts from 0 here. A tone at k·fs/(2M) holding a fraction
+  ρ of the power gives E'_k ≈ ρ·P'·2^(15 + log2 M), so it is detected when ρ
+  exceeds about DET_THR/2^16. The fine threshold matters because a tone of
+  ρ = 10⁻³ at a critical frequency already pulls the skew loop by about
+  10⁻³ T. det_odd is any hit at odd k and det_even any hit at even k.
 * Plausible offsets. ofs_implausible is set when ``|S_c − S_1| >
   OFS_PLAUS · 2^l`` for any channel.
 * Low R'ss. rss_low is set when ``|R'ss| · 2^10 < RSS_THR · Q_1``.
 * Frame balance. frames is set when the smallest of the M correlator counts
   is below the largest minus one eighth of it, or the largest is zero. This
   is the solver's own rule, so those steps are zero as well.
+* Clipping. clipped is set when N < L − floor(L/64). Whole-frame exclusion
+  keeps frames whose peaks fall on some channels and not on others, so under
+  clipping the channels' Q are no longer comparable (a tone at 373/2048 fs
+  driven 0.17 dB over range would settle channels 2 and 3 of M = 4 at a
+  gain error of 13 %).
 
 ============================  ==========================================
 Reason                        Frozen loops
 ============================  ==========================================
 quiet, det_odd, hold          offset, gain, skew
 det_even                      gain, skew, and offset when ofs_implausible
+clipped                       offset, gain
 rss_low, frames               skew
 ============================  ==========================================
 
 An even-k detection reads the channel means, so an offset mismatch looks
 exactly like a tone at q·fs/M. The offset loop therefore keeps running under
-it while every mean difference is plausible, in every phase. A frozen loop
+it while every mean difference is plausible, in every phase. OFS_PLAUS must
+be small (128 output LSBs by default), because on M = 8 and 16 a tone at
+0.125 fs is an even-k detection, and with a large limit the offset loop would
+learn that tone as offsets and remove it from the output. A frozen loop
 keeps its state bit for bit, and a frozen skew loop moves no trim code and
 counts no window block. The solver runs regardless and its steps are
 dropped.
@@ -404,8 +415,10 @@ in which the skew loop adapted. At such a commit:
 
 1. If DRIFT_LIM is not zero and ``|z − z_ref| > DRIFT_LIM`` for any channel, a
    drift event rolls the whole bank back to the snapshot, bit for bit,
-   instead of the normal update. The hold counter is set to HOLD, the window
-   counter is cleared, and the ROLL interrupt cause is set.
+   instead of the normal update. z_ref takes the snapshot's static skews,
+   the hold counter is set to HOLD, the window counter and mark are cleared,
+   and the ROLL interrupt cause is set. Rebasing z_ref here keeps a zero HOLD
+   from rolling back again at every later block.
 2. Otherwise the window counter counts the block. A clamp marks the window.
    When the counter reaches WINDOW, the snapshot takes the new set if the
    window is unmarked, z_ref takes the new static skews, and the counter and
@@ -487,21 +500,24 @@ it repeats the present mode. At a boundary, in this order:
    2^DUTY. Other modes never estimate.
 
 At each commit after an estimation block, every loop that adapted counts a
-settled block when its largest applied step over the channels (in its own
-LSBs, the skew step after the clamp and before any trim move) is at or
-below its SETTLE threshold, and otherwise clears its count. A loop is
-settled while its count is at least SETTLE_K. In acquire, a commit in which
+settled block when its largest applied step over the channels, multiplied
+by the inverse of its step size (2^k_off, 2^k_gain and 2^k of μ, all of the
+block that ended), is at or below its SETTLE threshold, and otherwise clears
+its count. The product estimates the loop's residual, so the thresholds do
+not depend on the step sizes. The skew step is taken after the clamp and
+before any trim move, and a clamped skew step clears the skew count. A loop
+is settled while its count is at least SETTLE_K (zero acts as one). In acquire, a commit in which
 the present phase's loop adapted advances the phase counter, and when it
 reaches TIMEOUT in a phase that has not settled, the phase's timeout flag
 and the TIMEOUT cause are set. The phase continues. Frozen blocks and
 idle blocks count towards neither.
 
-In off every unit is gated. In bypass and hold the estimator, gain and
-offset statistics, solver, detectors and trim logic are gated. Their clocks
-run from the start of an estimation block until the commit of the block
-after it, and the guard's clock in block cycles DECIDE_CYCLE to
-COMMIT_CYCLE of every block, so a factory load is served in any mode but
-off. Every gate is open while ``i_rst_n`` is low or ``i_test_mode`` is high.
+In off every unit is gated. In bypass and hold the correlators, gain and
+offset statistics, solver and detectors are gated. Their clock runs from the
+start of an estimation block until the commit of the block after it. The
+guard and trim logic run on a second clock that is also open in block cycles
+DECIDE_CYCLE to COMMIT_CYCLE of every block, so a factory load is served,
+and clears the trim counters, in any mode but off. Every gate is open while ``i_rst_n`` is low or ``i_test_mode`` is high.
 
 Reset
 -----

@@ -35,12 +35,14 @@ TB_SOURCES = [
     DV / "model" / "mth_model.cpp",
     DV / "model" / "mth_model_coef.cpp",
     DV / "model" / "mth_est_model.cpp",
+    DV / "model" / "mth_loop_model.cpp",
     DV / "plant" / "mth_plant.cpp",
 ]
 TB_HEADERS = [
     DV / "tb" / "tb_port.h",
     DV / "model" / "mth_model.h",
     DV / "model" / "mth_est_model.h",
+    DV / "model" / "mth_loop_model.h",
     DV / "model" / "mth_deriv_coef.h",
     DV / "plant" / "mth_plant.h",
 ]
@@ -87,8 +89,8 @@ def rtl_sources(flists):
     return files
 
 
-def build_variant(name):
-    """Builds one variant when an input changed. Returns (binary, error)."""
+def build_variant(name, jobs):
+    """Builds one variant with jobs compile processes when an input changed. Returns (binary, error)."""
     try:
         args, params, flists = variant_args(name)
     except RuntimeError as e:
@@ -101,7 +103,7 @@ def build_variant(name):
     )
     includes = " ".join(f"-I{DV / d}" for d in ("tb", "model", "plant"))
     cmd = ["verilator"] + VERILATOR_FLAGS + args
-    cmd += ["--Mdir", str(out), "-o", "tb_mth", "-j", "4"]
+    cmd += ["--Mdir", str(out), "-o", "tb_mth", "-j", str(jobs)]
     cmd += ["-CFLAGS", f"-O1 -std=c++17 {defines} {includes}"]
     cmd += [str(s) for s in TB_SOURCES]
 
@@ -142,15 +144,15 @@ def model_check():
     res = subprocess.run(cmd, capture_output=True, text=True)
     if res.returncode != 0:
         (out / "build.log").write_text(res.stdout + res.stderr)
-        return False, "model self-check does not compile", ""
+        return False, "model self-check does not compile", "", None
     start = time.monotonic()
     res = subprocess.run([str(binary)], capture_output=True, text=True, timeout=600)
     (out / "model_check.log").write_text(res.stdout + res.stderr)
     lines = [l for l in res.stdout.splitlines() if l.strip()]
     if res.returncode == 0 and lines and lines[-1] == "PASS":
-        return True, f"{time.monotonic() - start:.1f} s", ""
+        return True, f"{time.monotonic() - start:.1f} s", "", None
     fails = [l for l in lines if l.startswith("FAIL")]
-    return False, fails[0] if fails else f"exit status {res.returncode}", ""
+    return False, fails[0] if fails else f"exit status {res.returncode}", "", None
 
 
 def unit_configs(suite):
@@ -181,16 +183,16 @@ def run_unit(name, wall_limit):
     try:
         res = subprocess.run(cmd, capture_output=True, text=True, timeout=wall_limit)
     except subprocess.TimeoutExpired:
-        return False, f"no result within {wall_limit} s", ""
+        return False, f"no result within {wall_limit} s", "", None
     log.write_text(res.stdout + res.stderr)
     ran = [l.split() for l in res.stdout.splitlines() if l.split()[:1] in (["pass"], ["FAIL"])]
     elapsed = f"{time.monotonic() - start:.1f} s"
     if len(ran) != 1 or ran[0][1] != name:
-        return False, f"the unit runner did not run exactly {name} (log {shown(log)})", ""
+        return False, f"the unit runner did not run exactly {name} (log {shown(log)})", "", None
     if res.returncode == 0 and ran[0][0] == "pass":
-        return True, elapsed, ""
+        return True, elapsed, "", None
     detail = " ".join(ran[0][4:]) if len(ran[0]) > 4 else f"exit status {res.returncode}"
-    return False, f"{detail} (log {shown(log)})", ""
+    return False, f"{detail} (log {shown(log)})", "", None
 
 
 def read_case_header(path):
@@ -206,16 +208,86 @@ def read_case_header(path):
     return build, suite
 
 
-def read_known():
+# Checks whose miss is a figure outside its limits, the only failures that a
+# known-failure line can excuse, and how far a figure may fall below its
+# listed value before the miss counts as new.
+FIGURE_CHECKS = {"sfdr": 1.0, "sndr": 1.0, "read": None}
+MISS_LINE = re.compile(r"^MISS (\S+) (\S+) (\S+) (\S+)$")
+FAIL_LINE = re.compile(r"^FAIL: line (\d+) \((\S+)\): ")
+# Text that Verilator prints for an assertion or $stop
+RTL_ERROR = re.compile(r"%Error|%Fatal|Assertion failed|\$stop")
+
+
+def read_known(case_dir):
+    """Known failures by name as (check, figure, reason), and the lines that are not valid."""
     known = {}
-    if KNOWN.exists():
-        for line in KNOWN.read_text().splitlines():
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            name, _, reason = line.partition(" ")
-            known[name] = reason.strip() or "no reason given"
-    return known
+    errors = []
+    if not KNOWN.exists():
+        return known, errors
+    for number, line in enumerate(KNOWN.read_text().splitlines(), start=1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        words = line.split(None, 3)
+        where = f"{shown(KNOWN)} line {number}"
+        if len(words) < 4:
+            errors.append(f"{where}: needs a name, a check, a figure and a reason")
+            continue
+        name, check, figure, reason = words
+        if check not in FIGURE_CHECKS:
+            errors.append(f"{where}: '{check}' is not a figure check ({', '.join(FIGURE_CHECKS)})")
+            continue
+        try:
+            value = float(figure)
+        except ValueError:
+            errors.append(f"{where}: figure '{figure}' is not a number")
+            continue
+        if name in known:
+            errors.append(f"{where}: {name} is listed twice")
+            continue
+        if case_dir == CASES and not (CASES / f"{name}.case").exists():
+            errors.append(f"{where}: {name} has no case file")
+            continue
+        known[name] = (check, value, reason)
+    return known, errors
+
+
+def miss_of(stdout, text, rc):
+    """The figure check that a failed run missed, as (check, figure, low, high), or None.
+
+    A run counts as a miss only when the harness ended on the failure of one
+    figure check, announced by its MISS line, and nothing else went wrong.
+    """
+    lines = [l for l in stdout.splitlines() if l.strip()]
+    if rc != 1 or len(lines) < 2 or RTL_ERROR.search(text):
+        return None
+    miss = MISS_LINE.match(lines[-2])
+    fail = FAIL_LINE.match(lines[-1])
+    if not miss or not fail or miss.group(1) != fail.group(2):
+        return None
+    try:
+        return miss.group(1), float(miss.group(2)), float(miss.group(3)), float(miss.group(4))
+    except ValueError:
+        return None
+
+
+def excuse(name, result, known):
+    """Why a failed test is excused by its known-failure line, or None when it is not."""
+    ok, detail, metrics, miss = result
+    if ok or name not in known:
+        return None
+    check, listed, reason = known[name]
+    if miss is None or miss[0] != check:
+        return None
+    figure, low, high = miss[1:]
+    margin = FIGURE_CHECKS[check]
+    # A figure further outside its limits than listed is a new failure
+    if margin is not None:
+        if figure < low and figure < listed - margin:
+            return None
+        if figure > high and figure > listed + margin:
+            return None
+    return f"{check} {figure:g}, listed {listed:g}: {reason}"
 
 
 def run_case(name, path, binary, wall_limit):
@@ -229,7 +301,7 @@ def run_case(name, path, binary, wall_limit):
             capture_output=True, text=True, timeout=wall_limit,
         )
     except subprocess.TimeoutExpired:
-        return False, f"no result within {wall_limit} s", ""
+        return False, f"no result within {wall_limit} s", "", None
     text = res.stdout + res.stderr
     log.write_text(text)
     lines = [l for l in res.stdout.splitlines() if l.strip()]
@@ -238,11 +310,14 @@ def run_case(name, path, binary, wall_limit):
         l.split(None, 1)[1] for l in lines if l.startswith("METRIC ") and "cycles" not in l
     )
     elapsed = f"{time.monotonic() - start:.1f} s"
-    if res.returncode == 0 and last == "PASS":
-        return True, elapsed, metrics
+    if res.returncode == 0 and last == "PASS" and not RTL_ERROR.search(text):
+        return True, elapsed, metrics, None
+    miss = miss_of(res.stdout, text, res.returncode)
     if last.startswith("FAIL"):
-        return False, last[5:].strip(), metrics
-    return False, f"exit status {res.returncode}, no result line (log {shown(log)})", metrics
+        return False, last[5:].strip(), metrics, miss
+    if last == "PASS":
+        return False, f"PASS printed with an RTL error in the log ({shown(log)})", metrics, None
+    return False, f"exit status {res.returncode}, no result line (log {shown(log)})", metrics, None
 
 
 def main():
@@ -294,8 +369,11 @@ def main():
             variants.setdefault(build, []).append(name)
 
     binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = {pool.submit(build_variant, v): v for v in variants}
+    # Parallel builds share the job limit
+    builders = max(1, min(len(variants), args.jobs // 2))
+    build_jobs = max(1, args.jobs // builders)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=builders) as pool:
+        futures = {pool.submit(build_variant, v, build_jobs): v for v in variants}
         for fut in concurrent.futures.as_completed(futures):
             v = futures[fut]
             binary, err = fut.result()
@@ -322,25 +400,29 @@ def main():
         for fut in concurrent.futures.as_completed(futures):
             results[futures[fut]] = fut.result()
     for name, reason in failures.items():
-        results[name] = (False, reason, "")
+        results[name] = (False, reason, "", None)
 
-    known = read_known()
+    known, known_errors = read_known(case_dir)
+    for number, error in enumerate(known_errors):
+        results[f"known_failures_{number}"] = (False, error, "", None)
     passed = failed = known_count = 0
     for name in sorted(results):
-        ok, detail, metrics = results[name]
+        ok, detail, metrics, _ = results[name]
         extra = f" [{metrics}]" if metrics else ""
+        why = excuse(name, results[name], known)
         if ok and name in known:
             passed += 1
             print(f"FIXED  {name} ({detail}){extra}: remove it from the known failures")
         elif ok:
             passed += 1
             print(f"PASS   {name} ({detail}){extra}")
-        elif name in known:
+        elif why:
             known_count += 1
-            print(f"KNOWN  {name}: {detail} ({known[name]})")
+            print(f"KNOWN  {name}: {detail} ({why})")
         else:
             failed += 1
-            print(f"FAIL   {name}: {detail}{extra}")
+            listed = " (listed as a known failure of another check or figure)" if name in known else ""
+            print(f"FAIL   {name}: {detail}{listed}{extra}")
     if known_count:
         print(f"{known_count} known failures ran")
     print(f"{passed} passed, {failed} failed")

@@ -11,6 +11,11 @@ mth_deriv_lane.sv
 mth_deriv.sv
 mth_xcorr.sv
 mth_solve.sv
+mth_gainoff.sv
+mth_guard_det.sv
+mth_trim.sv
 mth_guard_bank.sv
+mth_guard.sv
+mth_pwrseq.sv
 mth_regs.sv
 mth_top.sv

@@ -1,4 +1,4 @@
-// Coefficient state bank, updated once per block at the commit.
+// Coefficient state bank, its snapshot and the drift references, written at the commit only.
 module mth_guard_bank
   import mth_pkg::*;
 #(
@@ -8,13 +8,18 @@ module mth_guard_bank
     input logic i_rst_n,
 
     // COMMIT CONTROL
-    input logic i_commit,
-    input logic i_load,
-    input logic i_adapt,
+    input logic       i_commit,
+    input logic       i_load,
+    input logic       i_rollback,
+    input mth_adapt_t i_update,
+    input logic       i_snap_take,
+    input logic       i_ref_take,
 
-    // SOLVER STEPS
-    input logic                         i_step_valid,
-    input logic [M-1:0][DT_STATE_W-1:0] i_step,
+    // UPDATED SET
+    input logic [M-1:0][     OFS_W-1:0] i_upd_offset,
+    input logic [M-1:0][    GAIN_W-1:0] i_upd_gain,
+    input logic [M-1:0][DT_STATE_W-1:0] i_upd_state,
+    input logic [M-1:0][    TRIM_W-1:0] i_upd_code,
 
     // FACTORY SET
     input logic [M-1:0][ OFS_W-1:0] i_fact_offset,
@@ -29,22 +34,17 @@ module mth_guard_bank
     output logic [M-1:0][      DT_W-1:0] o_dt,
     output logic [M-1:0][DT_STATE_W-1:0] o_dt_state,
     output logic [M-1:0][    TRIM_W-1:0] o_code,
-    output logic [M-1:0][    TRIM_W-1:0] o_trim_code
+    output logic [M-1:0][    TRIM_W-1:0] o_trim_code,
+
+    // DRIFT REFERENCE
+    output logic [M-1:0][STATIC_W-1:0] o_z_ref,
+    output logic [M-1:0]               o_sat      // state written by this cycle is saturated
 );
 
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
-
-  // SATURATING ARITHMETIC
-  function automatic logic [DT_STATE_W-1:0] add_state(input logic [DT_STATE_W-1:0] state,
-                                                      input logic [DT_STATE_W-1:0] step);
-    logic [DT_STATE_W:0] sum;
-    sum = {state[DT_STATE_W-1], state} + {step[DT_STATE_W-1], step};
-    if (sum[DT_STATE_W] != sum[DT_STATE_W-1]) begin
-      add_state = {sum[DT_STATE_W], {(DT_STATE_W - 1) {~sum[DT_STATE_W]}}};
-    end else begin
-      add_state = sum[DT_STATE_W-1:0];
-    end
-  endfunction
+  localparam logic [DT_STATE_W-1:0] STATE_MAX = {1'b0, {(DT_STATE_W - 1) {1'b1}}};
+  localparam logic [DT_STATE_W-1:0] STATE_MIN = {1'b1, {(DT_STATE_W - 1) {1'b0}}};
+  localparam int unsigned CODE_SHIFT = $clog2(TRIM_STATE_LSB);
 
   // Adding the first dropped bit is the same as adding half an LSB before
   // the floor.
@@ -59,6 +59,16 @@ module mth_guard_bank
     end
   endfunction
 
+  // Static skew, state minus the trim code in loop-state LSBs. Only the bits
+  // from CODE_SHIFT up take part in the subtraction.
+  function automatic logic [STATIC_W-1:0] static_skew(input logic [DT_STATE_W-1:0] state,
+                                                      input logic [TRIM_W-1:0] code);
+    logic [STATIC_W-CODE_SHIFT-1:0] upper;
+    upper = (STATIC_W - CODE_SHIFT)'($signed(state[DT_STATE_W-1:CODE_SHIFT]))
+        - (STATIC_W - CODE_SHIFT)'($signed(code));
+    static_skew = {upper, state[CODE_SHIFT-1:0]};
+  endfunction
+
   // LIVE SET
   logic [M-1:0][OFS_W-1:0] live_offset_r;
   logic [M-1:0][OFS_W-1:0] live_offset_nxt;
@@ -71,38 +81,21 @@ module mth_guard_bank
   logic [M-1:0][TRIM_W-1:0] live_code_r;
   logic [M-1:0][TRIM_W-1:0] live_code_nxt;
 
-  // ADAPTED STATE
-  logic adapt_ready_r;
-  logic adapt_ready_nxt;
-  logic [M-1:0][DT_STATE_W-1:0] adapt_state_r;
-  logic [M-1:0][DT_STATE_W-1:0] adapt_state_nxt;
+  // SNAPSHOT AND DRIFT REFERENCE
+  logic [M-1:0][OFS_W-1:0] snap_offset_r;
+  logic [M-1:0][OFS_W-1:0] snap_offset_nxt;
+  logic [M-1:0][GAIN_W-1:0] snap_gain_r;
+  logic [M-1:0][GAIN_W-1:0] snap_gain_nxt;
+  logic [M-1:0][DT_STATE_W-1:0] snap_state_r;
+  logic [M-1:0][DT_STATE_W-1:0] snap_state_nxt;
+  logic [M-1:0][TRIM_W-1:0] snap_code_r;
+  logic [M-1:0][TRIM_W-1:0] snap_code_nxt;
+  logic [M-1:0][STATIC_W-1:0] z_ref_r;
+  logic [M-1:0][STATIC_W-1:0] z_ref_nxt;
 
   // OUTPUT TIMING
   logic set_valid_r;
   logic [M-1:0][TRIM_W-1:0] trim_code_r;
-
-  // STEP ACCUMULATION
-  // The adapted state is summed when the steps arrive, so the commit cycle
-  // only has to round it. The live state cannot move in between, because a
-  // step set always lands between two commits.
-  always_comb begin
-    adapt_state_nxt = adapt_state_r;
-    if (i_step_valid) begin
-      for (int c = 0; c < M; c++) begin
-        adapt_state_nxt[c] = add_state(live_state_r[c], i_step[c]);
-      end
-    end
-  end
-
-  always_comb begin
-    adapt_ready_nxt = adapt_ready_r;
-    if (i_commit) begin
-      adapt_ready_nxt = 1'b0;
-    end
-    if (i_step_valid) begin
-      adapt_ready_nxt = 1'b1;
-    end
-  end
 
   // COMMIT
   always_comb begin
@@ -111,19 +104,61 @@ module mth_guard_bank
     live_state_nxt = live_state_r;
     live_dt_nxt = live_dt_r;
     live_code_nxt = live_code_r;
-    if (i_commit && i_load) begin
+    if (i_commit) begin
       for (int c = 0; c < M; c++) begin
-        live_offset_nxt[c] = i_fact_offset[c];
-        live_gain_nxt[c] = i_fact_gain[c];
-        live_state_nxt[c] = {i_fact_dt[c], DT_STATE_FRAC'(0)};
-        live_dt_nxt[c] = i_fact_dt[c];
-        live_code_nxt[c] = i_fact_code[c];
+        if (i_load) begin
+          live_offset_nxt[c] = i_fact_offset[c];
+          live_gain_nxt[c] = i_fact_gain[c];
+          live_state_nxt[c] = {i_fact_dt[c], DT_STATE_FRAC'(0)};
+          live_dt_nxt[c] = i_fact_dt[c];
+          live_code_nxt[c] = i_fact_code[c];
+        end else if (i_rollback) begin
+          live_offset_nxt[c] = snap_offset_r[c];
+          live_gain_nxt[c] = snap_gain_r[c];
+          live_state_nxt[c] = snap_state_r[c];
+          live_dt_nxt[c] = state_to_dt(snap_state_r[c]);
+          live_code_nxt[c] = snap_code_r[c];
+        end else begin
+          if (i_update.offset) begin
+            live_offset_nxt[c] = i_upd_offset[c];
+          end
+          if (i_update.gain) begin
+            live_gain_nxt[c] = i_upd_gain[c];
+          end
+          if (i_update.skew) begin
+            live_state_nxt[c] = i_upd_state[c];
+            live_dt_nxt[c] = state_to_dt(i_upd_state[c]);
+            live_code_nxt[c] = i_upd_code[c];
+          end
+        end
       end
-    end else if (i_commit && i_adapt && adapt_ready_r) begin
+    end
+  end
+
+  // A load writes the snapshot and the references from the loaded set.
+  always_comb begin
+    snap_offset_nxt = snap_offset_r;
+    snap_gain_nxt = snap_gain_r;
+    snap_state_nxt = snap_state_r;
+    snap_code_nxt = snap_code_r;
+    z_ref_nxt = z_ref_r;
+    if (i_commit && (i_load || i_snap_take)) begin
+      snap_offset_nxt = live_offset_nxt;
+      snap_gain_nxt = live_gain_nxt;
+      snap_state_nxt = live_state_nxt;
+      snap_code_nxt = live_code_nxt;
+    end
+    if (i_commit && (i_load || i_ref_take)) begin
       for (int c = 0; c < M; c++) begin
-        live_state_nxt[c] = adapt_state_r[c];
-        live_dt_nxt[c] = state_to_dt(adapt_state_r[c]);
+        z_ref_nxt[c] = static_skew(live_state_nxt[c], live_code_nxt[c]);
       end
+    end
+  end
+
+  // SATURATION FLAGS
+  always_comb begin
+    for (int c = 0; c < M; c++) begin
+      o_sat[c] = (live_state_nxt[c] == STATE_MAX) || (live_state_nxt[c] == STATE_MIN);
     end
   end
 
@@ -135,7 +170,11 @@ module mth_guard_bank
       live_state_r <= '0;
       live_dt_r <= '0;
       live_code_r <= '0;
-      adapt_ready_r <= 1'b0;
+      snap_offset_r <= '0;
+      snap_gain_r <= {M{GAIN_ONE}};
+      snap_state_r <= '0;
+      snap_code_r <= '0;
+      z_ref_r <= '0;
       set_valid_r <= 1'b0;
       trim_code_r <= '0;
     end else begin
@@ -144,15 +183,14 @@ module mth_guard_bank
       live_state_r <= live_state_nxt;
       live_dt_r <= live_dt_nxt;
       live_code_r <= live_code_nxt;
-      adapt_ready_r <= adapt_ready_nxt;
+      snap_offset_r <= snap_offset_nxt;
+      snap_gain_r <= snap_gain_nxt;
+      snap_state_r <= snap_state_nxt;
+      snap_code_r <= snap_code_nxt;
+      z_ref_r <= z_ref_nxt;
       set_valid_r <= i_commit;
       trim_code_r <= live_code_r;
     end
-  end
-
-  // Datapath only, never read before adapt_ready_r is set.
-  always_ff @(posedge i_clk) begin
-    adapt_state_r <= adapt_state_nxt;
   end
 
   // OUTPUTS
@@ -162,6 +200,7 @@ module mth_guard_bank
   assign o_dt = live_dt_r;
   assign o_dt_state = live_state_r;
   assign o_code = live_code_r;
+  assign o_z_ref = z_ref_r;
 
   // The trim codes leave the chip and must read zero while reset is low,
   // which includes the first reset cycle before the register has cleared.
@@ -173,6 +212,10 @@ module mth_guard_bank
     $error("mth_guard_bank: the loop state must be dt plus DT_STATE_FRAC bits");
   end
 
+  if ((1 << CODE_SHIFT) != TRIM_STATE_LSB) begin : g_code_shift_check
+    $error("mth_guard_bank: one trim step must be a power of two in loop-state LSBs");
+  end
+
   function automatic logic [M-1:0][DT_W-1:0] state_to_dt_all(
       input logic [M-1:0][DT_STATE_W-1:0] state);
     for (int c = 0; c < M; c++) begin
@@ -180,37 +223,80 @@ module mth_guard_bank
     end
   endfunction
 
+  function automatic logic [M-1:0][DT_STATE_W-1:0] fact_state_all(
+      input logic [M-1:0][DT_W-1:0] dt);
+    for (int c = 0; c < M; c++) begin
+      fact_state_all[c] = {dt[c], DT_STATE_FRAC'(0)};
+    end
+  endfunction
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
   a_set_valid_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |=> o_set_valid);
+  assert property (i_commit |=> o_set_valid);
 
   a_set_valid_only_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit |=> !o_set_valid);
+  assert property (!i_commit |=> !o_set_valid);
 
-  a_state_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit |=> $stable(live_state_r));
+  // State moves in the commit cycle only
+  a_live_stable :
+  assert property (!i_commit |=> $stable(
+      live_state_r
+  ) && $stable(
+      live_offset_r
+  ) && $stable(
+      live_gain_r
+  ) && $stable(
+      live_code_r
+  ));
 
-  a_offset_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit |=> $stable(live_offset_r));
-
-  a_gain_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit |=> $stable(live_gain_r));
-
-  a_code_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit |=> $stable(live_code_r));
+  a_snapshot_stable :
+  assert property (!i_commit |=> $stable(
+      snap_state_r
+  ) && $stable(
+      snap_offset_r
+  ) && $stable(
+      snap_gain_r
+  ) && $stable(
+      snap_code_r
+  ) && $stable(
+      z_ref_r
+  ));
 
   a_trim_follows_code :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_trim_code == $past(o_code));
+  assert property (1'b1 |=> o_trim_code == $past(o_code));
 
   a_dt_matches_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dt == state_to_dt_all(live_state_r));
+  assert property (o_dt == state_to_dt_all(live_state_r));
 
-  // The solver finishes ahead of the commit, so a step set never arrives
-  // in the commit cycle itself.
-  a_step_before_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_step_valid && i_commit));
+  // Rollback and load
+  a_rollback_alone :
+  assert property (i_commit && i_rollback |-> !i_load && !i_snap_take && !i_ref_take);
 
-  a_reference_step_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step_valid |-> i_step[0] == '0);
+  a_rollback_exact :
+  assert property (i_commit && i_rollback |=> live_offset_r == $past(
+      snap_offset_r
+  ) && live_gain_r == $past(
+      snap_gain_r
+  ) && live_state_r == $past(
+      snap_state_r
+  ) && live_code_r == $past(
+      snap_code_r
+  ));
+
+  a_load_exact :
+  assert property (i_commit && i_load |=> live_offset_r == $past(
+      i_fact_offset
+  ) && live_gain_r == $past(
+      i_fact_gain
+  ) && live_state_r == fact_state_all(
+      $past(i_fact_dt)
+  ) && live_code_r == $past(
+      i_fact_code
+  ) && snap_state_r == live_state_r && snap_code_r == live_code_r);
 `endif
 
 endmodule

@@ -53,7 +53,7 @@ package mth_pkg;
   localparam int unsigned DUTY_W = 3;  // track duty 2^-n, n 0..7
   localparam int unsigned BLOCKS_W = 8;  // block counts: settle, window, hold, trim count
   localparam int unsigned TIMEOUT_W = 16;  // phase timeout in blocks
-  localparam int unsigned DET_THR_W = 8;  // detector fraction, LSB 2^-8
+  localparam int unsigned DET_THR_W = 16;  // detector power fraction, LSB 2^-16
   localparam int unsigned RSS_THR_W = 10;  // R'ss fraction, LSB 2^-10
   localparam int unsigned QUIET_W = 32;  // AC power, output LSB^2
   localparam int unsigned TRIM_THR_W = 16;  // Δt LSBs
@@ -155,17 +155,17 @@ package mth_pkg;
       settle_ofs: OFS_W'(1),
       settle_gain: OFS_W'(256),
       settle_skew: DT_STATE_W'(4096),
-      quiet_thr: '0,
+      quiet_thr: QUIET_W'(256),
       det_thr: '0,
       rss_thr: '0,
-      ofs_plaus: '1,
+      ofs_plaus: OFS_W'(128),
       step_lim: '0,
       drift_lim: '0,
       window: BLOCKS_W'(16),
       hold: BLOCKS_W'(8),
       trim_thr: TRIM_THR_W'(512),
       trim_count: BLOCKS_W'(4),
-      trim_holdoff: '1,
+      trim_holdoff: BLOCKS_W'(16),
       acq_wait: BLOCKS_W'(8)
   };
 
@@ -231,6 +231,7 @@ package mth_pkg;
     logic ofs_implausible;  // a channel-mean difference above OFS_PLAUS
     logic rss_low;  // |R'ss| below RSS_THR of channel 1's power
     logic frames;  // included-frame counts out of balance
+    logic clipped;  // too few whole frames for the gain and offset sums
     logic hold;  // post-rollback hold
   } mth_freeze_t;
 

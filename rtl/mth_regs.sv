@@ -25,7 +25,8 @@ module mth_regs
     // BLOCK CONFIGURATION
     input  logic     i_blk_wrap,
     input  mth_cfg_t i_blk_cfg,
-    output mth_cfg_t o_cfg_next,
+    output mth_cfg_t o_cfg_sw,
+    output logic     o_mode_req,
 
     // FACTORY SET
     output logic [M-1:0][ OFS_W-1:0] o_fact_offset,
@@ -46,6 +47,13 @@ module mth_regs
     input logic [    M-2:0][ACC_W-1:0] i_blk_d,
     input logic [ACC_W-1:0]            i_blk_r,
     input logic [    M-1:0][CNT_W-1:0] i_blk_cnt,
+
+    // COMMIT OUTCOME
+    input mth_report_t       i_report,
+    input mth_guard_status_t i_status,
+    input mth_seq_status_t   i_seq_status,
+    input logic              i_timeout_set,
+    input logic              i_track_set,
 
     output logic o_irq
 );
@@ -73,6 +81,14 @@ module mth_regs
   localparam logic [ADDR_W-1:0] ADDR_LANE_DLY1 = 12'h024;
   localparam logic [ADDR_W-1:0] ADDR_IRQ_RAW = 12'h028;
   localparam logic [ADDR_W-1:0] ADDR_IRQ_EN = 12'h02C;
+  localparam logic [ADDR_W-1:0] ADDR_LOOP_CFG = 12'h030;  // first loop register
+  localparam logic [ADDR_W-1:0] ADDR_TRIM_CFG = 12'h058;  // last loop register
+  localparam logic [ADDR_W-1:0] ADDR_SEQ_STATUS = 12'h05C;
+  localparam logic [ADDR_W-1:0] ADDR_FREEZE_STAT = 12'h060;
+  localparam logic [ADDR_W-1:0] ADDR_CLAMP_STAT = 12'h064;
+  localparam logic [ADDR_W-1:0] ADDR_TRIM_STAT = 12'h068;
+  localparam logic [ADDR_W-1:0] ADDR_COUNT0 = 12'h06C;
+  localparam logic [ADDR_W-1:0] ADDR_COUNT1 = 12'h070;
   localparam logic [ADDR_W-1:0] ADDR_RESULT = 12'h080;
   localparam logic [ADDR_W-1:0] ADDR_RESULT_CNT = 12'h100;
   localparam logic [ADDR_W-1:0] ADDR_FACT = 12'h200;
@@ -101,23 +117,83 @@ module mth_regs
   localparam int unsigned BUILD_D2_BIT = 24;
   localparam int unsigned BUILD_DMAX_LSB = 26;
   localparam logic [DLY_W-1:0] DLY_LIMIT = DLY_W'(lane_delay_max(M, TAPS, DERIV2));
-  localparam int unsigned CMD_W = 3;
+  localparam int unsigned CMD_W = 4;
   localparam int unsigned CMD_COMMIT_BIT = 0;
   localparam int unsigned CMD_LOAD_BIT = 1;
   localparam int unsigned CMD_CAPT_BIT = 2;
+  localparam int unsigned CMD_CLR_BIT = 3;
   localparam int unsigned STATUS_CFGP_BIT = 0;
   localparam int unsigned STATUS_LOADP_BIT = 1;
   localparam int unsigned STATUS_CAPTP_BIT = 2;
+  localparam int unsigned STATUS_MODEP_BIT = 3;
   localparam int unsigned STATUS_BMODE_LSB = 4;
   localparam int unsigned CONFIG_LLOG_LSB = 0;
   localparam int unsigned CONFIG_MUK_LSB = 8;
   localparam int unsigned CONFIG_X2EN_BIT = 16;
   localparam int unsigned CONFIG_TLAT_LSB = 24;
   localparam int unsigned ALIGN_ROT_LSB = 0;
-  localparam int unsigned IRQ_W = 2;
+  localparam int unsigned IRQ_W = 9;
   localparam int unsigned IRQ_BLK_BIT = 0;
   localparam int unsigned IRQ_CAPT_BIT = 1;
+  localparam int unsigned IRQ_ROLL_BIT = 2;
+  localparam int unsigned IRQ_DET_BIT = 3;
+  localparam int unsigned IRQ_END_BIT = 4;
+  localparam int unsigned IRQ_TOUT_BIT = 5;
+  localparam int unsigned IRQ_CLAMP_BIT = 6;
+  localparam int unsigned IRQ_TRACK_BIT = 7;
+  localparam int unsigned IRQ_DTSAT_BIT = 8;
   localparam int unsigned DLY_PER_WORD = DATA_W / DLY_W;
+
+  // LOOP REGISTERS
+  // LOOP_CFG to TRIM_CFG are consecutive words that hold mth_loop_cfg_t.
+  localparam int unsigned LOOP_WORDS = 11;
+  localparam int unsigned LOOP_INDEX_W = $clog2(LOOP_WORDS);
+  localparam int unsigned LOOP_CFG_WORD = 0;
+  localparam int unsigned SETTLE_CFG_WORD = 1;
+  localparam int unsigned SETTLE_THR_WORD = 2;
+  localparam int unsigned SETTLE_SKEW_WORD = 3;
+  localparam int unsigned QUIET_THR_WORD = 4;
+  localparam int unsigned DET_CFG_WORD = 5;
+  localparam int unsigned OFS_PLAUS_WORD = 6;
+  localparam int unsigned STEP_LIM_WORD = 7;
+  localparam int unsigned DRIFT_LIM_WORD = 8;
+  localparam int unsigned WINDOW_CFG_WORD = 9;
+  localparam int unsigned TRIM_CFG_WORD = 10;
+  localparam int unsigned LOOP_KOFF_LSB = 0;
+  localparam int unsigned LOOP_KGAIN_LSB = 4;
+  localparam int unsigned LOOP_DUTY_LSB = 8;
+  localparam int unsigned LOOP_AUTO_BIT = 12;
+  localparam int unsigned LOOP_TRIM_BIT = 13;
+  localparam int unsigned SETTLE_K_LSB = 0;
+  localparam int unsigned SETTLE_TOUT_LSB = 16;
+  localparam int unsigned SETTLE_OFS_LSB = 0;
+  localparam int unsigned SETTLE_GAIN_LSB = 16;
+  localparam int unsigned DET_THR_LSB = 0;
+  localparam int unsigned DET_RSS_LSB = 16;
+  localparam int unsigned WINDOW_WIN_LSB = 0;
+  localparam int unsigned WINDOW_HOLD_LSB = 8;
+  localparam int unsigned WINDOW_WAIT_LSB = 16;
+  localparam int unsigned TRIM_THR_LSB = 0;
+  localparam int unsigned TRIM_COUNT_LSB = 16;
+  localparam int unsigned TRIM_HOFF_LSB = 24;
+
+  // STATUS REGISTER FIELDS
+  localparam int unsigned LOOPS = 3;
+  localparam int unsigned FREEZE_W = $bits(mth_freeze_t);
+  localparam int unsigned SEQ_PHASE_LSB = 0;
+  localparam int unsigned SEQ_SETTLED_LSB = 4;
+  localparam int unsigned SEQ_TIMEOUT_LSB = 8;
+  localparam int unsigned SEQ_HOLD_BIT = 12;
+  localparam int unsigned SEQ_EST_BIT = 13;
+  localparam int unsigned FREEZE_WHY_LSB = 0;
+  localparam int unsigned FREEZE_ADAPT_LSB = 8;
+  localparam int unsigned FREEZE_HITS_LSB = 16;
+  localparam int unsigned CLAMP_LSB = 0;
+  localparam int unsigned SAT_LSB = 16;
+  localparam int unsigned END_STOP_LSB = 0;
+  localparam int unsigned REVERSE_LSB = 16;
+  localparam int unsigned COUNT_W = 16;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   // RESET VALUES
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
@@ -156,9 +232,91 @@ module mth_regs
     end
   endfunction
 
+  // Freeze reasons in register order, quiet in bit 0.
+  function automatic logic [FREEZE_W-1:0] freeze_bits(input mth_freeze_t freeze);
+    return {
+      freeze.hold,
+      freeze.frames,
+      freeze.rss_low,
+      freeze.ofs_implausible,
+      freeze.det_even,
+      freeze.det_odd,
+      freeze.quiet
+    };
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] count,
+                                                   input logic [COUNT_W-1:0] increment);
+    logic [COUNT_W:0] sum;
+    sum = {1'b0, count} + {1'b0, increment};
+    return sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] ones(input logic [M-1:0] bits);
+    ones = '0;
+    for (int c = 0; c < M; c++) begin
+      ones = ones + COUNT_W'(bits[c]);
+    end
+  endfunction
+
+  typedef logic [LOOP_WORDS-1:0][DATA_W-1:0] loop_words_t;
+
+  function automatic loop_words_t loop_pack(input mth_loop_cfg_t cfg);
+    loop_pack = '0;
+    loop_pack[LOOP_CFG_WORD][LOOP_KOFF_LSB+:KSHIFT_W] = cfg.k_off;
+    loop_pack[LOOP_CFG_WORD][LOOP_KGAIN_LSB+:KSHIFT_W] = cfg.k_gain;
+    loop_pack[LOOP_CFG_WORD][LOOP_DUTY_LSB+:DUTY_W] = cfg.duty;
+    loop_pack[LOOP_CFG_WORD][LOOP_AUTO_BIT] = cfg.auto_track;
+    loop_pack[LOOP_CFG_WORD][LOOP_TRIM_BIT] = cfg.trim_en;
+    loop_pack[SETTLE_CFG_WORD][SETTLE_K_LSB+:BLOCKS_W] = cfg.settle_k;
+    loop_pack[SETTLE_CFG_WORD][SETTLE_TOUT_LSB+:TIMEOUT_W] = cfg.timeout;
+    loop_pack[SETTLE_THR_WORD][SETTLE_OFS_LSB+:OFS_W] = cfg.settle_ofs;
+    loop_pack[SETTLE_THR_WORD][SETTLE_GAIN_LSB+:OFS_W] = cfg.settle_gain;
+    loop_pack[SETTLE_SKEW_WORD][DT_STATE_W-1:0] = cfg.settle_skew;
+    loop_pack[QUIET_THR_WORD][QUIET_W-1:0] = cfg.quiet_thr;
+    loop_pack[DET_CFG_WORD][DET_THR_LSB+:DET_THR_W] = cfg.det_thr;
+    loop_pack[DET_CFG_WORD][DET_RSS_LSB+:RSS_THR_W] = cfg.rss_thr;
+    loop_pack[OFS_PLAUS_WORD][OFS_W-1:0] = cfg.ofs_plaus;
+    loop_pack[STEP_LIM_WORD][DT_STATE_W-1:0] = cfg.step_lim;
+    loop_pack[DRIFT_LIM_WORD][DT_STATE_W-1:0] = cfg.drift_lim;
+    loop_pack[WINDOW_CFG_WORD][WINDOW_WIN_LSB+:BLOCKS_W] = cfg.window;
+    loop_pack[WINDOW_CFG_WORD][WINDOW_HOLD_LSB+:BLOCKS_W] = cfg.hold;
+    loop_pack[WINDOW_CFG_WORD][WINDOW_WAIT_LSB+:BLOCKS_W] = cfg.acq_wait;
+    loop_pack[TRIM_CFG_WORD][TRIM_THR_LSB+:TRIM_THR_W] = cfg.trim_thr;
+    loop_pack[TRIM_CFG_WORD][TRIM_COUNT_LSB+:BLOCKS_W] = cfg.trim_count;
+    loop_pack[TRIM_CFG_WORD][TRIM_HOFF_LSB+:BLOCKS_W] = cfg.trim_holdoff;
+  endfunction
+
+  function automatic mth_loop_cfg_t loop_unpack(input loop_words_t words);
+    loop_unpack.k_off = words[LOOP_CFG_WORD][LOOP_KOFF_LSB+:KSHIFT_W];
+    loop_unpack.k_gain = words[LOOP_CFG_WORD][LOOP_KGAIN_LSB+:KSHIFT_W];
+    loop_unpack.duty = words[LOOP_CFG_WORD][LOOP_DUTY_LSB+:DUTY_W];
+    loop_unpack.auto_track = words[LOOP_CFG_WORD][LOOP_AUTO_BIT];
+    loop_unpack.trim_en = words[LOOP_CFG_WORD][LOOP_TRIM_BIT];
+    loop_unpack.settle_k = words[SETTLE_CFG_WORD][SETTLE_K_LSB+:BLOCKS_W];
+    loop_unpack.timeout = words[SETTLE_CFG_WORD][SETTLE_TOUT_LSB+:TIMEOUT_W];
+    loop_unpack.settle_ofs = words[SETTLE_THR_WORD][SETTLE_OFS_LSB+:OFS_W];
+    loop_unpack.settle_gain = words[SETTLE_THR_WORD][SETTLE_GAIN_LSB+:OFS_W];
+    loop_unpack.settle_skew = words[SETTLE_SKEW_WORD][DT_STATE_W-1:0];
+    loop_unpack.quiet_thr = words[QUIET_THR_WORD][QUIET_W-1:0];
+    loop_unpack.det_thr = words[DET_CFG_WORD][DET_THR_LSB+:DET_THR_W];
+    loop_unpack.rss_thr = words[DET_CFG_WORD][DET_RSS_LSB+:RSS_THR_W];
+    loop_unpack.ofs_plaus = words[OFS_PLAUS_WORD][OFS_W-1:0];
+    loop_unpack.step_lim = words[STEP_LIM_WORD][DT_STATE_W-1:0];
+    loop_unpack.drift_lim = words[DRIFT_LIM_WORD][DT_STATE_W-1:0];
+    loop_unpack.window = words[WINDOW_CFG_WORD][WINDOW_WIN_LSB+:BLOCKS_W];
+    loop_unpack.hold = words[WINDOW_CFG_WORD][WINDOW_HOLD_LSB+:BLOCKS_W];
+    loop_unpack.acq_wait = words[WINDOW_CFG_WORD][WINDOW_WAIT_LSB+:BLOCKS_W];
+    loop_unpack.trim_thr = words[TRIM_CFG_WORD][TRIM_THR_LSB+:TRIM_THR_W];
+    loop_unpack.trim_count = words[TRIM_CFG_WORD][TRIM_COUNT_LSB+:BLOCKS_W];
+    loop_unpack.trim_holdoff = words[TRIM_CFG_WORD][TRIM_HOFF_LSB+:BLOCKS_W];
+  endfunction
+
   // REQUESTS
   mth_mode_e mode_r;
   mth_mode_e mode_nxt;
+  logic mode_pending_r;
+  logic mode_pending_nxt;
   logic commit_pending_r;
   logic commit_pending_nxt;
   logic load_pending_r;
@@ -181,6 +339,8 @@ module mth_regs
   logic [ROT_W-1:0] shadow_rot_nxt;
   logic [MAX_LANES-1:0][DLY_W-1:0] shadow_dly_r;
   logic [MAX_LANES-1:0][DLY_W-1:0] shadow_dly_nxt;
+  mth_loop_cfg_t shadow_loop_r;
+  mth_loop_cfg_t shadow_loop_nxt;
 
   // ACTIVE CONFIGURATION
   logic [LLOG_W-1:0] active_llog_r;
@@ -189,6 +349,33 @@ module mth_regs
   logic active_x2_en_r;
   logic [ROT_W-1:0] active_rot_r;
   logic [MAX_LANES-1:0][DLY_W-1:0] active_dly_r;
+  mth_loop_cfg_t active_loop_r;
+
+  // COMMIT STATUS
+  logic [FREEZE_W-1:0] freeze_why_r;
+  logic [FREEZE_W-1:0] freeze_why_nxt;
+  logic [LOOPS-1:0] freeze_adapt_r;
+  logic [LOOPS-1:0] freeze_adapt_nxt;
+  logic [M-1:0] hits_r;
+  logic [M-1:0] hits_nxt;
+  logic [M-1:0] clamp_r;
+  logic [M-1:0] clamp_nxt;
+  logic [M-1:0] sat_r;
+  logic [M-1:0] sat_nxt;
+  logic [M-1:0] end_stop_r;
+  logic [M-1:0] end_stop_nxt;
+  logic [M-1:0] reverse_r;
+  logic [M-1:0] reverse_nxt;
+  logic [COUNT_W-1:0] freeze_count_r;
+  logic [COUNT_W-1:0] freeze_count_nxt;
+  logic [COUNT_W-1:0] clamp_count_r;
+  logic [COUNT_W-1:0] clamp_count_nxt;
+  logic [COUNT_W-1:0] rollback_count_r;
+  logic [COUNT_W-1:0] rollback_count_nxt;
+  logic [COUNT_W-1:0] move_count_r;
+  logic [COUNT_W-1:0] move_count_nxt;
+  logic commit;
+  logic est_commit;
 
   // INTERRUPTS
   logic [IRQ_W-1:0] irq_raw_r;
@@ -231,6 +418,8 @@ module mth_regs
   logic in_result_cnt;
   logic in_fact;
   logic in_rb;
+  logic in_loop;
+  logic [LOOP_INDEX_W-1:0] loop_index;
   logic mode_reserved;
   logic slave_error;
   logic write;
@@ -255,6 +444,8 @@ module mth_regs
       && (32'(channel) < M);
   assign in_rb = (i_paddr[ADDR_W-1:CHANNEL_SPAN] == ADDR_RB[ADDR_W-1:CHANNEL_SPAN])
       && (32'(channel) < M);
+  assign in_loop = (word >= ADDR_LOOP_CFG[ADDR_W-1:2]) && (word <= ADDR_TRIM_CFG[ADDR_W-1:2]);
+  assign loop_index = LOOP_INDEX_W'(word - ADDR_LOOP_CFG[ADDR_W-1:2]);
 
   // SCALAR REGISTER WORDS
   logic [DATA_W-1:0] build_word;
@@ -266,6 +457,13 @@ module mth_regs
   logic [DATA_W-1:0] dly1_word;
   logic [DATA_W-1:0] irq_raw_word;
   logic [DATA_W-1:0] irq_enable_word;
+  loop_words_t loop_word;
+  logic [DATA_W-1:0] seq_status_word;
+  logic [DATA_W-1:0] freeze_stat_word;
+  logic [DATA_W-1:0] clamp_stat_word;
+  logic [DATA_W-1:0] trim_stat_word;
+  logic [DATA_W-1:0] count0_word;
+  logic [DATA_W-1:0] count1_word;
 
   always_comb begin
     build_word = '0;
@@ -282,6 +480,7 @@ module mth_regs
     status_word[STATUS_CFGP_BIT] = commit_pending_r;
     status_word[STATUS_LOADP_BIT] = load_pending_r;
     status_word[STATUS_CAPTP_BIT] = capture_pending_r;
+    status_word[STATUS_MODEP_BIT] = mode_pending_r;
     status_word[STATUS_BMODE_LSB+:MODE_W] = i_blk_cfg.mode;
 
     config_word = '0;
@@ -301,6 +500,35 @@ module mth_regs
 
     irq_enable_word = '0;
     irq_enable_word[IRQ_W-1:0] = irq_enable_r;
+  end
+
+  assign loop_word = loop_pack(shadow_loop_r);
+
+  // STATUS WORDS
+  // SEQ_STATUS and its HOLD bit are live, the rest hold the last commit.
+  always_comb begin
+    seq_status_word = '0;
+    seq_status_word[SEQ_PHASE_LSB+:$bits(mth_phase_e)] = i_seq_status.phase;
+    seq_status_word[SEQ_SETTLED_LSB+:LOOPS] = i_seq_status.settled;
+    seq_status_word[SEQ_TIMEOUT_LSB+:LOOPS] = i_seq_status.timeout;
+    seq_status_word[SEQ_HOLD_BIT] = i_status.hold;
+    seq_status_word[SEQ_EST_BIT] = i_seq_status.est;
+
+    freeze_stat_word = '0;
+    freeze_stat_word[FREEZE_WHY_LSB+:FREEZE_W] = freeze_why_r;
+    freeze_stat_word[FREEZE_ADAPT_LSB+:LOOPS] = freeze_adapt_r;
+    freeze_stat_word[FREEZE_HITS_LSB+:M] = hits_r;
+
+    clamp_stat_word = '0;
+    clamp_stat_word[CLAMP_LSB+:M] = clamp_r;
+    clamp_stat_word[SAT_LSB+:M] = sat_r;
+
+    trim_stat_word = '0;
+    trim_stat_word[END_STOP_LSB+:M] = end_stop_r;
+    trim_stat_word[REVERSE_LSB+:M] = reverse_r;
+
+    count0_word = {clamp_count_r, freeze_count_r};
+    count1_word = {move_count_r, rollback_count_r};
   end
 
   // ARRAY REGISTER WORDS
@@ -339,6 +567,8 @@ module mth_regs
       read_data = fact_word[channel[CHANNEL_W-1:0]][field];
     end else if (in_rb) begin
       read_data = rb_word[channel[CHANNEL_W-1:0]][field];
+    end else if (in_loop) begin
+      read_data = loop_word[loop_index];
     end else begin
       unique case (word)
         ADDR_ID[ADDR_W-1:2]: read_data = ID_VALUE;
@@ -352,6 +582,12 @@ module mth_regs
         ADDR_LANE_DLY1[ADDR_W-1:2]: read_data = dly1_word;
         ADDR_IRQ_RAW[ADDR_W-1:2]: read_data = irq_raw_word;
         ADDR_IRQ_EN[ADDR_W-1:2]: read_data = irq_enable_word;
+        ADDR_SEQ_STATUS[ADDR_W-1:2]: read_data = seq_status_word;
+        ADDR_FREEZE_STAT[ADDR_W-1:2]: read_data = freeze_stat_word;
+        ADDR_CLAMP_STAT[ADDR_W-1:2]: read_data = clamp_stat_word;
+        ADDR_TRIM_STAT[ADDR_W-1:2]: read_data = trim_stat_word;
+        ADDR_COUNT0[ADDR_W-1:2]: read_data = count0_word;
+        ADDR_COUNT1[ADDR_W-1:2]: read_data = count1_word;
         default: read_data = '0;
       endcase
     end
@@ -377,6 +613,7 @@ module mth_regs
   logic write_dly1;
   logic write_irq_raw;
   logic write_irq_enable;
+  logic write_loop;
   logic [DATA_W-1:0] write_word;
   logic [CMD_W-1:0] cmd_bits;
   logic [IRQ_W-1:0] irq_clear_write;
@@ -389,6 +626,7 @@ module mth_regs
   assign write_dly1 = write && (word == ADDR_LANE_DLY1[ADDR_W-1:2]);
   assign write_irq_raw = write && (word == ADDR_IRQ_RAW[ADDR_W-1:2]);
   assign write_irq_enable = write && (word == ADDR_IRQ_EN[ADDR_W-1:2]);
+  assign write_loop = write && in_loop;
 
   // Read-write registers merge the strobed bytes into their read value.
   // Command and clear bits are masked by the same strobes.
@@ -397,10 +635,14 @@ module mth_regs
   assign irq_clear_write = write_irq_raw ? IRQ_W'(merge_bytes('0, i_pwdata, i_pstrb)) : '0;
 
   // MODE REQUEST
+  // Only a write that strobes byte 0 requests a mode. Like the commands, a
+  // request written in the boundary cycle waits for the following boundary.
   always_comb begin
     mode_nxt = mode_r;
-    if (write_ctrl) begin
+    mode_pending_nxt = mode_pending_r && !i_blk_wrap;
+    if (write_ctrl && i_pstrb[0]) begin
       mode_nxt = mth_mode_e'(mode_write);
+      mode_pending_nxt = 1'b1;
     end
   end
 
@@ -429,17 +671,34 @@ module mth_regs
     end
   end
 
-  // NEXT BLOCK CONFIGURATION
+  // LOOP SHADOW WRITES
+  loop_words_t loop_write_word;
+
   always_comb begin
-    o_cfg_next.mode = mode_r;
-    o_cfg_next.l_log2 = commit_pending_r ? shadow_llog_r : active_llog_r;
-    o_cfg_next.mu_k = commit_pending_r ? shadow_mu_k_r : active_mu_k_r;
-    o_cfg_next.trim_lat = commit_pending_r ? shadow_trim_lat_r : active_trim_lat_r;
-    o_cfg_next.x2_en = commit_pending_r ? shadow_x2_en_r : active_x2_en_r;
-    o_cfg_next.rot = commit_pending_r ? shadow_rot_r : active_rot_r;
-    o_cfg_next.lane_dly = commit_pending_r ? shadow_dly_r : active_dly_r;
-    o_cfg_next.load = load_pending_r && (mode_r != MODE_OFF);
-    o_cfg_next.capture = capture_pending_r && (mode_r != MODE_OFF);
+    loop_write_word = loop_word;
+    if (write_loop) begin
+      loop_write_word[loop_index] = write_word;
+    end
+    shadow_loop_nxt = loop_unpack(loop_write_word);
+  end
+
+  // NEXT BLOCK CONFIGURATION
+  // The sequencer fills in the block mode, phase and attributes.
+  always_comb begin
+    o_cfg_sw.mode = mode_r;
+    o_cfg_sw.phase = PHASE_NONE;
+    o_cfg_sw.est = 1'b0;
+    o_cfg_sw.track_entry = 1'b0;
+    o_cfg_sw.acq_entry = 1'b0;
+    o_cfg_sw.loop = commit_pending_r ? shadow_loop_r : active_loop_r;
+    o_cfg_sw.l_log2 = commit_pending_r ? shadow_llog_r : active_llog_r;
+    o_cfg_sw.mu_k = commit_pending_r ? shadow_mu_k_r : active_mu_k_r;
+    o_cfg_sw.trim_lat = commit_pending_r ? shadow_trim_lat_r : active_trim_lat_r;
+    o_cfg_sw.x2_en = commit_pending_r ? shadow_x2_en_r : active_x2_en_r;
+    o_cfg_sw.rot = commit_pending_r ? shadow_rot_r : active_rot_r;
+    o_cfg_sw.lane_dly = commit_pending_r ? shadow_dly_r : active_dly_r;
+    o_cfg_sw.load = load_pending_r && (mode_r != MODE_OFF);
+    o_cfg_sw.capture = capture_pending_r && (mode_r != MODE_OFF);
   end
 
   // REQUESTS
@@ -452,10 +711,10 @@ module mth_regs
     block_count_nxt = block_count_r;
     if (i_blk_wrap) begin
       commit_pending_nxt = 1'b0;
-      if (o_cfg_next.load) begin
+      if (o_cfg_sw.load) begin
         load_pending_nxt = 1'b0;
       end
-      if (o_cfg_next.capture) begin
+      if (o_cfg_sw.capture) begin
         capture_pending_nxt = 1'b0;
       end
       if (mode_r != MODE_OFF) begin
@@ -473,7 +732,53 @@ module mth_regs
     end
   end
 
+  // COMMIT STATUS
+  // FREEZE_STAT, CLAMP_STAT.CLAMP and TRIM_STAT follow estimation commits
+  // only, CLAMP_STAT.SAT and the counters every commit.
+  logic clear_counts;
+
+  assign commit = i_report.valid;
+  assign est_commit = i_report.valid && i_report.est;
+  assign clear_counts = cmd_bits[CMD_CLR_BIT];
+
+  always_comb begin
+    freeze_why_nxt = freeze_why_r;
+    freeze_adapt_nxt = freeze_adapt_r;
+    hits_nxt = hits_r;
+    clamp_nxt = clamp_r;
+    end_stop_nxt = end_stop_r;
+    reverse_nxt = reverse_r;
+    sat_nxt = sat_r;
+    if (est_commit) begin
+      freeze_why_nxt = freeze_bits(i_report.freeze);
+      freeze_adapt_nxt = {i_report.adapted.skew, i_report.adapted.gain, i_report.adapted.offset};
+      hits_nxt = M'(i_status.hits);
+      clamp_nxt = M'(i_status.clamp);
+      end_stop_nxt = M'(i_status.end_stop);
+      reverse_nxt = M'(i_status.reverse);
+    end
+    if (commit) begin
+      sat_nxt = M'(i_status.sat);
+    end
+  end
+
+  // COUNTERS
+  // CMD.CLR clears before the increment of the same cycle is added.
+  always_comb begin
+    freeze_count_nxt = clear_counts ? '0 : freeze_count_r;
+    clamp_count_nxt = clear_counts ? '0 : clamp_count_r;
+    rollback_count_nxt = clear_counts ? '0 : rollback_count_r;
+    move_count_nxt = clear_counts ? '0 : move_count_r;
+    if (commit) begin
+      freeze_count_nxt = count_add(freeze_count_nxt, COUNT_W'(i_report.est && i_report.frozen));
+      clamp_count_nxt = count_add(clamp_count_nxt, COUNT_W'(i_report.clamp));
+      rollback_count_nxt = count_add(rollback_count_nxt, COUNT_W'(i_report.rollback));
+      move_count_nxt = count_add(move_count_nxt, ones(M'(i_status.moved)));
+    end
+  end
+
   // INTERRUPTS
+  // DTSAT marks a channel whose loop state newly reached its saturation.
   assign result_store = i_result_req && i_prev_est;
   assign capture = i_set_valid && i_blk_cfg.capture;
 
@@ -481,6 +786,13 @@ module mth_regs
     irq_set = '0;
     irq_set[IRQ_BLK_BIT] = result_store;
     irq_set[IRQ_CAPT_BIT] = capture;
+    irq_set[IRQ_ROLL_BIT] = commit && i_report.rollback;
+    irq_set[IRQ_DET_BIT] = est_commit && (i_report.freeze.det_odd || i_report.freeze.det_even);
+    irq_set[IRQ_END_BIT] = commit && (|M'(i_status.end_stop));
+    irq_set[IRQ_TOUT_BIT] = i_timeout_set;
+    irq_set[IRQ_CLAMP_BIT] = commit && i_report.clamp;
+    irq_set[IRQ_TRACK_BIT] = i_track_set;
+    irq_set[IRQ_DTSAT_BIT] = commit && (|(M'(i_status.sat) & ~sat_r));
     irq_clear = irq_clear_write;
     irq_raw_nxt = (irq_raw_r & ~irq_clear) | irq_set;
     irq_enable_nxt = write_irq_enable ? write_word[IRQ_W-1:0] : irq_enable_r;
@@ -508,6 +820,7 @@ module mth_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_r <= CFG_RESET.mode;
+      mode_pending_r <= 1'b0;
       commit_pending_r <= 1'b0;
       load_pending_r <= 1'b0;
       capture_pending_r <= 1'b0;
@@ -516,6 +829,7 @@ module mth_regs
       irq_enable_r <= '0;
     end else begin
       mode_r <= mode_nxt;
+      mode_pending_r <= mode_pending_nxt;
       commit_pending_r <= commit_pending_nxt;
       load_pending_r <= load_pending_nxt;
       capture_pending_r <= capture_pending_nxt;
@@ -534,12 +848,14 @@ module mth_regs
       shadow_x2_en_r <= X2EN_RESET;
       shadow_rot_r <= CFG_RESET.rot;
       shadow_dly_r <= CFG_RESET.lane_dly;
+      shadow_loop_r <= LOOP_CFG_RESET;
       active_llog_r <= CFG_RESET.l_log2;
       active_mu_k_r <= CFG_RESET.mu_k;
       active_trim_lat_r <= CFG_RESET.trim_lat;
       active_x2_en_r <= X2EN_RESET;
       active_rot_r <= CFG_RESET.rot;
       active_dly_r <= CFG_RESET.lane_dly;
+      active_loop_r <= LOOP_CFG_RESET;
     end else begin
       shadow_llog_r <= shadow_llog_nxt;
       shadow_mu_k_r <= shadow_mu_k_nxt;
@@ -547,13 +863,15 @@ module mth_regs
       shadow_x2_en_r <= shadow_x2_en_nxt;
       shadow_rot_r <= shadow_rot_nxt;
       shadow_dly_r <= shadow_dly_nxt;
+      shadow_loop_r <= shadow_loop_nxt;
       if (i_blk_wrap) begin
-        active_llog_r <= o_cfg_next.l_log2;
-        active_mu_k_r <= o_cfg_next.mu_k;
-        active_trim_lat_r <= o_cfg_next.trim_lat;
-        active_x2_en_r <= o_cfg_next.x2_en;
-        active_rot_r <= o_cfg_next.rot;
-        active_dly_r <= o_cfg_next.lane_dly;
+        active_llog_r <= o_cfg_sw.l_log2;
+        active_mu_k_r <= o_cfg_sw.mu_k;
+        active_trim_lat_r <= o_cfg_sw.trim_lat;
+        active_x2_en_r <= o_cfg_sw.x2_en;
+        active_rot_r <= o_cfg_sw.rot;
+        active_dly_r <= o_cfg_sw.lane_dly;
+        active_loop_r <= o_cfg_sw.loop;
       end
     end
   end
@@ -583,6 +901,35 @@ module mth_regs
     end
   end
 
+  // STATUS REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freeze_why_r <= '0;
+      freeze_adapt_r <= '0;
+      hits_r <= '0;
+      clamp_r <= '0;
+      sat_r <= '0;
+      end_stop_r <= '0;
+      reverse_r <= '0;
+      freeze_count_r <= '0;
+      clamp_count_r <= '0;
+      rollback_count_r <= '0;
+      move_count_r <= '0;
+    end else begin
+      freeze_why_r <= freeze_why_nxt;
+      freeze_adapt_r <= freeze_adapt_nxt;
+      hits_r <= hits_nxt;
+      clamp_r <= clamp_nxt;
+      sat_r <= sat_nxt;
+      end_stop_r <= end_stop_nxt;
+      reverse_r <= reverse_nxt;
+      freeze_count_r <= freeze_count_nxt;
+      clamp_count_r <= clamp_count_nxt;
+      rollback_count_r <= rollback_count_nxt;
+      move_count_r <= move_count_nxt;
+    end
+  end
+
   // RESULT REGISTERS
   // Result 0 is R'ss, whose count is the last entry of the block counts.
   always_ff @(posedge i_clk) begin
@@ -609,12 +956,26 @@ module mth_regs
   assign o_pslverr = slave_error && i_rst_n;
   assign o_prdata = read_access ? read_data : '0;
   assign o_irq = i_rst_n && |(irq_raw_r & irq_enable_r);
+  assign o_mode_req = mode_pending_r;
 
   // UNUSED INPUTS
   // PPROT is ignored and the address is word aligned. Of the block
-  // configuration only the mode and the capture flag are read here.
+  // configuration only the mode and the capture flag are read here, and the
+  // report fields that the sequencer reads stay unused.
   logic unused;
-  assign unused = ^{i_pprot, i_paddr[1:0], i_blk_cfg};
+  assign unused = ^{
+    i_pprot,
+    i_paddr[1:0],
+    i_blk_cfg,
+    i_report.mode,
+    i_report.phase,
+    i_report.allowed,
+    i_report.load,
+    i_report.max_ofs_step,
+    i_report.max_gain_step,
+    i_report.max_skew_step,
+    i_status
+  };
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -646,9 +1007,40 @@ module mth_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       capture_pending_r && !i_blk_wrap |=> capture_pending_r);
 
+  a_mode_request_clears_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mode_pending_r && !i_blk_wrap |=> mode_pending_r);
+
+  a_status_at_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit |=> $stable(
+      {freeze_why_r, freeze_adapt_r, hits_r, clamp_r, sat_r, end_stop_r, reverse_r}
+  ));
+
+  a_counts_at_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit && !clear_counts |=> $stable(
+      {freeze_count_r, clamp_count_r, rollback_count_r, move_count_r}
+  ));
+
+  a_commit_causes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !commit |-> irq_set[IRQ_DTSAT_BIT:IRQ_ROLL_BIT] == '0 || i_timeout_set || i_track_set);
+
+  a_timeout_with_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout_set |-> commit);
+
+  a_track_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_track_set |-> i_blk_wrap);
+
+  a_irq_causes_set_win :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_set != '0 |=> (irq_raw_r & $past(
+      irq_set
+  )) == $past(
+      irq_set
+  ));
+
   a_off_keeps_requests :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mode_r == MODE_OFF |-> !o_cfg_next.load && !o_cfg_next.capture);
+      mode_r == MODE_OFF |-> !o_cfg_sw.load && !o_cfg_sw.capture);
 
   a_irq_set_wins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_store |=> irq_raw_r[IRQ_BLK_BIT]);
@@ -670,7 +1062,7 @@ module mth_regs
 
   if (!DERIV2) begin : g_x2_check
     a_x2_not_built :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_cfg_next.x2_en);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_cfg_sw.x2_en);
   end
 `endif
 

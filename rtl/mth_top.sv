@@ -38,16 +38,24 @@ module mth_top
   localparam int unsigned LANES = 2 * M;
 
   // CONFIGURATION AND BLOCK TIMER
+  mth_cfg_t cfg_sw;
   mth_cfg_t cfg_next;
   mth_cfg_t blk_cfg;
-  // Only the mode and μ of the previous block are used at the top.
-  /* verilator lint_off UNUSEDSIGNAL */
   mth_cfg_t prev_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic mode_req;
   logic blk_wrap;
   logic result_req;
+  logic decide_req;
   logic commit_req;
-  logic prev_est;
+
+  // SEQUENCER
+  mth_seq_status_t seq_status;
+  logic timeout_set;
+  logic track_set;
+  logic est_en;
+  logic ctl_en;
+  logic est_clk;
+  logic ctl_clk;
 
   // ALIGNED STREAM
   logic [LANES-1:0][IN_W-1:0] aligned_x;
@@ -65,13 +73,44 @@ module mth_top
   logic [LANES-1:0] tap_ovr;
   mth_side_t tap_side;
 
-  // ESTIMATOR
+  // CORRELATORS AND SOLVER
   logic blk_done;
   logic [M-2:0][ACC_W-1:0] blk_d;
   logic [ACC_W-1:0] blk_r;
   logic [M-1:0][CNT_W-1:0] blk_cnt;
   logic solve_done;
   logic [M-1:0][DT_STATE_W-1:0] solve_step;
+
+  // GAIN AND OFFSET STATISTICS
+  logic stat_done;
+  logic [M-1:0][STAT_SUM_W-1:0] stat_sum;
+  logic [M-1:0][STAT_SUM_W-1:0] stat_alt;
+  logic [M-1:0][STAT_SQ_W-1:0] stat_sq;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CNT_W-1:0] stat_frames;  // kept for debug visibility only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0][STAT_SUM_W-1:0] stat_half_sum;
+  logic [1:0][STAT_SQ_W-1:0] stat_half_sq;
+  logic gainoff_done;
+  logic [M-1:0][OFS_W-1:0] ofs_step;
+  logic [M-1:0][GAIN_STEP_W-1:0] gain_step;
+
+  // FREEZE CHECKS
+  logic det_done;
+  mth_freeze_t det_freeze;
+  logic [M-1:0] det_hits;
+
+  // GUARD AND TRIM
+  logic prop_valid;
+  logic [M-1:0][DT_STATE_W-1:0] prop_state;
+  logic skew_adapt;
+  logic rollback;
+  logic move_valid;
+  logic [M-1:0][MOVE_W-1:0] move;
+  logic [M-1:0] end_stop;
+  logic [M-1:0] reverse;
+  mth_report_t report;
+  mth_guard_status_t guard_status;
 
   // COEFFICIENT SETS
   logic [M-1:0][OFS_W-1:0] fact_offset;
@@ -84,8 +123,6 @@ module mth_top
   logic [M-1:0][DT_W-1:0] set_dt;
   logic [M-1:0][DT_STATE_W-1:0] set_dt_state;
   logic [M-1:0][TRIM_W-1:0] set_code;
-
-  assign prev_est = (prev_cfg.mode == MODE_ACQUIRE) || (prev_cfg.mode == MODE_TRACK);
 
   mth_regs #(
       .M(M),
@@ -107,7 +144,8 @@ module mth_top
       .o_pslverr(o_pslverr),
       .i_blk_wrap(blk_wrap),
       .i_blk_cfg(blk_cfg),
-      .o_cfg_next(cfg_next),
+      .o_cfg_sw(cfg_sw),
+      .o_mode_req(mode_req),
       .o_fact_offset(fact_offset),
       .o_fact_gain(fact_gain),
       .o_fact_dt(fact_dt),
@@ -118,11 +156,35 @@ module mth_top
       .i_set_dt_state(set_dt_state),
       .i_set_code(set_code),
       .i_result_req(result_req),
-      .i_prev_est(prev_est),
+      .i_prev_est(prev_cfg.est),
       .i_blk_d(blk_d),
       .i_blk_r(blk_r),
       .i_blk_cnt(blk_cnt),
+      .i_report(report),
+      .i_status(guard_status),
+      .i_seq_status(seq_status),
+      .i_timeout_set(timeout_set),
+      .i_track_set(track_set),
       .o_irq(o_irq)
+  );
+
+  mth_pwrseq u_pwrseq (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_blk_wrap(blk_wrap),
+      .i_decide(decide_req),
+      .i_commit(commit_req),
+      .i_blk_cfg(blk_cfg),
+      .i_prev_cfg(prev_cfg),
+      .i_cfg_sw(cfg_sw),
+      .i_mode_req(mode_req),
+      .i_report(report),
+      .o_cfg_next(cfg_next),
+      .o_seq_status(seq_status),
+      .o_timeout_set(timeout_set),
+      .o_track_set(track_set),
+      .o_est_en(est_en),
+      .o_ctl_en(ctl_en)
   );
 
   mth_ingress #(
@@ -137,6 +199,7 @@ module mth_top
       .i_cfg_next(cfg_next),
       .o_blk_wrap(blk_wrap),
       .o_result_req(result_req),
+      .o_decide_req(decide_req),
       .o_commit_req(commit_req),
       .o_blk_cfg(blk_cfg),
       .o_prev_cfg(prev_cfg),
@@ -216,10 +279,19 @@ module mth_top
     assign deriv_x2 = '0;
   end
 
+  // ESTIMATOR CLOCK
+  mth_clk_gate u_est_gate (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en(est_en),
+      .i_test_mode(i_test_mode),
+      .o_gclk(est_clk)
+  );
+
   mth_xcorr #(
       .M(M)
   ) u_xcorr (
-      .i_clk(i_clk),
+      .i_clk(est_clk),
       .i_rst_n(i_rst_n),
       .i_y(tap_y),
       .i_ovr(tap_ovr),
@@ -233,7 +305,7 @@ module mth_top
   mth_solve #(
       .M(M)
   ) u_solve (
-      .i_clk(i_clk),
+      .i_clk(est_clk),
       .i_rst_n(i_rst_n),
       .i_start(blk_done),
       .i_d(blk_d),
@@ -244,27 +316,112 @@ module mth_top
       .o_step(solve_step)
   );
 
-  mth_guard_bank #(
+  mth_gainoff #(
       .M(M)
-  ) u_bank (
+  ) u_gainoff (
+      .i_clk(est_clk),
+      .i_rst_n(i_rst_n),
+      .i_y(tap_y),
+      .i_ovr(tap_ovr),
+      .i_side(tap_side),
+      .i_prev_cfg(prev_cfg),
+      .o_stat_done(stat_done),
+      .o_sum(stat_sum),
+      .o_alt(stat_alt),
+      .o_sq(stat_sq),
+      .o_frames(stat_frames),
+      .o_half_sum(stat_half_sum),
+      .o_half_sq(stat_half_sq),
+      .o_step_done(gainoff_done),
+      .o_ofs_step(ofs_step),
+      .o_gain_step(gain_step)
+  );
+
+  mth_guard_det #(
+      .M(M)
+  ) u_guard_det (
+      .i_clk(est_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(stat_done),
+      .i_sum(stat_sum),
+      .i_alt(stat_alt),
+      .i_sq(stat_sq),
+      .i_half_sum(stat_half_sum),
+      .i_half_sq(stat_half_sq),
+      .i_r(blk_r),
+      .i_cnt(blk_cnt),
+      .i_prev_cfg(prev_cfg),
+      .o_done(det_done),
+      .o_freeze(det_freeze),
+      .o_hits(det_hits)
+  );
+
+  // GUARD AND TRIM CLOCK
+  mth_clk_gate u_ctl_gate (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_en(ctl_en),
+      .i_test_mode(i_test_mode),
+      .o_gclk(ctl_clk)
+  );
+
+  mth_guard #(
+      .M(M)
+  ) u_guard (
+      .i_clk(ctl_clk),
+      .i_rst_n(i_rst_n),
+      .i_decide(decide_req),
       .i_commit(commit_req),
-      .i_load(blk_cfg.load),
-      .i_adapt(prev_est),
+      .i_blk_cfg(blk_cfg),
+      .i_prev_cfg(prev_cfg),
       .i_step_valid(solve_done),
       .i_step(solve_step),
+      .i_stat_valid(gainoff_done),
+      .i_ofs_step(ofs_step),
+      .i_gain_step(gain_step),
+      .i_det_valid(det_done),
+      .i_freeze(det_freeze),
+      .i_hits(det_hits),
+      .i_move_valid(move_valid),
+      .i_move(move),
+      .i_end_stop(end_stop),
+      .i_reverse(reverse),
       .i_fact_offset(fact_offset),
       .i_fact_gain(fact_gain),
       .i_fact_dt(fact_dt),
       .i_fact_code(fact_code),
+      .o_prop_valid(prop_valid),
+      .o_prop_state(prop_state),
+      .o_skew_adapt(skew_adapt),
+      .o_rollback(rollback),
       .o_set_valid(set_valid),
       .o_offset(set_offset),
       .o_gain(set_gain),
       .o_dt(set_dt),
       .o_dt_state(set_dt_state),
       .o_code(set_code),
-      .o_trim_code(o_trim_code)
+      .o_trim_code(o_trim_code),
+      .o_report(report),
+      .o_status(guard_status)
+  );
+
+  mth_trim #(
+      .M(M)
+  ) u_trim (
+      .i_clk(ctl_clk),
+      .i_rst_n(i_rst_n),
+      .i_commit(commit_req),
+      .i_prop_valid(prop_valid),
+      .i_prop_state(prop_state),
+      .i_code(set_code),
+      .i_skew_adapt(skew_adapt),
+      .i_rollback(rollback),
+      .i_load(blk_cfg.load),
+      .i_prev_cfg(prev_cfg),
+      .o_move_valid(move_valid),
+      .o_move(move),
+      .o_end_stop(end_stop),
+      .o_reverse(reverse)
   );
 
   // ASSERTIONS
@@ -291,6 +448,17 @@ module mth_top
   // sequence form avoids $past, which has no defined value at the first edge.
   a_reset_outputs :
   assert property (!i_rst_n ##1 !i_rst_n |-> !o_valid && !o_irq && (o_trim_code == '0));
+
+  // The estimator and the guard hold still while their gates are closed.
+  a_est_gated :
+  assert property (i_rst_n && !i_test_mode && !est_en |=> $stable(blk_d) && $stable(solve_step));
+
+  a_ctl_gated :
+  assert property (i_rst_n && !i_test_mode && !ctl_en |=> $stable(set_dt_state) && $stable(set_code));
+
+  // Every block-end result is in place when the guard decides.
+  a_results_by_decide :
+  assert property (decide_req && prev_cfg.est |-> est_en && ctl_en);
 `endif
 
 endmodule

@@ -72,7 +72,7 @@ module mth_xcorr
 
   // The commit and bypass fields of the sideband are not used here.
   logic                                      unused_side;
-  assign unused_side = ^{i_side.valid, i_side.bypass, i_side.commit_g0, i_side.commit_g1};
+  assign unused_side = ^{i_side.valid, i_side.bypass, i_side.late, i_side.commit_g0, i_side.commit_g1};
 
   // FRAME ASSEMBLY
   // y(0) of group 0 is channel M of the previous tap cycle, y(0) of group 1 is

@@ -28,6 +28,11 @@ mth_params_mth_deriv := LANES $(mth_lanes) IN_W 18 IN_SHIFT 0 TAPS $(mth_taps)
 mth_params_mth_xcorr := M $(mth_m)
 mth_params_mth_solve := M $(mth_m)
 mth_params_mth_guard_bank := M $(mth_m)
+mth_params_mth_guard := M $(mth_m)
+mth_params_mth_trim := M $(mth_m)
+mth_params_mth_gainoff := M $(mth_m)
+mth_params_mth_guard_det := M $(mth_m)
+mth_params_mth_pwrseq :=
 
 # Parts of the two units that are past the cell count of a unit layout at
 # M = 4 (mth_correct about 79,000 cells, mth_deriv about 56,000).

@@ -9,7 +9,7 @@ namespace mth {
 
 // Tap sideband of one cycle, field for field as in mth_side_t
 struct TapSide {
-  bool valid, clean, bypass, est, acc_g0, acc_g1, blk_last, commit_g0, commit_g1;
+  bool valid, clean, bypass, est, acc_g0, acc_g1, late, blk_last, commit_g0, commit_g1;
 };
 
 struct BlockSums {

@@ -2,6 +2,7 @@
 #include "mth_model.h"
 
 #include <algorithm>
+#include <cstdlib>
 #include <stdexcept>
 
 namespace mth {
@@ -47,10 +48,46 @@ constexpr uint32_t kLaneDly0 = 0x020;
 constexpr uint32_t kLaneDly1 = 0x024;
 constexpr uint32_t kIrqRaw = 0x028;
 constexpr uint32_t kIrqEn = 0x02C;
+constexpr uint32_t kLoopCfg = 0x030;
+constexpr uint32_t kSettleCfg = 0x034;
+constexpr uint32_t kSettleThr = 0x038;
+constexpr uint32_t kSettleSkew = 0x03C;
+constexpr uint32_t kQuietThr = 0x040;
+constexpr uint32_t kDetCfg = 0x044;
+constexpr uint32_t kOfsPlaus = 0x048;
+constexpr uint32_t kStepLim = 0x04C;
+constexpr uint32_t kDriftLim = 0x050;
+constexpr uint32_t kWindowCfg = 0x054;
+constexpr uint32_t kTrimCfg = 0x058;
+constexpr uint32_t kSeqStatus = 0x05C;
+constexpr uint32_t kFreezeStat = 0x060;
+constexpr uint32_t kClampStat = 0x064;
+constexpr uint32_t kTrimStat = 0x068;
+constexpr uint32_t kCount0 = 0x06C;
+constexpr uint32_t kCount1 = 0x070;
 constexpr uint32_t kResult = 0x080;
 constexpr uint32_t kResultCnt = 0x100;
 constexpr uint32_t kFact = 0x200;
 constexpr uint32_t kReadback = 0x300;
+
+// Interrupt causes
+constexpr uint32_t kIrqBlk = 1u << 0;
+constexpr uint32_t kIrqCapt = 1u << 1;
+constexpr uint32_t kIrqRoll = 1u << 2;
+constexpr uint32_t kIrqDet = 1u << 3;
+constexpr uint32_t kIrqEnd = 1u << 4;
+constexpr uint32_t kIrqTout = 1u << 5;
+constexpr uint32_t kIrqClamp = 1u << 6;
+constexpr uint32_t kIrqTrack = 1u << 7;
+constexpr uint32_t kIrqDtSat = 1u << 8;
+constexpr uint32_t kIrqMask = 0x1FF;
+
+constexpr int64_t kTrimState = 65536;  // loop-state LSBs per trim code
+constexpr int kDtHistory = 8192;       // aligned cycles of applied_dt history
+
+uint32_t byte_mask(uint32_t strb) { return merge_bytes(0, ~0u, strb); }
+
+uint32_t saturating_add(uint32_t v, uint32_t inc) { return std::min<uint32_t>(0xFFFF, v + inc); }
 
 }  // namespace
 
@@ -64,6 +101,12 @@ int reg_address(const std::string& name, int index) {
       {"FACT_OFFSET", {0x200, 16}}, {"FACT_GAIN", {0x204, 16}}, {"FACT_DT", {0x208, 16}},
       {"FACT_CODE", {0x20C, 16}},  {"RB_OFFSET", {0x300, 16}},  {"RB_GAIN", {0x304, 16}},
       {"RB_DT_STATE", {0x308, 16}}, {"RB_CODE", {0x30C, 16}},
+      {"LOOP_CFG", {0x030, 0}},    {"SETTLE_CFG", {0x034, 0}},  {"SETTLE_THR", {0x038, 0}},
+      {"SETTLE_SKEW", {0x03C, 0}}, {"QUIET_THR", {0x040, 0}},   {"DET_CFG", {0x044, 0}},
+      {"OFS_PLAUS", {0x048, 0}},   {"STEP_LIM", {0x04C, 0}},    {"DRIFT_LIM", {0x050, 0}},
+      {"WINDOW_CFG", {0x054, 0}},  {"TRIM_CFG", {0x058, 0}},    {"SEQ_STATUS", {0x05C, 0}},
+      {"FREEZE_STAT", {0x060, 0}}, {"CLAMP_STAT", {0x064, 0}},  {"TRIM_STAT", {0x068, 0}},
+      {"COUNT0", {0x06C, 0}},      {"COUNT1", {0x070, 0}},
   };
   auto it = table.find(name);
   if (it == table.end()) return -1;
@@ -75,6 +118,7 @@ int reg_address(const std::string& name, int index) {
 TopModel::TopModel(const Build& b) : b_(b) {
   coef_ = deriv_table(b.taps);
   xcorr_ = std::make_unique<XcorrModel>(b.m);
+  stat_ = std::make_unique<StatModel>(b.m);
   reset();
   time_ = 0;
 }
@@ -94,6 +138,7 @@ std::shared_ptr<const TopModel::CoefSet> TopModel::make_set(bool x2en) const {
 
 void TopModel::reset() {
   ctrl_mode_ = kBypass;
+  modep_ = false;
   cfgp_ = loadp_ = captp_ = false;
   shadow_ = Cfg{};
   shadow_.x2en = b_.deriv2 != 0;
@@ -104,6 +149,24 @@ void TopModel::reset() {
   result_cnt_.assign(b_.m, 0);
   fact_.assign(b_.m, Fact{});
   rb_.assign(b_.m, Bank{});
+  freeze_stat_ = clamp_flags_ = sat_flags_ = trim_stat_ = 0;
+  count_frz_ = count_clmp_ = count_roll_ = count_move_ = 0;
+
+  track_index_ = 0;
+  for (int i = 0; i < 3; ++i) {
+    settle_count_[i] = 0;
+    settled_[i] = false;
+    timed_out_[i] = false;
+  }
+  phase_count_ = 0;
+  wait_count_ = 0;
+
+  snapshot_.assign(b_.m, Bank{});
+  z_ref_.assign(b_.m, 0);
+  hold_count_ = 0;
+  window_count_ = 0;
+  window_mark_ = false;
+  trim_.assign(b_.m, TrimState{});
 
   blk_cfg_ = Cfg{};
   prev_cfg_ = Cfg{};
@@ -115,11 +178,13 @@ void TopModel::reset() {
   step_ready_ = false;
   step_.assign(b_.m, 0);
   xcorr_->reset();
+  stat_->reset();
 
   active_set_ = make_set(true);
   pending_set_ = active_set_;
   inputs_.clear();
   out_.clear();
+  dt_history_.clear();
 
   // Samples before reset count as the level stage's response to zero input
   // with the reset set, which is zero.
@@ -155,12 +220,15 @@ bool TopModel::wrap() const {
   return blk_cfg_.mode == kOff || blk_cycle_ == kSettle + window(blk_cfg_) - 1;
 }
 
-TopModel::Cfg TopModel::cfg_next() const {
-  Cfg c = cfgp_ ? shadow_ : active_;
-  c.mode = ctrl_mode_;
-  c.load = loadp_ && c.mode != kOff;
-  c.capture = captp_ && c.mode != kOff;
-  return c;
+int32_t TopModel::applied_dt(int ch, int64_t frame) const {
+  const int64_t time = frame >> 1;
+  if (dt_history_.empty() || time < dt_history_.front().time || time > dt_history_.back().time ||
+      ch < 0 || ch >= b_.m) {
+    throw std::out_of_range("applied_dt: frame outside the model's history");
+  }
+  const DtCycle& d = dt_history_[static_cast<size_t>(time - dt_history_.front().time)];
+  if (d.time != time) throw std::logic_error("applied_dt: history is not contiguous");
+  return d.bypass ? 0 : d.set[frame & 1]->ch[ch].dt;
 }
 
 // LANE ARITHMETIC
@@ -231,7 +299,7 @@ void TopModel::form_aligned(int64_t time) {
   }
 
   const int bc = blk_cycle_;
-  const bool est = cfg.mode == kAcquire || cfg.mode == kTrack;
+  const bool est = cfg.est;
   const int win = window(cfg);
   a.side.valid = valid;
   a.side.clean = false;
@@ -245,6 +313,7 @@ void TopModel::form_aligned(int64_t time) {
     } else {
       a.side.acc_g0 = a.side.acc_g1 = true;
     }
+    a.side.late = w >= win / 2;
     a.side.blk_last = w == win - 1;
   }
 
@@ -325,6 +394,10 @@ void TopModel::finish_cycle(Aligned& a) {
     step_ = solve_steps(b_.m, xcorr_->block(), ended_muk_);
     step_ready_ = true;
   }
+  stat_->cycle(y.data(), flag.data(), a.side);
+
+  dt_history_.push_back({a.time, a.side.bypass, {a.set[0], a.set[1]}});
+  while (dt_history_.size() > kDtHistory) dt_history_.pop_front();
 
   OutCycle o;
   o.valid = a.side.valid;
@@ -373,7 +446,7 @@ uint32_t TopModel::read_reg(uint32_t addr) const {
       return 0;
     case kStatus:
       return uint32_t(cfgp_) | uint32_t(loadp_) << 1 | uint32_t(captp_) << 2 |
-             uint32_t(blk_cfg_.mode) << 4;
+             uint32_t(modep_) << 3 | uint32_t(blk_cfg_.mode) << 4;
     case kBlockCount:
       return block_count_;
     case kConfig:
@@ -394,9 +467,25 @@ uint32_t TopModel::read_reg(uint32_t addr) const {
       return irq_raw_;
     case kIrqEn:
       return irq_en_;
+    case kSeqStatus:
+      return uint32_t(blk_cfg_.phase) | uint32_t(settled_[0]) << 4 | uint32_t(settled_[1]) << 5 |
+             uint32_t(settled_[2]) << 6 | uint32_t(timed_out_[0]) << 8 |
+             uint32_t(timed_out_[1]) << 9 | uint32_t(timed_out_[2]) << 10 |
+             uint32_t(hold_count_ != 0) << 12 | uint32_t(blk_cfg_.est) << 13;
+    case kFreezeStat:
+      return freeze_stat_;
+    case kClampStat:
+      return clamp_flags_ | sat_flags_ << 16;
+    case kTrimStat:
+      return trim_stat_;
+    case kCount0:
+      return count_frz_ | count_clmp_ << 16;
+    case kCount1:
+      return count_roll_ | count_move_ << 16;
     default:
       break;
   }
+  if (addr >= kLoopCfg && addr <= kTrimCfg) return read_loop_reg(addr);
   if (addr >= kResult && addr < kResult + 8u * m) {
     const int i = (addr - kResult) / 8;
     const int64_t v = result_[i];
@@ -437,10 +526,13 @@ void TopModel::write_reg(uint32_t addr, uint32_t data, uint32_t strb, uint32_t* 
   const int m = b_.m;
   switch (addr) {
     case kCtrl:
-      if (strb & 1) ctrl_mode_ = data & 7;
+      if (strb & 1) {
+        ctrl_mode_ = data & 7;
+        modep_ = true;
+      }
       return;
     case kCmd:
-      if (strb & 1) *cmd = data & 7;
+      if (strb & 1) *cmd = data & 15;
       return;
     case kConfig: {
       const uint32_t old = read_reg(kConfig);
@@ -466,13 +558,17 @@ void TopModel::write_reg(uint32_t addr, uint32_t data, uint32_t strb, uint32_t* 
       return;
     }
     case kIrqRaw:
-      if (strb & 1) *w1c = data & 3;
+      *w1c = data & byte_mask(strb) & kIrqMask;
       return;
     case kIrqEn:
-      if (strb & 1) irq_en_ = data & 3;
+      irq_en_ = merge_bytes(irq_en_, data, strb) & kIrqMask;
       return;
     default:
       break;
+  }
+  if (addr >= kLoopCfg && addr <= kTrimCfg) {
+    write_loop_reg(addr, merge_bytes(read_loop_reg(addr), data, strb));
+    return;
   }
   if (addr >= kFact && addr < kFact + 16u * m) {
     Fact& f = fact_[(addr - kFact) / 16];
@@ -491,6 +587,90 @@ void TopModel::write_reg(uint32_t addr, uint32_t data, uint32_t strb, uint32_t* 
         f.code = int32_t(sext(v, 7));
         break;
     }
+  }
+}
+
+// Shadow loop registers, LOOP_CFG to TRIM_CFG
+uint32_t TopModel::read_loop_reg(uint32_t addr) const {
+  const LoopCfg& l = shadow_.loop;
+  switch (addr) {
+    case kLoopCfg:
+      return uint32_t(l.k_off) | uint32_t(l.k_gain) << 4 | uint32_t(l.duty) << 8 |
+             uint32_t(l.auto_track) << 12 | uint32_t(l.trim_en) << 13;
+    case kSettleCfg:
+      return uint32_t(l.settle_k) | uint32_t(l.timeout) << 16;
+    case kSettleThr:
+      return uint32_t(l.settle_ofs) | uint32_t(l.settle_gain) << 16;
+    case kSettleSkew:
+      return uint32_t(l.settle_skew);
+    case kQuietThr:
+      return uint32_t(l.quiet_thr);
+    case kDetCfg:
+      return uint32_t(l.det_thr) | uint32_t(l.rss_thr) << 16;
+    case kOfsPlaus:
+      return uint32_t(l.ofs_plaus);
+    case kStepLim:
+      return uint32_t(l.step_lim);
+    case kDriftLim:
+      return uint32_t(l.drift_lim);
+    case kWindowCfg:
+      return uint32_t(l.window) | uint32_t(l.hold) << 8 | uint32_t(l.acq_wait) << 16;
+    case kTrimCfg:
+      return uint32_t(l.trim_thr) | uint32_t(l.trim_count) << 16 | uint32_t(l.trim_holdoff) << 24;
+    default:
+      return 0;
+  }
+}
+
+void TopModel::write_loop_reg(uint32_t addr, uint32_t v) {
+  LoopCfg& l = shadow_.loop;
+  switch (addr) {
+    case kLoopCfg:
+      l.k_off = v & 15;
+      l.k_gain = (v >> 4) & 15;
+      l.duty = (v >> 8) & 7;
+      l.auto_track = (v >> 12) & 1;
+      l.trim_en = (v >> 13) & 1;
+      break;
+    case kSettleCfg:
+      l.settle_k = v & 0xFF;
+      l.timeout = (v >> 16) & 0xFFFF;
+      break;
+    case kSettleThr:
+      l.settle_ofs = v & 0xFFFF;
+      l.settle_gain = (v >> 16) & 0xFFFF;
+      break;
+    case kSettleSkew:
+      l.settle_skew = v & 0xFFFFFF;
+      break;
+    case kQuietThr:
+      l.quiet_thr = static_cast<int32_t>(v);
+      break;
+    case kDetCfg:
+      l.det_thr = v & 0xFF;
+      l.rss_thr = (v >> 16) & 0x3FF;
+      break;
+    case kOfsPlaus:
+      l.ofs_plaus = v & 0xFFFF;
+      break;
+    case kStepLim:
+      l.step_lim = v & 0xFFFFFF;
+      break;
+    case kDriftLim:
+      l.drift_lim = v & 0xFFFFFF;
+      break;
+    case kWindowCfg:
+      l.window = v & 0xFF;
+      l.hold = (v >> 8) & 0xFF;
+      l.acq_wait = (v >> 16) & 0xFF;
+      break;
+    case kTrimCfg:
+      l.trim_thr = v & 0xFFFF;
+      l.trim_count = (v >> 16) & 0xFF;
+      l.trim_holdoff = (v >> 24) & 0xFF;
+      break;
+    default:
+      break;
   }
 }
 
@@ -518,6 +698,351 @@ PortOut TopModel::outputs(const PortIn& in) const {
   return o;
 }
 
+// SEQUENCER
+
+// Configuration of the block that follows this boundary cycle.
+TopModel::Cfg TopModel::sequence(uint32_t* hw_set) {
+  Cfg c = cfgp_ ? shadow_ : active_;
+  int mode = blk_cfg_.mode;
+  int phase = blk_cfg_.phase;
+  c.acq_entry = false;
+  c.track_entry = false;
+
+  if (modep_) {
+    mode = ctrl_mode_;
+    c.track_entry = mode == kTrack && blk_cfg_.mode != kTrack;
+    if (mode == kAcquire) {
+      c.acq_entry = true;
+      phase = kPhaseOffset;
+      for (int i = 0; i < 3; ++i) {
+        settle_count_[i] = 0;
+        settled_[i] = false;
+        timed_out_[i] = false;
+      }
+      phase_count_ = 0;
+    }
+  } else if (mode == kAcquire) {
+    if (phase == kPhaseOffset && settled_[kLoopOffset]) {
+      phase = kPhaseGain;
+    } else if (phase == kPhaseGain && settled_[kLoopGain]) {
+      phase = kPhaseSkew;
+    } else if (phase == kPhaseSkew && c.loop.auto_track && settled_[kLoopOffset] &&
+               settled_[kLoopGain] && settled_[kLoopSkew]) {
+      mode = kTrack;
+      c.track_entry = true;
+      *hw_set |= kIrqTrack;
+    }
+  }
+  if (mode != kAcquire) phase = kPhaseNone;
+  if (phase != blk_cfg_.phase) phase_count_ = 0;
+
+  // Duty cycle of track
+  track_index_ = c.track_entry ? 0 : (track_index_ + 1) & 127;
+  c.mode = mode;
+  c.phase = phase;
+  c.est = mode == kAcquire || (mode == kTrack && track_index_ % (1 << c.loop.duty) == 0);
+  c.load = loadp_ && mode != kOff;
+  c.capture = captp_ && mode != kOff;
+  return c;
+}
+
+// COMMIT
+
+int64_t TopModel::static_skew(const Bank& bank) const {
+  return int64_t{bank.state} - kTrimState * bank.code;
+}
+
+void TopModel::restart_window() {
+  window_count_ = 0;
+  window_mark_ = false;
+}
+
+// Block-end work of the block that ended, written at the end of block
+// cycle COMMIT_CYCLE - 2.
+void TopModel::commit(uint32_t* hw_set, Counts* inc) {
+  const int m = b_.m;
+  const Cfg& ended = prev_cfg_;
+  const LoopCfg& lc = ended.loop;
+  const bool load = blk_cfg_.load;
+  const bool est = ended.est;
+  const bool track = ended.mode == kTrack;
+  const bool skew_phase = ended.mode == kAcquire && ended.phase == kPhaseSkew;
+  const std::vector<Bank> old = bank_;
+
+  // Loops allowed by mode and phase
+  bool allowed[3] = {false, false, false};
+  if (est) {
+    allowed[kLoopOffset] = true;
+    allowed[kLoopGain] = track || ended.phase != kPhaseOffset;
+    allowed[kLoopSkew] = track || ended.phase == kPhaseSkew;
+  }
+
+  // Freeze reasons
+  Checks checks;
+  bool frozen[3] = {false, false, false};
+  if (est) {
+    checks = freeze_checks(m, stat_->block(), xcorr_->block(), ended.llog, lc);
+    checks.why.hold = hold_count_ != 0;
+    const Freeze& f = checks.why;
+    const bool all = f.quiet || f.det_odd || f.hold;
+    frozen[kLoopOffset] = all || (f.det_even && f.ofs_implausible);
+    frozen[kLoopGain] = all || f.det_even;
+    frozen[kLoopSkew] = all || f.det_even || f.rss_low || f.frames;
+  }
+  bool frozen_any = false;
+  bool adapt[3];
+  for (int i = 0; i < 3; ++i) {
+    frozen_any = frozen_any || (allowed[i] && frozen[i]);
+    adapt[i] = allowed[i] && !frozen[i] && !load;
+  }
+  adapt[kLoopSkew] = adapt[kLoopSkew] && step_ready_;
+
+  // Step clamp and drift check
+  std::vector<int64_t> skew_step(m, 0);
+  std::vector<int64_t> state_p(m);
+  uint32_t clamp = 0;
+  bool clip = false;
+  for (int c = 0; c < m; ++c) state_p[c] = old[c].state;
+  if (adapt[kLoopSkew]) {
+    for (int c = 1; c < m; ++c) {
+      int64_t st = step_[c];
+      if (lc.step_lim != 0 && std::llabs(st) > lc.step_lim) {
+        st = st < 0 ? -int64_t{lc.step_lim} : int64_t{lc.step_lim};
+        clamp |= 1u << c;
+      }
+      skew_step[c] = st;
+      state_p[c] = sat_bits(old[c].state + st, kDtStateW);
+      if (state_p[c] != old[c].state + st) clip = true;
+    }
+  }
+  bool rollback = false;
+  if (adapt[kLoopSkew] && track && lc.drift_lim != 0) {
+    for (int c = 0; c < m; ++c) {
+      const int64_t z = state_p[c] - kTrimState * old[c].code;
+      if (std::llabs(z - z_ref_[c]) > lc.drift_lim) rollback = true;
+    }
+  }
+  if (rollback) {
+    for (bool& a : adapt) a = false;
+    clip = false;
+  }
+
+  // Offset and gain proposals
+  const StatSums& stats = stat_->block();
+  std::vector<int32_t> ofs_step(m, 0);
+  std::vector<int32_t> gain_inc(m, 0);
+  if (est) {
+    for (int c = 1; c < m; ++c) {
+      ofs_step[c] = offset_step(stats.sum[c], stats.sum[0], ended.llog, lc.k_off);
+      gain_inc[c] = gain_step(stats.sq[0], stats.sq[c], lc.k_gain);
+    }
+  }
+
+  // Trim counters and moves
+  std::vector<int> move(m, 0);
+  uint32_t reverse = 0;
+  const int need = std::max(1, lc.trim_count);
+  if (load || rollback) {
+    trim_.assign(m, TrimState{});
+  } else if (!track) {
+    for (TrimState& t : trim_) {
+      t.count = 0;
+      if (ended.mode == kAcquire) t.last = 0;
+    }
+  } else if (est && frozen[kLoopSkew]) {
+    for (TrimState& t : trim_) t.count = 0;
+  } else if (adapt[kLoopSkew]) {
+    for (int c = 1; c < m; ++c) {
+      TrimState& t = trim_[c];
+      if (t.last != 0) t.since = std::min(t.since + 1, 255);
+      if (!lc.trim_en) {
+        t.count = 0;
+        continue;
+      }
+      const int32_t dt_p = dt_of_state(state_p[c]);
+      if (std::abs(dt_p) > lc.trim_thr) {
+        const int sign = dt_p < 0 ? -1 : 1;
+        if (t.count > 0 && sign == t.sign) {
+          t.count = std::min(t.count + 1, need);
+        } else {
+          t.count = 1;
+          t.sign = sign;
+        }
+      } else {
+        t.count = 0;
+      }
+      if (t.count < need) continue;
+      const int s = -t.sign;
+      const bool blocked =
+          t.last != 0 && s == -t.last && (lc.trim_holdoff == 255 || t.since < lc.trim_holdoff);
+      if (blocked) {
+        reverse |= 1u << c;
+      } else {
+        move[c] = s;
+        t.count = 0;
+        t.last = s;
+        t.since = 0;
+      }
+    }
+  }
+
+  // Acquire jumps
+  if (skew_phase && adapt[kLoopSkew] && lc.trim_en && wait_count_ >= lc.acq_wait) {
+    for (int c = 1; c < m; ++c) move[c] = trim_jump(dt_of_state(state_p[c]));
+  }
+  if (!skew_phase) {
+    wait_count_ = 0;
+  } else if (adapt[kLoopSkew]) {
+    wait_count_ = std::min(wait_count_ + 1, 255);
+  }
+
+  // Normal update
+  std::vector<Bank> next = old;
+  uint32_t end_stop = 0;
+  uint32_t moved = 0;
+  for (int c = 1; c < m; ++c) {
+    if (adapt[kLoopOffset]) {
+      next[c].offset = static_cast<int32_t>(sat_bits(int64_t{old[c].offset} + ofs_step[c], 16));
+    }
+    if (adapt[kLoopGain]) {
+      const int64_t g = int64_t{old[c].gain} + gain_inc[c];
+      next[c].gain = static_cast<uint32_t>(std::min<int64_t>((1 << 24) - 1, std::max<int64_t>(0, g)));
+    }
+    if (adapt[kLoopSkew]) {
+      bool limited = false;
+      const int applied = end_stop_move(old[c].code, move[c], &limited);
+      if (limited) end_stop |= 1u << c;
+      if (applied != 0) moved |= 1u << c;
+      const int64_t shifted = state_p[c] + kTrimState * applied;
+      const int64_t kept = sat_bits(shifted, kDtStateW);
+      if (kept != shifted) clip = true;
+      next[c].state = static_cast<int32_t>(kept);
+      next[c].code = old[c].code + applied;
+    }
+  }
+
+  // Commit order: factory load, rollback, normal update
+  const bool held = est && checks.why.hold;
+  if (load) {
+    for (int c = 0; c < m; ++c) {
+      bank_[c].offset = fact_[c].offset;
+      bank_[c].gain = fact_[c].gain;
+      bank_[c].state = fact_[c].dt * 64;
+      bank_[c].code = fact_[c].code;
+    }
+  } else if (rollback) {
+    bank_ = snapshot_;
+  } else {
+    bank_ = next;
+  }
+
+  // Guard state
+  if (load) {
+    snapshot_ = bank_;
+    for (int c = 0; c < m; ++c) z_ref_[c] = static_skew(bank_[c]);
+    hold_count_ = 0;
+    restart_window();
+  } else if (rollback) {
+    hold_count_ = lc.hold;
+    restart_window();
+  } else {
+    if (held) {
+      --hold_count_;
+      if (hold_count_ == 0) {
+        for (int c = 0; c < m; ++c) z_ref_[c] = static_skew(bank_[c]);
+        restart_window();
+      }
+    }
+    if (track && adapt[kLoopSkew]) {
+      ++window_count_;
+      if (clamp) window_mark_ = true;
+      if (window_count_ >= std::max(1, lc.window)) {
+        if (!window_mark_) snapshot_ = bank_;
+        for (int c = 0; c < m; ++c) z_ref_[c] = static_skew(bank_[c]);
+        restart_window();
+      }
+    }
+    if (blk_cfg_.track_entry) {
+      snapshot_ = bank_;
+      for (int c = 0; c < m; ++c) z_ref_[c] = static_skew(bank_[c]);
+      hold_count_ = 0;
+      restart_window();
+    }
+  }
+
+  // Settle counters and phase timeout
+  int64_t largest[3] = {0, 0, 0};
+  for (int c = 1; c < m; ++c) {
+    largest[kLoopOffset] = std::max<int64_t>(largest[kLoopOffset], std::abs(ofs_step[c]));
+    largest[kLoopGain] = std::max<int64_t>(largest[kLoopGain], std::abs(gain_inc[c]));
+    largest[kLoopSkew] = std::max<int64_t>(largest[kLoopSkew], std::llabs(skew_step[c]));
+  }
+  const int64_t threshold[3] = {lc.settle_ofs, lc.settle_gain, lc.settle_skew};
+  largest[kLoopGain] = std::min<int64_t>(largest[kLoopGain], 0xFFFF);
+  for (int i = 0; i < 3; ++i) {
+    if (!adapt[i]) continue;
+    settle_count_[i] = largest[i] <= threshold[i] ? std::min(settle_count_[i] + 1, 255) : 0;
+    settled_[i] = settle_count_[i] >= lc.settle_k;
+  }
+  if (blk_cfg_.mode == kAcquire && blk_cfg_.phase != kPhaseNone && adapt[blk_cfg_.phase]) {
+    const int p = blk_cfg_.phase;
+    phase_count_ = std::min(phase_count_ + 1, 0xFFFF);
+    if (phase_count_ == lc.timeout && !settled_[p]) {
+      timed_out_[p] = true;
+      *hw_set |= kIrqTout;
+    }
+  }
+
+  // Status, counters and causes
+  if (est) {
+    const uint32_t adapted = uint32_t(adapt[0]) | uint32_t(adapt[1]) << 1 | uint32_t(adapt[2]) << 2;
+    freeze_stat_ = checks.why.bits() | adapted << 8 | checks.hits << 16;
+    clamp_flags_ = clamp;
+    trim_stat_ = end_stop | reverse << 16;
+    if (frozen_any) inc->frz = 1;
+    if (checks.hits) *hw_set |= kIrqDet;
+  }
+  sat_flags_ = 0;
+  for (int c = 0; c < m; ++c) {
+    if (bank_[c].state == (1 << 23) - 1 || bank_[c].state == -(1 << 23)) sat_flags_ |= 1u << c;
+  }
+  if (clamp) {
+    inc->clmp = 1;
+    *hw_set |= kIrqClamp;
+  }
+  if (rollback) {
+    inc->roll = 1;
+    *hw_set |= kIrqRoll;
+  }
+  if (end_stop) *hw_set |= kIrqEnd;
+  if (clip) *hw_set |= kIrqDtSat;
+  inc->move = static_cast<uint32_t>(__builtin_popcount(moved));
+
+  // Record
+  BlockRecord rec;
+  rec.time = time_;
+  rec.mode = ended.mode;
+  rec.phase = ended.phase;
+  rec.r = 0;
+  if (est) {
+    rec.d = xcorr_->block().d;
+    rec.r = xcorr_->block().r;
+  }
+  for (const Bank& bk : bank_) {
+    rec.state.push_back(bk.state);
+    rec.code.push_back(bk.code);
+    rec.offset.push_back(bk.offset);
+    rec.gain.push_back(bk.gain);
+  }
+  rec.rollback = rollback;
+  rec.frozen = frozen_any;
+  blocks_.push_back(std::move(rec));
+
+  step_ready_ = false;
+  pending_set_ = make_set(blk_cfg_.x2en);
+  set_valid_ = true;
+}
+
 // CLOCK EDGE
 
 void TopModel::clock(const PortIn& in) {
@@ -530,18 +1055,16 @@ void TopModel::clock(const PortIn& in) {
   const bool access = in.psel && in.penable;
   const bool err = access && apb_error(in);
   const bool boundary = wrap();
-  const Cfg next = cfg_next();
   const bool running = blk_cfg_.mode != kOff;
   const bool result_req = running && blk_cycle_ == kResultCycle;
   const bool commit_req = running && blk_cycle_ == kCommitCycle - 2;
-  const bool prev_est = prev_cfg_.mode == kAcquire || prev_cfg_.mode == kTrack;
   const bool set_valid = set_valid_;
   std::vector<int32_t> code_now(b_.m);
   for (int c = 0; c < b_.m; ++c) code_now[c] = bank_[c].code;
 
-  // Results and interrupt causes
+  // Results and capture
   uint32_t hw_set = 0;
-  if (result_req && prev_est) {
+  if (result_req && prev_cfg_.est) {
     const BlockSums& bs = xcorr_->block();
     result_[0] = bs.r;
     result_cnt_[0] = bs.cnt[b_.m - 1];
@@ -549,42 +1072,28 @@ void TopModel::clock(const PortIn& in) {
       result_[i] = bs.d[i - 1];
       result_cnt_[i] = bs.cnt[i - 1];
     }
-    hw_set |= 1;
+    hw_set |= kIrqBlk;
   }
   if (set_valid && blk_cfg_.capture) {
     rb_ = bank_;
-    hw_set |= 2;
+    hw_set |= kIrqCapt;
   }
 
-  // Coefficient state at the commit, in priority order
   set_valid_ = false;
-  if (commit_req) {
-    if (blk_cfg_.load) {
-      for (int c = 0; c < b_.m; ++c) {
-        bank_[c].offset = fact_[c].offset;
-        bank_[c].gain = fact_[c].gain;
-        bank_[c].state = fact_[c].dt * 64;
-        bank_[c].code = fact_[c].code;
-      }
-    } else if (prev_est && step_ready_) {
-      for (int c = 1; c < b_.m; ++c) {
-        bank_[c].state = static_cast<int32_t>(sat_bits(int64_t{bank_[c].state} + step_[c], 24));
-      }
-    }
-    step_ready_ = false;
-    pending_set_ = make_set(blk_cfg_.x2en);
-    set_valid_ = true;
-  }
+  Counts inc;
+  if (commit_req) commit(&hw_set, &inc);
   trim_out_ = code_now;
 
-  // Block timer
+  // Block timer and sequencer
   if (boundary) {
+    const Cfg next = sequence(&hw_set);
     if (cfgp_) active_ = shadow_;
     if (next.mode != kOff) ++block_count_;
     if (blk_cfg_.mode != kOff) ended_muk_ = blk_cfg_.muk;
     prev_cfg_ = blk_cfg_;
     blk_cfg_ = next;
     blk_cycle_ = 0;
+    modep_ = false;
   } else {
     ++blk_cycle_;
   }
@@ -593,11 +1102,18 @@ void TopModel::clock(const PortIn& in) {
   uint32_t cmd = 0;
   uint32_t w1c = 0;
   if (access && in.pwrite && !err) write_reg(in.paddr, in.pwdata, in.pstrb, &cmd, &w1c);
-  const bool serve = boundary && next.mode != kOff;
+  const bool serve = boundary && blk_cfg_.mode != kOff;
   cfgp_ = (cfgp_ && !boundary) || (cmd & 1);
   loadp_ = (loadp_ && !serve) || (cmd & 2);
   captp_ = (captp_ && !serve) || (cmd & 4);
   irq_raw_ = (irq_raw_ & ~w1c) | hw_set;
+
+  // Counters, where an increment in the cycle of CMD.CLR is kept
+  const bool clear = cmd & 8;
+  count_frz_ = saturating_add(clear ? 0 : count_frz_, inc.frz);
+  count_clmp_ = saturating_add(clear ? 0 : count_clmp_, inc.clmp);
+  count_roll_ = saturating_add(clear ? 0 : count_roll_, inc.roll);
+  count_move_ = saturating_add(clear ? 0 : count_move_, inc.move);
 
   // Stream
   InputCycle ic;

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "mth_est_model.h"
+#include "mth_loop_model.h"
 
 namespace mth {
 
@@ -74,6 +75,21 @@ std::vector<int32_t> deriv_table(int taps);
 int64_t floor_shift(int64_t v, int s);
 int64_t sat_bits(int64_t v, int w);
 
+// One entry per commit, with the set that the commit wrote
+struct BlockRecord {
+  int64_t time;  // model cycle of block cycle COMMIT_CYCLE - 2
+  int mode;      // mode and phase of the block that ended
+  int phase;
+  std::vector<int64_t> d;  // block sums of an estimation block, else empty
+  int64_t r;
+  std::vector<int32_t> state;
+  std::vector<int32_t> code;
+  std::vector<int32_t> offset;
+  std::vector<uint32_t> gain;
+  bool rollback;
+  bool frozen;  // an allowed loop was frozen
+};
+
 class TopModel {
  public:
   explicit TopModel(const Build& b);
@@ -86,12 +102,21 @@ class TopModel {
   // Whether an access with these inputs would see PSLVERR.
   bool apb_error(const PortIn& in) const;
 
+  using BlockRecord = mth::BlockRecord;
+
   int64_t now() const { return time_; }
   int block_cycle() const { return blk_cycle_; }
   int block_mode() const { return blk_cfg_.mode; }
   bool wrap() const;
   bool used_estimator() const { return used_estimator_; }
   const Build& build() const { return b_; }
+
+  // Δt at the skew stage for channel ch (0-based) on aggregate frame
+  // 2a + g, zero in bypass. Throws std::out_of_range outside the history.
+  int32_t applied_dt(int ch, int64_t frame) const;
+  int32_t code(int ch) const { return bank_[ch].code; }
+  int32_t state(int ch) const { return bank_[ch].state; }
+  const std::vector<BlockRecord>& blocks() const { return blocks_; }
 
   // Differentiator coefficients may be replaced for a self-check.
   void set_coefficients(const std::vector<int32_t>& c) { coef_ = c; }
@@ -105,6 +130,11 @@ class TopModel {
  private:
   struct Cfg {
     int mode = kBypass;
+    int phase = kPhaseNone;
+    bool est = false;
+    bool track_entry = false;
+    bool acq_entry = false;
+    LoopCfg loop;
     int llog = 13;
     int muk = 6;
     int tlat = 0;
@@ -168,12 +198,38 @@ class TopModel {
     std::vector<uint8_t> ovr;
   };
 
+  struct DtCycle {
+    int64_t time;
+    bool bypass;
+    std::shared_ptr<const CoefSet> set[2];
+  };
+
+  struct TrimState {
+    int count = 0;  // track blocks past the threshold
+    int sign = 0;
+    int last = 0;   // last track move, 0 when forgotten
+    int since = 0;  // adapting track blocks since that move
+  };
+
+  // Counter increments of one cycle
+  struct Counts {
+    uint32_t frz = 0;
+    uint32_t clmp = 0;
+    uint32_t roll = 0;
+    uint32_t move = 0;
+  };
+
   void reset();
-  Cfg cfg_next() const;
+  Cfg sequence(uint32_t* hw_set);
+  void commit(uint32_t* hw_set, Counts* inc);
+  int64_t static_skew(const Bank& bank) const;
+  void restart_window();
   int window(const Cfg& c) const;
   uint32_t read_reg(uint32_t addr) const;
   bool mapped(uint32_t addr) const;
   void write_reg(uint32_t addr, uint32_t data, uint32_t strb, uint32_t* cmd, uint32_t* w1c);
+  uint32_t read_loop_reg(uint32_t addr) const;
+  void write_loop_reg(uint32_t addr, uint32_t v);
   void form_aligned(int64_t time);
   void filter_step();
   Aligned zero_aligned(int64_t time) const;
@@ -187,6 +243,7 @@ class TopModel {
 
   // Register file
   int ctrl_mode_ = kBypass;
+  bool modep_ = false;
   bool cfgp_ = false;
   bool loadp_ = false;
   bool captp_ = false;
@@ -199,6 +256,30 @@ class TopModel {
   std::vector<uint32_t> result_cnt_;
   std::vector<Fact> fact_;
   std::vector<Bank> rb_;
+  uint32_t freeze_stat_ = 0;
+  uint32_t clamp_flags_ = 0;
+  uint32_t sat_flags_ = 0;
+  uint32_t trim_stat_ = 0;
+  uint32_t count_frz_ = 0;
+  uint32_t count_clmp_ = 0;
+  uint32_t count_roll_ = 0;
+  uint32_t count_move_ = 0;
+
+  // Sequencer
+  int track_index_ = 0;
+  int settle_count_[3] = {0, 0, 0};
+  bool settled_[3] = {false, false, false};
+  int phase_count_ = 0;
+  bool timed_out_[3] = {false, false, false};
+  int wait_count_ = 0;  // adapting blocks of the present skew phase
+
+  // Guard and trim
+  std::vector<Bank> snapshot_;
+  std::vector<int64_t> z_ref_;
+  int hold_count_ = 0;
+  int window_count_ = 0;
+  bool window_mark_ = false;
+  std::vector<TrimState> trim_;
 
   // Block timer
   Cfg blk_cfg_;
@@ -221,6 +302,9 @@ class TopModel {
   std::deque<Aligned> stream_;     // newest at the back
   std::map<int64_t, OutCycle> out_;
   std::unique_ptr<XcorrModel> xcorr_;
+  std::unique_ptr<StatModel> stat_;
+  std::deque<DtCycle> dt_history_;
+  std::vector<BlockRecord> blocks_;
   int ended_muk_ = 6;
   bool used_estimator_ = false;
 };

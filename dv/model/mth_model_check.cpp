@@ -5,6 +5,7 @@
 #include <string>
 #include <vector>
 
+#include "mth_loop_model.h"
 #include "mth_model.h"
 #include "mth_plant.h"
 
@@ -189,9 +190,264 @@ void check_correction(const mth::Build& b, const std::vector<int32_t>& table, bo
   check(worst < bound, "corrected output far from the ideal samples");
 }
 
+// LOOP ARITHMETIC, against values worked by hand from the specification
+void check_loop_arithmetic() {
+  // Twiddle table, round(256 cos(pi j / 16)) with round half up
+  const int table[32] = {256,  251,  237,  213,  181,  142,  98,   50,   0,    -50,  -98,
+                         -142, -181, -213, -237, -251, -256, -251, -237, -213, -181, -142,
+                         -98,  -50,  0,    50,   98,   142,  181,  213,  237,  251};
+  for (int j = 0; j < 32; ++j) {
+    check(mth::twiddle(j) == table[j], "twiddle entry " + std::to_string(j));
+  }
+
+  // Offset step: l = 13, k_off = 2, so the divisor is 2^15
+  check(mth::offset_step(3 * 32768 + 16384, 0, 13, 2) == 4, "offset step 3.5 rounds up to 4");
+  check(mth::offset_step(0, 3 * 32768 + 16384, 13, 2) == -3, "offset step -3.5 rounds up to -3");
+  check(mth::offset_step(1000 + 3 * 32768 + 16383, 1000, 13, 2) == 3, "offset step below a half");
+  check(mth::offset_step(int64_t{40000} << 15, 0, 13, 2) == 32767, "offset step saturates");
+  check(mth::offset_step(0, int64_t{40000} << 15, 13, 2) == -32768, "offset step saturates low");
+
+  // Gain step: Q_1 = 2^40, k_gain = 3, so s = 40 + 3 - 22 = 21
+  const int64_t q1 = int64_t{1} << 40;
+  const int64_t g = 11 * (int64_t{1} << 20);  // 5.5 * 2^21
+  check(mth::gain_step(q1, q1 - g, 3) == 6, "gain step 5.5 rounds up to 6");
+  check(mth::gain_step(q1, q1 + g, 3) == -5, "gain step -5.5 rounds up to -5");
+  check(mth::gain_step(q1 + (int64_t{1} << 39), q1, 3) == 1 << 18, "gain step, leading one");
+  // Q_1 = 2^20 and k_gain = 1 give s = -1, a left shift
+  check(mth::gain_step(int64_t{1} << 20, (int64_t{1} << 20) - 1000, 1) == 2000, "gain step s < 0");
+  check(mth::gain_step(1024, int64_t{1} << 40, 0) == -(1 << 24), "gain step saturates");
+  check(mth::gain_step(0, 5000, 3) == 0, "gain step with Q_1 zero");
+
+  // Detector, M = 4, J = 4. V' = (100, 0, -100, 0) at k = 1 gives Re from
+  // TW[0, 4, 8, 12] = 25600 and Im from TW[24, 28, 0, 4] = -25600.
+  const __int128 e1 = mth::detector_energy(4, 1, {100, 0, -100, 0});
+  check(e1 == static_cast<__int128>(2) * 25600 * 25600, "detector energy at k = 1");
+
+  // A tone at fs/4 on M = 4 puts (A, 0, -A, 0) on the channels. With L = 2^10
+  // frames, E_2 = (512 A)^2 and P' = 2 A^2, so the hit limit of DET_THR 128
+  // equals E_2 and the hit needs DET_THR 127 or less.
+  const int64_t amp = 1000;
+  const int64_t frames = 1024;
+  mth::StatSums s;
+  s.sum = {amp * frames, 0, -amp * frames, 0};
+  s.alt = {0, 0, 0, 0};
+  s.sq = {amp * amp * frames, 0, amp * amp * frames, 0};
+  s.frames = frames;
+  s.half_sum[0] = s.half_sum[1] = amp * frames / 2;
+  s.half_sq[0] = s.half_sq[1] = amp * amp * frames / 2;
+  mth::BlockSums x;
+  x.d = {0, 0, 0};
+  x.r = 1 << 20;
+  x.cnt = {1024, 1024, 1024, 1024};
+  mth::LoopCfg cfg;
+  cfg.det_thr = 127;
+  mth::Checks hit = mth::freeze_checks(4, s, x, 10, cfg);
+  check(hit.power == 2 * amp * amp, "detector power P'");
+  check(hit.energy[1] == static_cast<__int128>(512 * amp) * (512 * amp), "detector energy at k = 2");
+  check(hit.energy[0] == 0 && hit.energy[2] == 0, "no energy at odd k");
+  check(hit.hits == 2 && hit.why.det_even && !hit.why.det_odd, "hit at k = 2 with DET_THR 127");
+  cfg.det_thr = 128;
+  check(mth::freeze_checks(4, s, x, 10, cfg).hits == 0, "no hit at DET_THR 128");
+  cfg.det_thr = 0;
+  check(mth::freeze_checks(4, s, x, 10, cfg).hits == 0, "DET_THR 0 turns the detector off");
+
+  // Quiet input: each half has mean 1000 and mean square 10^6, so AC is zero
+  check(hit.ac[0] == 0 && hit.ac[1] == 0, "AC power of a constant");
+  cfg.quiet_thr = 1;
+  check(mth::freeze_checks(4, s, x, 10, cfg).why.quiet, "quiet below a threshold of 1");
+  cfg.quiet_thr = 0;
+  check(!mth::freeze_checks(4, s, x, 10, cfg).why.quiet, "QUIET_THR 0 turns the check off");
+
+  // Plausible offsets, |S_c - S_1| > OFS_PLAUS 2^l with channel 3 at 2 A
+  // from channel 1, and R'ss
+  cfg.ofs_plaus = 2000;
+  check(!mth::freeze_checks(4, s, x, 10, cfg).why.ofs_implausible, "difference equal to the limit");
+  cfg.ofs_plaus = 1999;
+  check(mth::freeze_checks(4, s, x, 10, cfg).why.ofs_implausible, "difference above the limit");
+  cfg.rss_thr = 1;  // |R'ss| 2^10 = 2^30 against Q_1 = 1.024e9
+  check(!mth::freeze_checks(4, s, x, 10, cfg).why.rss_low, "R'ss above its threshold");
+  x.r = -(1 << 19);
+  check(mth::freeze_checks(4, s, x, 10, cfg).why.rss_low, "R'ss below its threshold");
+
+  // Frame balance: 1024 against 1024 - 128
+  x.cnt = {896, 1024, 1024, 1024};
+  check(!mth::counts_unbalanced(x.cnt), "counts at the balance limit");
+  x.cnt = {895, 1024, 1024, 1024};
+  check(mth::counts_unbalanced(x.cnt), "counts past the balance limit");
+  check(mth::counts_unbalanced({0, 0, 0, 0}), "no frames");
+
+  // Δt of a state, then the acquire jump rounded toward zero
+  check(mth::dt_of_state(64 * 1000 + 31) == 1000, "dt of a state below a half");
+  check(mth::dt_of_state(64 * 1000 + 32) == 1001, "dt of a state at a half");
+  check(mth::dt_of_state(-33) == -1 && mth::dt_of_state(-32) == 0, "dt of negative states");
+  check(mth::dt_of_state((1 << 23) - 1) == 131071, "dt saturates");
+  check(mth::trim_jump(2047) == -1 && mth::trim_jump(-2047) == 1, "jump truncates toward zero");
+  check(mth::trim_jump(1023) == 0 && mth::trim_jump(-1023) == 0, "jump below one code");
+  check(mth::trim_jump(-1024) == 1 && mth::trim_jump(3072) == -3, "jump of whole codes");
+
+  // End stops at -64 and 63
+  bool limited = false;
+  check(mth::end_stop_move(62, 3, &limited) == 1 && limited, "end stop at 63");
+  check(mth::end_stop_move(-63, -5, &limited) == -1 && limited, "end stop at -64");
+  check(mth::end_stop_move(0, 5, &limited) == 5 && !limited, "move inside the range");
+  check(mth::end_stop_move(63, -1, &limited) == -1 && !limited, "move away from an end stop");
+}
+
+// CLOSED LOOPS
+// The model drives the plant's trim DAC model, so the loops close through
+// it. Expected values come from the plant settings.
+class Bench {
+ public:
+  Bench(const mth::Build& b, uint64_t seed) : b_(b), model_(b), plant_(b.m, b.in_w, seed) {
+    out_.trim.assign(b.m, 0);
+  }
+
+  mth::Plant& plant() { return plant_; }
+  const mth::TopModel& model() const { return model_; }
+  int64_t now() const { return t_; }
+
+  void step() {
+    if (!plant_.observe_trim(t_, out_.trim)) check(false, "trim latency too short for the plant");
+    plant_.drive(t_, &in_.valid, &in_.data, &in_.ovr);
+    out_ = model_.outputs(in_);
+    model_.clock(in_);
+    ++t_;
+  }
+
+  void reset() {
+    in_.rst_n = false;
+    step();
+    step();
+    in_.rst_n = true;
+  }
+
+  uint32_t access(bool write, const std::string& reg, uint32_t data) {
+    in_.psel = true;
+    in_.pwrite = write;
+    in_.paddr = static_cast<uint32_t>(mth::reg_address(reg, 0));
+    in_.pwdata = data;
+    in_.pstrb = 0xF;
+    step();
+    in_.penable = true;
+    plant_.drive(t_, &in_.valid, &in_.data, &in_.ovr);
+    const mth::PortOut o = model_.outputs(in_);
+    check(!o.pslverr, "access error at " + reg);
+    step();
+    in_.psel = in_.penable = false;
+    return o.prdata;
+  }
+
+  void write(const std::string& reg, uint32_t data) { access(true, reg, data); }
+  uint32_t read(const std::string& reg) { return access(false, reg, 0); }
+
+  // Runs until n boundaries outside off have passed
+  void blocks(int n) {
+    for (int i = 0; i < n;) {
+      if (model_.wrap() && model_.block_mode() != mth::kOff) ++i;
+      step();
+    }
+  }
+
+ private:
+  mth::Build b_;
+  mth::TopModel model_;
+  mth::Plant plant_;
+  mth::PortIn in_;
+  mth::PortOut out_;
+  int64_t t_ = 0;
+};
+
+// Acquire with automatic track entry on the target build: the offset, gain
+// and skew phases in order, trim jumps, then a skew step in track that the
+// drift limit rolls back.
+void check_loops() {
+  const mth::Build b{4, 12, 31, 1};
+  Bench bench(b, 11);
+  mth::Plant& p = bench.plant();
+  // Both tones complete whole cycles per channel in a window of 2^10
+  // frames, so the channel means and powers carry no tone residue.
+  p.add_tone({301.0 / 4096, 0.45, 0.0});
+  p.add_tone({867.0 / 4096, 0.3, 1.0});
+  p.set_offset(2, 5.0);
+  p.set_gain(1, 1.01);
+  const double skew[4] = {0.0, 0.0123, 0.0, -0.0081};
+  for (int c = 1; c < 4; ++c) p.set_skew(c, skew[c]);
+  p.enable_trim(8, 0);
+
+  bench.reset();
+  bench.write("CONFIG", 0x0801030a);       // L 2^10, mu 2^-3, x'' on, TLAT 8
+  bench.write("LOOP_CFG", 0x3132);         // k_off 2, k_gain 3, duty 1, auto, trim
+  bench.write("SETTLE_SKEW", 65536);       // one trim LSB
+  bench.write("WINDOW_CFG", 0x00020810);   // window 16, hold 8, wait 2
+  bench.write("DRIFT_LIM", 40000);
+  bench.write("CMD", 1);
+  bench.write("CTRL", mth::kAcquire);
+  bench.blocks(2);
+  check((bench.read("SEQ_STATUS") & 0x2003) == 0x2000, "acquire starts in the offset phase");
+
+  // Phases in order, then track
+  int seen[4] = {-1, -1, -1, -1};
+  for (int i = 0; i < 160 && bench.model().block_mode() != mth::kTrack; ++i) {
+    bench.blocks(1);
+    const uint32_t seq = bench.read("SEQ_STATUS");
+    const int phase = bench.model().block_mode() == mth::kTrack ? 3 : int(seq & 3);
+    if (seen[phase] < 0) seen[phase] = i;
+  }
+  std::printf("loops: gain phase at block %d, skew phase at %d, track at %d\n", seen[1], seen[2],
+              seen[3]);
+  check(seen[1] > 0 && seen[2] > seen[1] && seen[3] > seen[2], "phases out of order");
+  check((bench.read("STATUS") >> 4 & 7) == mth::kTrack, "automatic track entry");
+  check((bench.read("CTRL") & 7) == mth::kAcquire, "CTRL keeps acquire");
+  check((bench.read("IRQ_RAW") >> 7 & 1) == 1, "TRACK cause");
+  bench.blocks(12);
+
+  // Offset in output LSBs, gain against channel 1, skew split into code and state
+  const mth::BlockRecord& r = bench.model().blocks().back();
+  std::printf("loops: offset %d, gain %u, codes %d %d %d, states %d %d %d\n", r.offset[2],
+              r.gain[1], r.code[1], r.code[2], r.code[3], r.state[1], r.state[2], r.state[3]);
+  check(std::abs(r.offset[2] - 80) <= 2, "offset of channel 3");
+  check(std::fabs(r.gain[1] * 1.01 / 4194304.0 - 1.0) < 2e-4, "gain of channel 2");
+  for (int c = 1; c < 4; ++c) {
+    const double total = (r.state[c] - 65536.0 * r.code[c]) / 33554432.0;
+    check(std::fabs(total - skew[c]) < 1e-3, "static skew of channel " + std::to_string(c + 1));
+    check(std::abs(r.state[c]) <= 2 * 65536, "loop state beyond two codes after the handoff");
+  }
+  check(r.code[1] <= -5 && r.code[3] >= 3, "trim jumps");
+
+  // A skew step of 0.003 T on channel 2 exceeds the drift limit
+  const size_t before = bench.model().blocks().size();
+  const mth::BlockRecord snap = bench.model().blocks().back();
+  p.set_skew(1, skew[1] + 0.003);
+  bench.blocks(6);
+  const std::vector<mth::BlockRecord>& all = bench.model().blocks();
+  size_t roll = 0;
+  for (size_t i = before; i < all.size() && roll == 0; ++i) {
+    if (all[i].rollback) roll = i;
+  }
+  check(roll > 0, "drift event after a skew step");
+  check((bench.read("COUNT1") & 0xFFFF) >= 1, "rollback counter");
+  check((bench.read("IRQ_RAW") >> 2 & 1) == 1, "ROLL cause");
+  check((bench.read("SEQ_STATUS") >> 12 & 1) == 1, "hold after the rollback");
+  if (roll > 0) {
+    // The snapshot was written at the track entry or at a clean window end,
+    // never after it, so every loop state lies within the drift limit of it.
+    const mth::BlockRecord& rb = all[roll];
+    for (int c = 1; c < 4; ++c) {
+      const int64_t zr = rb.state[c] - 65536 * int64_t{rb.code[c]};
+      const int64_t zs = snap.state[c] - 65536 * int64_t{snap.code[c]};
+      check(std::llabs(zr - zs) <= 40000, "rolled-back set far from the last good set");
+    }
+    // With duty 1 every second commit follows an estimation block
+    check(roll + 2 < all.size() && (all[roll + 1].frozen || all[roll + 2].frozen),
+          "no hold freeze after the rollback");
+  }
+}
+
 }  // namespace
 
 int main() {
+  check_loop_arithmetic();
+  check_loops();
   const mth::Build builds[] = {{4, 12, 31, 1}, {8, 12, 23, 1}, {8, 14, 15, 0}, {16, 12, 31, 1}};
   for (const mth::Build& b : builds) {
     check_arithmetic(b);

@@ -4,7 +4,9 @@
 Both chains see the same plant samples. The bit-accurate chain follows the
 specification (level stage at unity gain and zero offset, differentiators,
 skew stage, correlators, solver, loop state). The double chain uses the same
-coefficients as real numbers and no rounding or saturation anywhere.
+coefficients as real numbers and no rounding or saturation anywhere. With
+--trim both chains carry trim codes under the handoff rules, and the double
+closed loop samples the plant with its own codes.
 """
 
 import argparse
@@ -22,6 +24,12 @@ ACC_W = 48
 STATE_W = 24
 DT_W = 18
 CF = 14
+
+TRIM_STATE_LSB = 65536  # loop-state LSBs per trim code
+TRIM_DT_LSB = 1024
+CODE_MIN = -64
+CODE_MAX = 63
+MASK64 = (1 << 64) - 1
 
 FIVE_TONES = [200 / 2048, 373 / 2048, 552 / 2048, 741 / 2048, 937 / 2048]
 FIVE_TONE_SKEW = [0.0, 0.005, -0.055, -0.03]
@@ -90,6 +98,110 @@ def plant(first, count, m, in_w, tones, skew, noise, seed):
     low = -(1 << (in_w - 1))
     ovr = (code > high) | (code < low)
     return np.clip(code, low, high).astype(np.int64), ovr
+
+
+def mix64(x):
+    x = (x + 0x9E3779B97F4A7C15) & MASK64
+    x = ((x ^ (x >> 30)) * 0xBF58476D1CE4E5B9) & MASK64
+    x = ((x ^ (x >> 27)) * 0x94D049BB133111EB) & MASK64
+    return x ^ (x >> 31)
+
+
+def trim_inl(case_seed, inl_seed):
+    """INL of every code in trim LSBs, indexed by code & 127, drawn as the harness plant draws it."""
+    if inl_seed == 0:
+        return [0.0] * 128
+    table = []
+    for c in range(128):
+        h = mix64(case_seed ^ mix64((0x1A1E ^ inl_seed) ^ mix64(c)))
+        table.append(((h >> 11) + 0.5) / float(1 << 53) - 0.5)
+    return table
+
+
+def plant_delays(skew, codes, inl):
+    """Sampling instant of every channel in T: its skew plus the DAC delay of its code."""
+    return [s + (c + inl[c & 127]) / 512.0 for s, c in zip(skew, codes)]
+
+
+# TRIM HANDOFF
+
+
+class Trim:
+    """Trim codes of one chain under the handoff rules of the specification.
+
+    Every block of the model is an adapting block of the skew loop, in the
+    acquire skew phase or in track. Loop states are in loop-state LSBs,
+    integers for the bit-accurate chain and floats for the double chain.
+    """
+
+    def __init__(self, m, args, exact):
+        self.m = m
+        self.args = args
+        self.exact = exact
+        self.code = [0] * m
+        self.count = [0] * m
+        self.sign = [0] * m
+        self.last = [0] * m
+        self.since = [0] * m
+        self.adapted = 0
+        self.end_stops = 0
+        self.reverse_blocks = 0
+        self.moves = 0
+        self.reverse_moves = 0
+
+    def dt(self, state):
+        return dt_from_state(state) if self.exact else state / 64.0
+
+    def update(self, state_p, mode):
+        """Moves of one commit. Returns the new loop states."""
+        args = self.args
+        moves = [0] * self.m
+        for c in range(1, self.m):
+            dt_p = self.dt(state_p[c])
+            if mode == "acquire":
+                if self.adapted >= args.acq_wait:
+                    whole = int(abs(dt_p) // TRIM_DT_LSB)
+                    moves[c] = -whole if dt_p > 0 else whole
+                continue
+            self.since[c] += 1
+            sign = (dt_p > 0) - (dt_p < 0)
+            if abs(dt_p) <= args.trim_thr:
+                self.count[c] = 0
+            elif sign != self.sign[c]:
+                self.count[c] = 1
+            else:
+                self.count[c] += 1
+            self.sign[c] = sign if abs(dt_p) > args.trim_thr else 0
+            if self.count[c] >= max(1, args.trim_count):
+                move = -sign
+                blocked = self.last[c] == -move and (
+                    args.trim_holdoff == 255 or self.since[c] <= args.trim_holdoff
+                )
+                if blocked:
+                    self.reverse_blocks += 1
+                    self.count[c] = max(1, args.trim_count)
+                else:
+                    if self.last[c] == -move:
+                        self.reverse_moves += 1
+                    moves[c] = move
+                    self.count[c] = 0
+                    self.last[c] = move
+                    self.since[c] = 0
+        self.adapted += 1
+        states = list(state_p)
+        for c in range(1, self.m):
+            if moves[c] == 0:
+                continue
+            new = max(CODE_MIN, min(CODE_MAX, self.code[c] + moves[c]))
+            applied = new - self.code[c]
+            if applied != moves[c]:
+                self.end_stops += 1
+            if applied:
+                self.moves += 1
+            self.code[c] = new
+            shifted = states[c] + TRIM_STATE_LSB * applied
+            states[c] = sat_int(shifted, STATE_W) if self.exact else shifted
+        return states
 
 
 # DIFFERENTIATORS
@@ -319,6 +431,9 @@ def run(args):
     if len(skew) != m:
         raise SystemExit(f"{len(skew)} skews given for M = {m}")
 
+    inl = trim_inl(args.case_seed, args.inl_seed)
+    trim_bit = Trim(m, args, exact=True)
+    trim_double = Trim(m, args, exact=False)
     state = [0] * m
     state_double = [0.0] * m
     rows = []
@@ -328,7 +443,8 @@ def run(args):
         window_last = window_first + window_cycles * lanes
         first = window_first - 1 - reach
         count = window_last - first + reach
-        code, ovr = plant(first, count, m, args.in_w, tones, skew, args.noise, args.seed)
+        delays = plant_delays(skew, trim_bit.code, inl)
+        code, ovr = plant(first, count, m, args.in_w, tones, delays, args.noise, args.seed)
 
         # Frames accumulated in the window
         frames = window_cycles * 2
@@ -370,18 +486,33 @@ def run(args):
 
         # Closed loop in double, its own trajectory
         dt_double_t = [s / float(1 << 25) for s in state_double]
-        y_closed = correct_double(code, first, m, args.in_w, coef, dt_double_t, args.deriv2)
+        code_closed = code
+        if args.trim and trim_double.code != trim_bit.code:
+            delays_double = plant_delays(skew, trim_double.code, inl)
+            code_closed, _ = plant(first, count, m, args.in_w, tones, delays_double, args.noise, args.seed)
+        y_closed = correct_double(code_closed, first, m, args.in_w, coef, dt_double_t, args.deriv2)
         y_closed_win = y_closed[offset : offset + frames * m + 1]
         d_closed, r_closed, counts_closed = correlate(y_closed_win, good_win, acc_mask, m, exact=True)
         step_closed = solve_double(d_closed, r_closed, counts_closed, args.mu_k, m, n)
 
         state = [sat_int(s + st, STATE_W) for s, st in zip(state, step_bit)]
         state_double = [s + st for s, st in zip(state_double, step_closed)]
+        if args.trim:
+            state = trim_bit.update(state, args.mode)
+            state_double = trim_double.update(state_double, args.mode)
+        # Skew left for the digital correction, relative to channel 1
+        target_bit = plant_delays(skew, trim_bit.code, inl)
+        target_double = plant_delays(skew, trim_double.code, inl)
         rows.append(
             dict(
                 block=block,
                 dt_bit=[dt_from_state(s) / float(1 << 19) for s in state],
                 dt_double=[s / float(1 << 25) for s in state_double],
+                step_bit=list(step_bit),
+                code_bit=list(trim_bit.code),
+                code_double=list(trim_double.code),
+                target_bit=[v - target_bit[0] for v in target_bit],
+                target_double=[v - target_double[0] for v in target_double],
                 d_diff=max(d_diff),
                 d_bound=max(d_bound),
                 r_diff=r_diff,
@@ -392,6 +523,10 @@ def run(args):
                 sample_bound=e,
             )
         )
+    worst["trim"] = dict(
+        moves=trim_bit.moves, end_stops=trim_bit.end_stops, reverse_blocks=trim_bit.reverse_blocks,
+        reverse_moves=trim_bit.reverse_moves,
+    )
     return rows, worst, skew
 
 
@@ -431,6 +566,13 @@ def main():
     parser.add_argument("--noise", type=float, default=0.0, help="RMS in input LSBs")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--coefficients", help="file with C_1..C_HALF, instead of the document")
+    parser.add_argument("--trim", action="store_true", help="trim codes under the handoff rules")
+    parser.add_argument("--acq-wait", type=int, default=8, help="ACQ_WAIT, acquire blocks before jumps")
+    parser.add_argument("--trim-thr", type=int, default=512, help="TRIM_THR in Δt LSBs")
+    parser.add_argument("--trim-count", type=int, default=4, help="TRIM_COUNT in blocks")
+    parser.add_argument("--trim-holdoff", type=int, default=255, help="TRIM_HOLDOFF in blocks")
+    parser.add_argument("--inl-seed", type=int, default=0, help="INL seed of the trim command, 0 none")
+    parser.add_argument("--case-seed", type=int, default=0, help="seed of the case, which the INL draw uses")
     parser.add_argument("--json", help="write the per-block rows here")
     args = parser.parse_args()
 
@@ -443,10 +585,17 @@ def main():
             f" {row['step_diff']:7.3g}/{row['step_bound']:<8.3g}"
             f" {' '.join(f'{v:+.6f}' for v in row['dt_bit'][1:])}"
             f"  {' '.join(f'{v:+.6f}' for v in row['dt_double'][1:])}"
+            + (f"  codes {' '.join(str(c) for c in row['code_bit'][1:])}" if args.trim else "")
         )
     final_dt = max(abs(a - b) for a, b in zip(rows[-1]["dt_bit"], rows[-1]["dt_double"]))
-    residual_bit = max(abs(a - s) for a, s in zip(rows[-1]["dt_bit"], skew))
-    residual_double = max(abs(a - s) for a, s in zip(rows[-1]["dt_double"], skew))
+    residual_bit = max(abs(a - s) for a, s in zip(rows[-1]["dt_bit"], rows[-1]["target_bit"]))
+    residual_double = max(abs(a - s) for a, s in zip(rows[-1]["dt_double"], rows[-1]["target_double"]))
+    if args.trim:
+        trim = worst["trim"]
+        print(f"METRIC final_code_bit {' '.join(str(c) for c in rows[-1]['code_bit'])}")
+        print(f"METRIC final_code_double {' '.join(str(c) for c in rows[-1]['code_double'])}")
+        print(f"METRIC trim_moves {trim['moves']} end_stops {trim['end_stops']}"
+              f" reverse_blocks {trim['reverse_blocks']} reverse_moves {trim['reverse_moves']}")
     print(f"METRIC worst_d_over_bound {worst['d_ratio']:.4g}")
     print(f"METRIC worst_r_over_bound {worst['r_ratio']:.4g}")
     print(f"METRIC worst_step_over_bound {worst['step_ratio']:.4g}")

@@ -32,6 +32,17 @@ struct Failure : std::runtime_error {
   explicit Failure(const std::string& s) : std::runtime_error(s) {}
 };
 
+// A measured figure outside its limits. The runner can excuse this failure,
+// and only this one, for a test on the known-failure list.
+struct Miss : Failure {
+  Miss(const std::string& s, const std::string& check, double figure, double low, double high)
+      : Failure(s), check(check), figure(figure), low(low), high(high) {}
+  std::string check;
+  double figure;
+  double low;
+  double high;
+};
+
 std::string fmt(const char* f, ...) __attribute__((format(printf, 1, 2)));
 std::string fmt(const char* f, ...) {
   char buf[1024];
@@ -58,6 +69,11 @@ double parse_real(const std::string& s) {
   const double v = std::stod(s, &pos);
   if (pos != s.size()) throw Failure("bad number '" + s + "'");
   return v;
+}
+
+// Δt of a loop state, as the skew stage takes it
+int32_t dt_of_state(int64_t state) {
+  return static_cast<int32_t>(mth::sat_bits(mth::floor_shift(state + 32, 6), 18));
 }
 
 class Harness {
@@ -133,6 +149,9 @@ class Harness {
     seen_prdata_ = dut_->o_prdata;
     seen_pslverr_ = dut_->o_pslverr;
     if (in.rst_n) checks();
+    watch_codes(codes, in.rst_n);
+    settle_handoffs();
+    if (model_.wrap() && model_.block_mode() != mth::kOff) ++boundaries_;
 
     dut_->i_clk = 1;
     ctx_->timeInc(1);
@@ -154,6 +173,10 @@ class Harness {
     reset_seen_ = true;
     first_high_ = -1;
     first_valid_ = -1;
+    load_until_ = -1;
+    records_from_ = model_.blocks().size();
+    records_seen_ = records_from_;
+    last_move_.assign(b_.m, 0);
   }
 
   // APB4 ACCESS
@@ -169,6 +192,12 @@ class Harness {
     cycle();
     apb_ = PortIn{};
     *err = seen_pslverr_;
+    // A served factory load moves the codes without a handoff. It is served
+    // by the commit of the next block, or of the one after when the write
+    // falls on a boundary.
+    if (write && !*err && (addr & 0xFFC) == 0x00C && (strb & 1) && (data & 2)) {
+      load_until_ = boundaries_ + 3;
+    }
     return seen_prdata_;
   }
 
@@ -256,6 +285,48 @@ class Harness {
     if (b_.latency() > 24) throw Failure(fmt("LAT %d exceeds 24", b_.latency()));
   }
 
+  void expect_irq(int v) {
+    if (static_cast<int>(dut_->o_irq) != v) {
+      throw Failure(fmt("o_irq expected %d seen %d", v, dut_->o_irq));
+    }
+  }
+
+  void check_reverse(bool on) {
+    chk_reverse_ = on;
+    last_move_.assign(b_.m, 0);
+  }
+
+  void note_trim_model(int tlat) { trim_tlat_ = tlat; }
+
+  // Handoffs still waiting for their frame to pass the skew stage
+  void finish_handoffs() {
+    const int64_t start = t_;
+    while (!handoffs_.empty()) {
+      if (t_ - start > 400) throw Failure("trim handoff frame never reached the skew stage");
+      cycle();
+    }
+    if (handoff_count_ + handoff_skipped_ > 0) {
+      std::printf("METRIC handoffs %lld\n", static_cast<long long>(handoff_count_));
+      std::printf("METRIC handoffs_skipped %lld\n", static_cast<long long>(handoff_skipped_));
+    }
+    if (handoff_count_ > 0) std::printf("METRIC handoff_worst_excess_T %.3e\n", handoff_excess_);
+  }
+
+  // One line per commit record of the model, for reading a run afterwards
+  void write_blocks(const std::string& name) const {
+    const std::string path = out_ + "/" + name + ".blocks";
+    std::ofstream f(path);
+    f << "time mode phase rollback frozen state code offset gain\n";
+    for (const mth::BlockRecord& r : model_.blocks()) {
+      f << r.time << " " << r.mode << " " << r.phase << " " << r.rollback << " " << r.frozen;
+      for (const int32_t v : r.state) f << " s" << v;
+      for (const int32_t v : r.code) f << " c" << v;
+      for (const int32_t v : r.offset) f << " o" << v;
+      for (const uint32_t v : r.gain) f << " g" << v;
+      f << "\n";
+    }
+  }
+
   void expect_trim(int ch, int v) {
     const int seen =
         static_cast<int>(tbport::sext(tbport::get(dut_->o_trim_code, 7 * (ch - 1), 7), 7));
@@ -295,12 +366,124 @@ class Harness {
     if (rc != 0 || std::isnan(value)) throw Failure("spectrum.py failed");
     std::printf("METRIC %s_db %.2f\n", figure.c_str(), value);
     if (value < low || value > high) {
-      throw Failure(fmt("%s %.2f dB outside %.2f to %.2f dB", figure == "sfdr" ? "SFDR" : "SNDR",
-                        value, low, high));
+      throw Miss(fmt("%s %.2f dB outside %.2f to %.2f dB", figure == "sfdr" ? "SFDR" : "SNDR",
+                     value, low, high),
+                 figure, std::round(value * 100.0) / 100.0, low, high);
     }
   }
 
  private:
+  struct Handoff {
+    int64_t seen;   // cycle in which o_trim_code changed
+    int64_t frame;  // frame on which the DAC model applies it
+    std::vector<int> before;
+    std::vector<int> after;
+    std::vector<int32_t> state;       // loop state of the commit
+    std::vector<int32_t> state_prev;  // loop state of the commit before it
+  };
+
+  // Every change of o_trim_code that is not a factory load or a rollback is
+  // a trim move, and its handoff is checked once its frame has been corrected.
+  void watch_codes(const std::vector<int>& codes, bool rst_n) {
+    // An acquire commit, a rollback and a factory load forget the last move
+    const std::vector<mth::BlockRecord>& all = model_.blocks();
+    for (; records_seen_ < all.size(); ++records_seen_) {
+      const mth::BlockRecord& r = all[records_seen_];
+      if (r.mode == mth::kAcquire || r.rollback || boundaries_ <= load_until_) {
+        last_move_.assign(b_.m, 0);
+      }
+    }
+    if (codes == last_codes_) return;
+    const std::vector<int> before = last_codes_;
+    last_codes_ = codes;
+    if (!rst_n) return;
+
+    const std::vector<mth::BlockRecord>& records = model_.blocks();
+    if (records.size() <= records_from_) {
+      throw Failure(fmt("cycle %lld: o_trim_code changed without a commit in the model",
+                        static_cast<long long>(t_)));
+    }
+    const size_t last = records.size() - 1;
+    const mth::BlockRecord& record = records[last];
+    for (int c = 0; c < b_.m; ++c) {
+      if (static_cast<int>(record.code.at(c)) != codes[c]) {
+        throw Failure(fmt("cycle %lld: the model's last commit shows code %d on channel %d, "
+                          "o_trim_code shows %d",
+                          static_cast<long long>(t_), record.code.at(c), c + 1, codes[c]));
+      }
+    }
+    if (record.rollback || boundaries_ <= load_until_) {
+      ++handoff_skipped_;
+      return;
+    }
+
+    if (trim_tlat_ < 0) {
+      throw Failure(fmt("cycle %lld: a trim code moved, but the case has no trim DAC model "
+                        "(trim command), so its handoff cannot be checked",
+                        static_cast<long long>(t_)));
+    }
+    for (int c = 0; c < b_.m && chk_reverse_ && record.mode == mth::kTrack; ++c) {
+      const int move = codes[c] - before[c];
+      if (move == 0) continue;
+      if ((move > 0 && last_move_[c] < 0) || (move < 0 && last_move_[c] > 0)) {
+        throw Failure(fmt("cycle %lld: channel %d code moved %+d after a move of %+d",
+                          static_cast<long long>(t_), c + 1, move, last_move_[c]));
+      }
+      last_move_[c] = move;
+    }
+
+    Handoff h;
+    h.seen = t_;
+    h.frame = 2 * t_ + trim_tlat_;
+    h.before = before;
+    h.after = codes;
+    h.state = record.state;
+    h.state_prev = last > records_from_ ? records[last - 1].state
+                                        : std::vector<int32_t>(b_.m, 0);
+    handoffs_.push_back(h);
+  }
+
+  // Total applied skew of a channel is the DAC delay of the code in force
+  // plus the plant skew, less the digital Δt. A handoff may change it only
+  // by the step of the DAC's nonlinearity, so the loop's own step of the
+  // same commit is taken out by comparing with the state less the move.
+  void settle_handoffs() {
+    while (!handoffs_.empty() && t_ >= handoffs_.front().frame / 2 + b_.latency() + 2) {
+      const Handoff h = handoffs_.front();
+      handoffs_.erase(handoffs_.begin());
+      const int64_t f = h.frame;
+      for (int c = 0; c < b_.m; ++c) {
+        const int move = h.after[c] - h.before[c];
+        if (move == 0) continue;
+        const std::string where = fmt("cycle %lld: handoff of channel %d, code %d to %d on frame %lld",
+                                      static_cast<long long>(h.seen), c + 1, h.before[c],
+                                      h.after[c], static_cast<long long>(f));
+        if (plant_.trim_at(c, f - 1) != h.before[c] || plant_.trim_at(c, f) != h.after[c]) {
+          throw Failure(where + fmt(": the DAC model has code %d then %d", plant_.trim_at(c, f - 1),
+                                    plant_.trim_at(c, f)));
+        }
+        const int32_t dt_before = model_.applied_dt(c, f - 1);
+        const int32_t dt_after = model_.applied_dt(c, f);
+        if (dt_before != dt_of_state(h.state_prev[c]) || dt_after != dt_of_state(h.state[c])) {
+          throw Failure(where + fmt(": Δt %d then %d, the commits give %d then %d", dt_before,
+                                    dt_after, dt_of_state(h.state_prev[c]),
+                                    dt_of_state(h.state[c])));
+        }
+        const int32_t dt_unmoved = dt_of_state(int64_t{h.state[c]} - 65536 * int64_t{move});
+        const double inl_step = plant_.inl(h.after[c]) - plant_.inl(h.before[c]);
+        const double change =
+            (move + inl_step) / 512.0 - static_cast<double>(dt_after - dt_unmoved) / 524288.0;
+        const double bound = std::fabs(inl_step) / 512.0 + 1.0 / 524288.0;
+        handoff_excess_ = std::max(handoff_excess_, std::fabs(change) - bound);
+        if (std::fabs(change) > bound + 1e-12) {
+          throw Failure(where + fmt(": total skew changed by %.3e T, the DAC's step allows %.3e T",
+                                    change, bound));
+        }
+      }
+      ++handoff_count_;
+    }
+  }
+
   void rtl_errors() {
     if (ctx_->gotError() || ctx_->gotFinish()) {
       throw Failure(fmt("cycle %lld: RTL assertion or $stop, see the log above",
@@ -473,6 +656,18 @@ class Harness {
   bool recording_ = false;
   std::vector<int32_t> record_;
   std::string hint_;
+  std::vector<int> last_codes_ = std::vector<int>(MTH_M, 0);
+  int64_t boundaries_ = 0;
+  int64_t load_until_ = -1;
+  size_t records_from_ = 0;
+  size_t records_seen_ = 0;
+  int trim_tlat_ = -1;
+  std::vector<Handoff> handoffs_;
+  int64_t handoff_count_ = 0;
+  int64_t handoff_skipped_ = 0;
+  double handoff_excess_ = -1.0;
+  bool chk_reverse_ = false;
+  std::vector<int> last_move_ = std::vector<int>(MTH_M, 0);
 };
 
 // CASE FILE
@@ -596,6 +791,7 @@ int run_case(const std::string& path, const std::string& root, const std::string
       } else if (c == "trim") {
         need(3, 3);
         p.enable_trim(static_cast<int>(parse_int(w[1])), static_cast<uint64_t>(parse_int(w[2])));
+        h.note_trim_model(static_cast<int>(parse_int(w[1])));
       } else if (c == "reset") {
         need(2, 2);
         h.reset(static_cast<int>(parse_int(w[1])));
@@ -622,14 +818,20 @@ int run_case(const std::string& path, const std::string& root, const std::string
         h.apb(true, addr, data, strb, &err);
         if (err != want_err) throw Failure(fmt("PSLVERR %d, expected %d", err, want_err));
       } else if (c == "read") {
-        need(2, 5);
+        need(2, 6);
         const uint32_t addr = parse_reg(w[1]);
         bool err = false;
-        const uint32_t v = h.apb(false, addr, 0, 0, &err);
+        uint32_t v = h.apb(false, addr, 0, 0, &err);
         const bool want_err = n == 3 && w[2] == "err";
         if (err != want_err) throw Failure(fmt("PSLVERR %d, expected %d", err, want_err));
-        if (n >= 4 && w[2] == "=") {
-          const uint32_t want = static_cast<uint32_t>(parse_int(w[3]));
+        // An optional mask, "read REG & MASK = V", compares only some fields
+        size_t e = 2;
+        if (n == 6 && w[2] == "&") {
+          v &= static_cast<uint32_t>(parse_int(w[3]));
+          e = 4;
+        }
+        if (n == e + 2 && w[e] == "=") {
+          const uint32_t want = static_cast<uint32_t>(parse_int(w[e + 1]));
           if (v != want) throw Failure(fmt("read 0x%08x, expected 0x%08x", v, want));
         } else if (n == 5 && w[2] == "~") {
           const int64_t want = parse_int(w[3]);
@@ -637,8 +839,10 @@ int run_case(const std::string& path, const std::string& root, const std::string
           const int64_t got = static_cast<int32_t>(v);
           std::printf("METRIC %s %lld\n", w[1].c_str(), static_cast<long long>(got));
           if (std::llabs(got - want) > tol) {
-            throw Failure(fmt("read %lld, expected %lld within %lld", static_cast<long long>(got),
-                              static_cast<long long>(want), static_cast<long long>(tol)));
+            throw Miss(fmt("read %lld, expected %lld within %lld", static_cast<long long>(got),
+                           static_cast<long long>(want), static_cast<long long>(tol)),
+                       "read", static_cast<double>(got), static_cast<double>(want - tol),
+                       static_cast<double>(want + tol));
           }
         } else if (n != 2 && !want_err) {
           throw Failure("bad read expectation");
@@ -664,15 +868,26 @@ int run_case(const std::string& path, const std::string& root, const std::string
       } else if (c == "expect_trim") {
         need(3, 3);
         h.expect_trim(ch(w[1]) + 1, static_cast<int>(parse_int(w[2])));
+      } else if (c == "expect_irq") {
+        need(2, 2);
+        h.expect_irq(static_cast<int>(parse_int(w[1])));
+      } else if (c == "check_reverse") {
+        need(2, 2);
+        h.check_reverse(w[1] == "on");
       } else {
         throw Failure("unknown command '" + c + "'");
       }
+    } catch (const Miss& f) {
+      throw Miss(fmt("line %d (%s): %s", lines[i].number, c.c_str(), f.what()), f.check, f.figure,
+                 f.low, f.high);
     } catch (const Failure& f) {
       throw Failure(fmt("line %d (%s): %s", lines[i].number, c.c_str(), f.what()));
     } catch (const std::invalid_argument&) {
       throw Failure(fmt("line %d: cannot parse '%s'", lines[i].number, c.c_str()));
     }
   }
+  h.finish_handoffs();
+  h.write_blocks(name);
   std::printf("METRIC cycles %lld\n", static_cast<long long>(h.now()));
   return 0;
 }
@@ -693,6 +908,11 @@ int main(int argc, char** argv) {
   try {
     if (path.empty()) throw Failure("no case file");
     run_case(path, root, out);
+  } catch (const Miss& e) {
+    std::printf("MISS %s %.10g %.10g %.10g\n", e.check.c_str(), e.figure, e.low, e.high);
+    std::printf("FAIL: %s\n", e.what());
+    std::fflush(stdout);
+    return 1;
   } catch (const std::exception& e) {
     std::printf("FAIL: %s\n", e.what());
     std::fflush(stdout);

@@ -31,6 +31,20 @@ for m in (4, 8, 16):
         )
     )
 
+for m in (4, 8, 16):
+    CONFIGS.append(
+        dict(
+            name=f"guard_m{m}",
+            bench="guard",
+            top="mth_guard_tb",
+            packages=["mth_pkg.sv"],
+            params={"M": m},
+            defines={"TB_M": m},
+            sources=[RTL / "mth_guard_bank.sv", RTL / "mth_guard.sv", UNIT / "guard" / "mth_guard_tb.sv"],
+            cpp=[UNIT / "guard" / "tb_guard.cpp"],
+        )
+    )
+
 # First stage on level samples, second stage on rounded x'
 DERIV_BUILDS = [
     (8, 18, 0, 31),

@@ -1,0 +1,202 @@
+// Bit-accurate model of the gain and offset statistics, the freeze checks and the trim rules.
+#include "mth_loop_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <stdexcept>
+
+namespace mth {
+
+namespace {
+
+int log2_of(int m) {
+  int l = 0;
+  while ((1 << l) < m) ++l;
+  return l;
+}
+
+__int128 abs128(__int128 v) { return v < 0 ? -v : v; }
+
+}  // namespace
+
+// STATISTICS
+
+StatModel::StatModel(int m) : m_(m) { reset(); }
+
+void StatModel::clear(StatSums* s) const {
+  s->sum.assign(m_, 0);
+  s->alt.assign(m_, 0);
+  s->sq.assign(m_, 0);
+  s->frames = 0;
+  s->half_sum[0] = s->half_sum[1] = 0;
+  s->half_sq[0] = s->half_sq[1] = 0;
+}
+
+void StatModel::reset() {
+  clear(&run_);
+  clear(&block_);
+}
+
+bool StatModel::cycle(const int32_t* y, const uint8_t* ovr, const TapSide& side) {
+  for (int group = 0; group < 2; ++group) {
+    const bool accumulate = group == 0 ? side.acc_g0 : side.acc_g1;
+    if (!accumulate || !side.clean) continue;
+    bool whole = true;
+    for (int c = 0; c < m_; ++c) {
+      if (ovr[group * m_ + c]) whole = false;
+    }
+    if (!whole) continue;
+
+    for (int c = 0; c < m_; ++c) {
+      const int64_t v = y[group * m_ + c];
+      run_.sum[c] += v;
+      run_.alt[c] += group ? -v : v;
+      run_.sq[c] += v * v;
+    }
+    const int h = side.late ? 1 : 0;
+    run_.half_sum[h] += y[group * m_];
+    run_.half_sq[h] += int64_t{y[group * m_]} * y[group * m_];
+    ++run_.frames;
+  }
+
+  if (!side.blk_last) return false;
+  block_ = run_;
+  clear(&run_);
+  return true;
+}
+
+// PROPOSALS
+
+int leading_one(unsigned __int128 v) {
+  int e = -1;
+  while (v != 0) {
+    v >>= 1;
+    ++e;
+  }
+  return e;
+}
+
+int32_t offset_step(int64_t sum_c, int64_t sum_1, int llog, int k_off) {
+  const int sh = llog + k_off;
+  const __int128 diff = static_cast<__int128>(sum_c) - sum_1;
+  const __int128 q = (diff + (static_cast<__int128>(1) << (sh - 1))) >> sh;
+  return static_cast<int32_t>(sat_signed(q, 16));
+}
+
+int32_t gain_step(int64_t sq_1, int64_t sq_c, int k_gain) {
+  if (sq_1 == 0) return 0;
+  const int e = leading_one(static_cast<unsigned __int128>(sq_1));
+  const __int128 g = static_cast<__int128>(sq_1) - sq_c;
+  const int s = e + k_gain - 22;
+  __int128 q;
+  if (s > 0) {
+    q = (g + (static_cast<__int128>(1) << (s - 1))) >> s;
+  } else {
+    q = g * (static_cast<__int128>(1) << (-s));
+  }
+  return static_cast<int32_t>(sat_signed(q, 25));
+}
+
+// FREEZE CHECKS
+
+uint32_t Freeze::bits() const {
+  return uint32_t(quiet) | uint32_t(det_odd) << 1 | uint32_t(det_even) << 2 |
+         uint32_t(ofs_implausible) << 3 | uint32_t(rss_low) << 4 | uint32_t(frames) << 5 |
+         uint32_t(hold) << 6;
+}
+
+int twiddle(int j) {
+  return static_cast<int>(std::floor(256.0 * std::cos(M_PI * (j & 31) / 16.0) + 0.5));
+}
+
+__int128 detector_energy(int m, int k, const std::vector<int64_t>& scaled) {
+  const int step = 16 / m;
+  __int128 re = 0;
+  __int128 im = 0;
+  for (int c = 0; c < m; ++c) {
+    const int j = (k * c * step) % 32;
+    re += static_cast<__int128>(scaled[c]) * twiddle(j);
+    im += static_cast<__int128>(scaled[c]) * twiddle((j + 24) % 32);
+  }
+  return re * re + im * im;
+}
+
+bool counts_unbalanced(const std::vector<uint32_t>& cnt) {
+  uint32_t lo = cnt.empty() ? 0 : cnt[0];
+  uint32_t hi = lo;
+  for (uint32_t c : cnt) {
+    lo = std::min(lo, c);
+    hi = std::max(hi, c);
+  }
+  return hi == 0 || lo < hi - hi / 8;
+}
+
+Checks freeze_checks(int m, const StatSums& s, const BlockSums& x, int llog,
+                     const LoopCfg& cfg) {
+  Checks out;
+
+  // Quiet input
+  for (int h = 0; h < 2; ++h) {
+    const int64_t mean = s.half_sum[h] >> (llog - 1);
+    out.ac[h] = (s.half_sq[h] >> (llog - 1)) - mean * mean;
+  }
+  out.why.quiet = cfg.quiet_thr != 0 && std::min(out.ac[0], out.ac[1]) < cfg.quiet_thr;
+
+  // Critical frequencies
+  __int128 total = 0;
+  for (int c = 0; c < m; ++c) total += s.sq[c];
+  out.power = static_cast<int64_t>(total >> llog);
+  const __int128 limit = static_cast<__int128>(cfg.det_thr) * out.power
+                         << (8 + log2_of(m));
+  std::vector<int64_t> odd(m);
+  std::vector<int64_t> even(m);
+  for (int c = 0; c < m; ++c) {
+    odd[c] = s.alt[c] >> llog;
+    even[c] = s.sum[c] >> llog;
+  }
+  for (int k = 1; k <= m; ++k) {
+    const __int128 e = detector_energy(m, k, k % 2 ? odd : even);
+    out.energy.push_back(e);
+    if (cfg.det_thr != 0 && e > limit) {
+      out.hits |= 1u << (k - 1);
+      if (k % 2) {
+        out.why.det_odd = true;
+      } else {
+        out.why.det_even = true;
+      }
+    }
+  }
+
+  // Plausible offsets
+  if (cfg.ofs_plaus != 0) {
+    const __int128 bound = static_cast<__int128>(cfg.ofs_plaus) << llog;
+    for (int c = 1; c < m; ++c) {
+      if (abs128(static_cast<__int128>(s.sum[c]) - s.sum[0]) > bound) {
+        out.why.ofs_implausible = true;
+      }
+    }
+  }
+
+  // Low R'ss and frame balance
+  out.why.rss_low = cfg.rss_thr != 0 && (abs128(x.r) << 10) <
+                                            static_cast<__int128>(cfg.rss_thr) * s.sq[0];
+  out.why.frames = counts_unbalanced(x.cnt);
+  return out;
+}
+
+// TRIM ARITHMETIC
+
+int32_t dt_of_state(int64_t state) {
+  return static_cast<int32_t>(sat_signed((static_cast<__int128>(state) + 32) >> 6, kDtW));
+}
+
+int trim_jump(int32_t dt_p) { return -(dt_p / 1024); }
+
+int end_stop_move(int code, int move, bool* limited) {
+  const int wanted = code + move;
+  const int got = std::min(63, std::max(-64, wanted));
+  *limited = got != wanted;
+  return got - code;
+}
+
+}  // namespace mth

@@ -1,0 +1,113 @@
+// Bit-accurate model of the gain and offset statistics, the freeze checks and the trim rules.
+#ifndef MTH_LOOP_MODEL_H
+#define MTH_LOOP_MODEL_H
+
+#include <cstdint>
+#include <vector>
+
+#include "mth_est_model.h"
+
+namespace mth {
+
+// LOOP CONFIGURATION
+// Software fields of LOOP_CFG to TRIM_CFG, with their reset values.
+struct LoopCfg {
+  int k_off = 2;
+  int k_gain = 3;
+  int duty = 4;
+  bool auto_track = false;
+  bool trim_en = false;
+  int settle_k = 4;
+  int timeout = 64;
+  int settle_ofs = 1;
+  int settle_gain = 256;
+  int settle_skew = 4096;
+  int32_t quiet_thr = 0;  // signed
+  int det_thr = 0;
+  int rss_thr = 0;
+  int ofs_plaus = 0xFFFF;
+  int step_lim = 0;
+  int drift_lim = 0;
+  int window = 16;
+  int hold = 8;
+  int acq_wait = 8;
+  int trim_thr = 512;
+  int trim_count = 4;
+  int trim_holdoff = 255;
+};
+
+// Loop indices of settle counters, flags and masks
+enum Loop { kLoopOffset = 0, kLoopGain = 1, kLoopSkew = 2 };
+
+// Acquire phases, as SEQ_STATUS.PHASE
+enum Phase { kPhaseOffset = 0, kPhaseGain = 1, kPhaseSkew = 2, kPhaseNone = 3 };
+
+// GAIN AND OFFSET STATISTICS
+struct StatSums {
+  std::vector<int64_t> sum;  // S_c, channel 1 first
+  std::vector<int64_t> alt;  // A_c
+  std::vector<int64_t> sq;   // Q_c
+  int64_t frames = 0;        // N
+  int64_t half_sum[2] = {0, 0};
+  int64_t half_sq[2] = {0, 0};
+};
+
+class StatModel {
+ public:
+  explicit StatModel(int m);
+  void reset();
+  // One tap cycle of 2M lanes. Returns true when the cycle closed a block.
+  bool cycle(const int32_t* y, const uint8_t* ovr, const TapSide& side);
+  const StatSums& block() const { return block_; }
+
+ private:
+  void clear(StatSums* s) const;
+
+  int m_;
+  StatSums run_;
+  StatSums block_;
+};
+
+// PROPOSALS
+int32_t offset_step(int64_t sum_c, int64_t sum_1, int llog, int k_off);
+int32_t gain_step(int64_t sq_1, int64_t sq_c, int k_gain);
+int leading_one(unsigned __int128 v);
+
+// FREEZE CHECKS
+struct Freeze {
+  bool quiet = false;
+  bool det_odd = false;
+  bool det_even = false;
+  bool ofs_implausible = false;
+  bool rss_low = false;
+  bool frames = false;
+  bool hold = false;
+
+  uint32_t bits() const;
+};
+
+struct Checks {
+  Freeze why;
+  uint32_t hits = 0;  // bit k-1 for k
+  std::vector<__int128> energy;  // E_k, entry k-1
+  int64_t power = 0;  // P'
+  int64_t ac[2] = {0, 0};
+};
+
+// TW[j] = round(256 cos(pi j / 16))
+int twiddle(int j);
+// E_k of the scaled channel values V'_c, k = 1 to M
+__int128 detector_energy(int m, int k, const std::vector<int64_t>& scaled);
+bool counts_unbalanced(const std::vector<uint32_t>& cnt);
+Checks freeze_checks(int m, const StatSums& s, const BlockSums& x, int llog, const LoopCfg& cfg);
+
+// TRIM ARITHMETIC
+int32_t dt_of_state(int64_t state);
+// Acquire jump s = -trunc(dt_p / 1024)
+int trim_jump(int32_t dt_p);
+// Applied move after the end stops; *limited when the clamp shortened it
+int end_stop_move(int code, int move, bool* limited);
+
+}  // namespace mth
+
+#endif

@@ -1,0 +1,189 @@
+// Test wrapper of mth_guard with the configuration and outcome structures on plain ports.
+module mth_guard_tb
+  import mth_pkg::*;
+#(
+    parameter int unsigned M = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // BLOCK EVENTS
+    input logic i_decide,
+    input logic i_commit,
+    input logic i_load,
+    input logic i_track_entry,
+    input logic [2:0] i_prev_mode,
+    input logic [1:0] i_prev_phase,
+    input logic i_prev_est,
+    input logic [DT_STATE_W-1:0] i_step_lim,
+    input logic [DT_STATE_W-1:0] i_drift_lim,
+    input logic [BLOCKS_W-1:0] i_window,
+    input logic [BLOCKS_W-1:0] i_hold,
+
+    // PROPOSALS
+    input logic i_step_valid,
+    input logic [M-1:0][DT_STATE_W-1:0] i_step,
+    input logic i_stat_valid,
+    input logic [M-1:0][OFS_W-1:0] i_ofs_step,
+    input logic [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
+    input logic i_det_valid,
+    input logic [6:0] i_why,  // quiet, det_odd, det_even, ofs_implausible, rss_low, frames, hold
+    input logic [M-1:0] i_hits,
+
+    // TRIM MOVES
+    input logic i_move_valid,
+    input logic [M-1:0][MOVE_W-1:0] i_move,
+    input logic [M-1:0] i_end_stop,
+    input logic [M-1:0] i_reverse,
+
+    // FACTORY SET
+    input logic [M-1:0][OFS_W-1:0] i_fact_offset,
+    input logic [M-1:0][GAIN_W-1:0] i_fact_gain,
+    input logic [M-1:0][DT_W-1:0] i_fact_dt,
+    input logic [M-1:0][TRIM_W-1:0] i_fact_code,
+
+    // PROPOSALS TO TRIM
+    output logic o_prop_valid,
+    output logic [M-1:0][DT_STATE_W-1:0] o_prop_state,
+    output logic o_skew_adapt,
+    output logic o_rollback,
+
+    // CURRENT SET
+    output logic o_set_valid,
+    output logic [M-1:0][OFS_W-1:0] o_offset,
+    output logic [M-1:0][GAIN_W-1:0] o_gain,
+    output logic [M-1:0][DT_W-1:0] o_dt,
+    output logic [M-1:0][DT_STATE_W-1:0] o_dt_state,
+    output logic [M-1:0][TRIM_W-1:0] o_code,
+    output logic [M-1:0][TRIM_W-1:0] o_trim_code,
+
+    // REPORT
+    output logic o_rep_valid,
+    output logic o_rep_est,
+    output logic [2:0] o_rep_mode,
+    output logic [1:0] o_rep_phase,
+    output logic [2:0] o_rep_allowed,  // offset, gain, skew
+    output logic [2:0] o_rep_adapted,
+    output logic [6:0] o_rep_why,
+    output logic o_rep_frozen,
+    output logic o_rep_load,
+    output logic o_rep_rollback,
+    output logic o_rep_clamp,
+    output logic [OFS_W-1:0] o_rep_max_ofs,
+    output logic [OFS_W-1:0] o_rep_max_gain,
+    output logic [DT_STATE_W-1:0] o_rep_max_skew,
+
+    // STATUS
+    output logic [MAX_M-1:0] o_st_clamp,
+    output logic [MAX_M-1:0] o_st_sat,
+    output logic [MAX_M-1:0] o_st_end_stop,
+    output logic [MAX_M-1:0] o_st_reverse,
+    output logic [MAX_M-1:0] o_st_moved,
+    output logic [MAX_M-1:0] o_st_hits,
+    output logic o_st_hold
+);
+
+  mth_cfg_t blk_cfg;
+  mth_cfg_t prev_cfg;
+  mth_freeze_t freeze;
+  mth_report_t report;
+  mth_guard_status_t status;
+
+  // CONFIGURATIONS
+  always_comb begin
+    blk_cfg = CFG_RESET;
+    blk_cfg.load = i_load;
+    blk_cfg.track_entry = i_track_entry;
+    prev_cfg = CFG_RESET;
+    prev_cfg.mode = mth_mode_e'(i_prev_mode);
+    prev_cfg.phase = mth_phase_e'(i_prev_phase);
+    prev_cfg.est = i_prev_est;
+    prev_cfg.loop.step_lim = i_step_lim;
+    prev_cfg.loop.drift_lim = i_drift_lim;
+    prev_cfg.loop.window = i_window;
+    prev_cfg.loop.hold = i_hold;
+  end
+
+  always_comb begin
+    freeze.quiet = i_why[0];
+    freeze.det_odd = i_why[1];
+    freeze.det_even = i_why[2];
+    freeze.ofs_implausible = i_why[3];
+    freeze.rss_low = i_why[4];
+    freeze.frames = i_why[5];
+    freeze.hold = i_why[6];
+  end
+
+  mth_guard #(
+      .M(M)
+  ) u_guard (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_decide(i_decide),
+      .i_commit(i_commit),
+      .i_blk_cfg(blk_cfg),
+      .i_prev_cfg(prev_cfg),
+      .i_step_valid(i_step_valid),
+      .i_step(i_step),
+      .i_stat_valid(i_stat_valid),
+      .i_ofs_step(i_ofs_step),
+      .i_gain_step(i_gain_step),
+      .i_det_valid(i_det_valid),
+      .i_freeze(freeze),
+      .i_hits(i_hits),
+      .i_move_valid(i_move_valid),
+      .i_move(i_move),
+      .i_end_stop(i_end_stop),
+      .i_reverse(i_reverse),
+      .i_fact_offset(i_fact_offset),
+      .i_fact_gain(i_fact_gain),
+      .i_fact_dt(i_fact_dt),
+      .i_fact_code(i_fact_code),
+      .o_prop_valid(o_prop_valid),
+      .o_prop_state(o_prop_state),
+      .o_skew_adapt(o_skew_adapt),
+      .o_rollback(o_rollback),
+      .o_set_valid(o_set_valid),
+      .o_offset(o_offset),
+      .o_gain(o_gain),
+      .o_dt(o_dt),
+      .o_dt_state(o_dt_state),
+      .o_code(o_code),
+      .o_trim_code(o_trim_code),
+      .o_report(report),
+      .o_status(status)
+  );
+
+  // OUTCOME
+  assign o_rep_valid = report.valid;
+  assign o_rep_est = report.est;
+  assign o_rep_mode = report.mode;
+  assign o_rep_phase = report.phase;
+  assign o_rep_allowed = {report.allowed.skew, report.allowed.gain, report.allowed.offset};
+  assign o_rep_adapted = {report.adapted.skew, report.adapted.gain, report.adapted.offset};
+  assign o_rep_why = {
+    report.freeze.hold,
+    report.freeze.frames,
+    report.freeze.rss_low,
+    report.freeze.ofs_implausible,
+    report.freeze.det_even,
+    report.freeze.det_odd,
+    report.freeze.quiet
+  };
+  assign o_rep_frozen = report.frozen;
+  assign o_rep_load = report.load;
+  assign o_rep_rollback = report.rollback;
+  assign o_rep_clamp = report.clamp;
+  assign o_rep_max_ofs = report.max_ofs_step;
+  assign o_rep_max_gain = report.max_gain_step;
+  assign o_rep_max_skew = report.max_skew_step;
+
+  assign o_st_clamp = status.clamp;
+  assign o_st_sat = status.sat;
+  assign o_st_end_stop = status.end_stop;
+  assign o_st_reverse = status.reverse;
+  assign o_st_moved = status.moved;
+  assign o_st_hits = status.hits;
+  assign o_st_hold = status.hold;
+
+endmodule

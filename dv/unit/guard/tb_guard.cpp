@@ -1,0 +1,1121 @@
+// Unit testbench of mth_guard against an independent model of the commit rules.
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vmth_guard_tb.h"
+#include "tb_bits.h"
+#include "verilated.h"
+
+#ifndef TB_M
+#error "TB_M must give the channel count"
+#endif
+
+namespace {
+
+constexpr int M = TB_M;
+constexpr int STATE_W = 24;
+constexpr int OFS_W = 16;
+constexpr int GAIN_W = 24;
+constexpr int GAIN_STEP_W = 25;
+constexpr int DT_W = 18;
+constexpr int TRIM_W = 7;
+constexpr int MOVE_W = 8;
+constexpr int64_t TRIM_STATE_LSB = 65536;
+constexpr int64_t GAIN_ONE = int64_t{1} << 22;
+constexpr int DECIDE_CYCLE = 300;
+constexpr int COMMIT_CYCLE = 320;
+constexpr int DECIDE_TO_COMMIT = COMMIT_CYCLE - 2 - DECIDE_CYCLE;
+constexpr int PROP_LAT = 4;
+
+enum Mode { MODE_OFF = 0, MODE_BYPASS = 1, MODE_ACQUIRE = 2, MODE_TRACK = 3, MODE_HOLD = 4 };
+enum Phase { PHASE_OFFSET = 0, PHASE_GAIN = 1, PHASE_SKEW = 2, PHASE_NONE = 3 };
+
+// Freeze reasons, bit positions of FREEZE_STAT.WHY
+enum Why { QUIET = 0, DET_ODD, DET_EVEN, OFS_IMPL, RSS_LOW, FRAMES, HOLD };
+constexpr unsigned bit(int n) { return 1u << n; }
+
+// Loops, bit positions of FREEZE_STAT.ADAPT
+constexpr unsigned LOOP_OFS = 1;
+constexpr unsigned LOOP_GAIN = 2;
+constexpr unsigned LOOP_SKEW = 4;
+
+int64_t clamp(int64_t v, int64_t lo, int64_t hi) { return std::min(std::max(v, lo), hi); }
+int64_t sat(int64_t v, int width) {
+  const int64_t top = (int64_t{1} << (width - 1)) - 1;
+  return clamp(v, -top - 1, top);
+}
+int64_t floor_div(int64_t a, int64_t b) {
+  int64_t q = a / b;
+  if ((a % b != 0) && ((a < 0) != (b < 0))) --q;
+  return q;
+}
+
+// ---------------------------------------------------------------------------
+// Model of the specification
+// ---------------------------------------------------------------------------
+
+struct BlockCfg {
+  int mode = MODE_BYPASS;
+  int phase = PHASE_NONE;
+  bool est = false;
+  int64_t step_lim = 0;
+  int64_t drift_lim = 0;
+  int window = 16;
+  int hold = 8;
+};
+
+struct Coef {
+  int64_t offset = 0;
+  int64_t gain = GAIN_ONE;
+  int64_t state = 0;
+  int64_t code = 0;
+  bool operator==(const Coef& o) const {
+    return offset == o.offset && gain == o.gain && state == o.state && code == o.code;
+  }
+};
+
+struct Fact {
+  int64_t offset = 0;
+  int64_t gain = GAIN_ONE;
+  int64_t dt = 0;
+  int64_t code = 0;
+};
+
+// Everything the guard sees for one block end
+struct BlockEnd {
+  BlockCfg prev;  // the block that ended
+  bool load = false;
+  bool track_entry = false;
+  bool give_step = false;
+  bool give_stat = false;
+  bool give_det = false;
+  std::array<int64_t, M> step{};
+  std::array<int64_t, M> ofs{};
+  std::array<int64_t, M> gain{};
+  unsigned why = 0;  // detector reasons, hold bit never set
+  unsigned hits = 0;
+  std::array<Fact, M> fact{};
+};
+
+struct Decision {
+  unsigned allowed = 0;
+  unsigned frozen = 0;
+  unsigned run = 0;
+  unsigned why = 0;
+  bool drift = false;
+  std::array<int64_t, M> step{};
+  std::array<bool, M> clamp{};
+  std::array<int64_t, M> state_p{};
+  bool skew_adapt() const { return (run & LOOP_SKEW) && !drift; }
+};
+
+struct Moves {
+  std::array<int64_t, M> move{};
+  unsigned end_stop = 0;
+  unsigned reverse = 0;
+};
+
+struct Report {
+  bool est = false;
+  int mode = 0;
+  int phase = 0;
+  unsigned allowed = 0;
+  unsigned adapted = 0;
+  unsigned why = 0;
+  bool frozen = false;
+  bool load = false;
+  bool rollback = false;
+  bool clamp = false;
+  uint64_t max_ofs = 0;
+  uint64_t max_gain = 0;
+  uint64_t max_skew = 0;
+  unsigned st_clamp = 0;
+  unsigned st_sat = 0;
+  unsigned st_end_stop = 0;
+  unsigned st_reverse = 0;
+  unsigned st_moved = 0;
+  unsigned st_hits = 0;
+  bool st_hold = false;
+};
+
+struct Cover {
+  long reason[7] = {};
+  long det_even_plausible = 0;
+  long det_even_implausible = 0;
+  long clamp = 0;
+  long rollback = 0;
+  long rollback_changed = 0;
+  long hold_done = 0;
+  long window_snapshot = 0;
+  long window_marked = 0;
+  long load = 0;
+  long track_entry = 0;
+  long moves = 0;
+  long move_sat = 0;
+  long sat = 0;
+  long ofs_sat = 0;
+  long gain_clamp = 0;
+  long stale_step = 0;
+  long resets = 0;
+  long commits = 0;
+};
+
+class Model {
+ public:
+  Model() { reset(); }
+
+  void reset() {
+    cur_.fill(Coef{});
+    snap_.fill(Coef{});
+    zref_.fill(0);
+    hold_ = 0;
+    wcount_ = 0;
+    wmark_ = false;
+  }
+
+  static int64_t static_skew(const Coef& c) { return c.state - TRIM_STATE_LSB * c.code; }
+
+  Decision decide(const BlockEnd& b) const {
+    Decision d;
+    const BlockCfg& p = b.prev;
+    if (p.est) {
+      if (p.mode == MODE_ACQUIRE) {
+        if (p.phase == PHASE_OFFSET) d.allowed = LOOP_OFS;
+        if (p.phase == PHASE_GAIN) d.allowed = LOOP_OFS | LOOP_GAIN;
+        if (p.phase == PHASE_SKEW) d.allowed = LOOP_OFS | LOOP_GAIN | LOOP_SKEW;
+      } else if (p.mode == MODE_TRACK) {
+        d.allowed = LOOP_OFS | LOOP_GAIN | LOOP_SKEW;
+      }
+      d.why = (b.why & 0x3f) | (hold_ > 0 ? bit(HOLD) : 0);
+    }
+    auto has = [&](int r) { return (d.why & bit(r)) != 0; };
+    const bool all = has(QUIET) || has(DET_ODD) || has(HOLD);
+    if (all || (has(DET_EVEN) && has(OFS_IMPL))) d.frozen |= LOOP_OFS;
+    if (all || has(DET_EVEN)) d.frozen |= LOOP_GAIN;
+    if (all || has(DET_EVEN) || has(RSS_LOW) || has(FRAMES)) d.frozen |= LOOP_SKEW;
+    if (!b.load) {
+      d.run = d.allowed & ~d.frozen;
+      if (!b.give_step) d.run &= ~LOOP_SKEW;
+    }
+    for (int c = 0; c < M; ++c) {
+      int64_t s = 0;
+      if (c != 0 && (d.run & LOOP_SKEW)) {
+        s = b.step[c];
+        if (p.step_lim != 0 && s > p.step_lim) {
+          s = p.step_lim;
+          d.clamp[c] = true;
+        } else if (p.step_lim != 0 && s < -p.step_lim) {
+          s = -p.step_lim;
+          d.clamp[c] = true;
+        }
+      }
+      d.step[c] = s;
+      d.state_p[c] = sat(cur_[c].state + s, STATE_W);
+    }
+    if ((d.run & LOOP_SKEW) && p.mode == MODE_TRACK && p.drift_lim != 0) {
+      for (int c = 0; c < M; ++c) {
+        const int64_t z = d.state_p[c] - TRIM_STATE_LSB * cur_[c].code;
+        if (std::llabs(z - zref_[c]) > p.drift_lim) d.drift = true;
+      }
+    }
+    return d;
+  }
+
+  Report commit(const BlockEnd& b, const Decision& d, const Moves& mv, Cover& cover) {
+    Report r;
+    const BlockCfg& p = b.prev;
+    unsigned adapted = d.drift ? 0 : d.run;
+    bool any_clamp = false;
+    for (int c = 0; c < M; ++c) any_clamp = any_clamp || d.clamp[c];
+
+    r.est = p.est;
+    r.mode = p.mode;
+    r.phase = p.phase;
+    r.allowed = d.allowed;
+    r.adapted = adapted;
+    r.why = d.why;
+    r.frozen = (d.allowed & d.frozen) != 0;
+    r.load = b.load;
+    r.rollback = d.drift;
+    r.clamp = any_clamp;
+    r.st_hold = hold_ > 0;
+    r.st_hits = p.est ? b.hits : 0;
+    for (int c = 1; c < M; ++c) {
+      if (adapted & LOOP_OFS) r.max_ofs = std::max<uint64_t>(r.max_ofs, std::llabs(b.ofs[c]));
+      if (adapted & LOOP_GAIN) {
+        r.max_gain = std::max<uint64_t>(r.max_gain, std::min<int64_t>(std::llabs(b.gain[c]), 0xffff));
+      }
+      if (adapted & LOOP_SKEW) r.max_skew = std::max<uint64_t>(r.max_skew, std::llabs(d.step[c]));
+    }
+    for (int c = 0; c < M; ++c) {
+      if (d.clamp[c]) r.st_clamp |= bit(c);
+      if ((adapted & LOOP_SKEW) && mv.move[c] != 0) r.st_moved |= bit(c);
+    }
+    if (adapted & LOOP_SKEW) {
+      r.st_end_stop = mv.end_stop;
+      r.st_reverse = mv.reverse;
+    }
+
+    // Coverage of the decision
+    ++cover.commits;
+    if (p.est && d.allowed) {
+      for (int k = 0; k < 7; ++k) {
+        if (d.why & bit(k)) ++cover.reason[k];
+      }
+      if ((d.why & bit(DET_EVEN)) && !(d.why & bit(OFS_IMPL))) ++cover.det_even_plausible;
+      if ((d.why & bit(DET_EVEN)) && (d.why & bit(OFS_IMPL))) ++cover.det_even_implausible;
+    }
+    if (any_clamp) ++cover.clamp;
+    if ((d.allowed & LOOP_SKEW) && !b.give_step && !b.load && !(d.frozen & LOOP_SKEW)) ++cover.stale_step;
+
+    // Commit order
+    if (b.load) {
+      ++cover.load;
+      for (int c = 0; c < M; ++c) {
+        cur_[c].offset = b.fact[c].offset;
+        cur_[c].gain = b.fact[c].gain;
+        cur_[c].state = b.fact[c].dt * 64;
+        cur_[c].code = b.fact[c].code;
+      }
+      snap_ = cur_;
+      for (int c = 0; c < M; ++c) zref_[c] = static_skew(cur_[c]);
+      hold_ = 0;
+      restart_window();
+    } else if (d.drift) {
+      ++cover.rollback;
+      if (!(cur_ == snap_)) ++cover.rollback_changed;
+      cur_ = snap_;
+      hold_ = p.hold;
+      restart_window();
+    } else {
+      for (int c = 1; c < M; ++c) {
+        if (adapted & LOOP_OFS) {
+          const int64_t v = cur_[c].offset + b.ofs[c];
+          if (v != sat(v, OFS_W)) ++cover.ofs_sat;
+          cur_[c].offset = sat(v, OFS_W);
+        }
+        if (adapted & LOOP_GAIN) {
+          const int64_t v = cur_[c].gain + b.gain[c];
+          const int64_t top = (int64_t{1} << GAIN_W) - 1;
+          if (v < 0 || v > top) ++cover.gain_clamp;
+          cur_[c].gain = clamp(v, 0, top);
+        }
+        if (adapted & LOOP_SKEW) {
+          const int64_t s = mv.move[c];
+          const int64_t v = d.state_p[c] + TRIM_STATE_LSB * s;
+          if (s != 0) ++cover.moves;
+          if (s != 0 && v != sat(v, STATE_W)) ++cover.move_sat;
+          cur_[c].state = sat(v, STATE_W);
+          cur_[c].code += s;
+        }
+      }
+
+      // Drift window of adapting track blocks
+      if ((d.run & LOOP_SKEW) && p.mode == MODE_TRACK) {
+        ++wcount_;
+        wmark_ = wmark_ || any_clamp;
+        if (wcount_ >= std::max(p.window, 1)) {
+          if (!wmark_) {
+            snap_ = cur_;
+            ++cover.window_snapshot;
+          } else {
+            ++cover.window_marked;
+          }
+          for (int c = 0; c < M; ++c) zref_[c] = static_skew(cur_[c]);
+          restart_window();
+        }
+      }
+
+      // Hold countdown
+      if (p.est && hold_ > 0) {
+        --hold_;
+        if (hold_ == 0) {
+          ++cover.hold_done;
+          for (int c = 0; c < M; ++c) zref_[c] = static_skew(cur_[c]);
+          restart_window();
+        }
+      }
+
+      if (b.track_entry) {
+        ++cover.track_entry;
+        snap_ = cur_;
+        for (int c = 0; c < M; ++c) zref_[c] = static_skew(cur_[c]);
+        hold_ = 0;
+        restart_window();
+      }
+    }
+
+    for (int c = 0; c < M; ++c) {
+      const int64_t top = (int64_t{1} << (STATE_W - 1)) - 1;
+      if (cur_[c].state == top || cur_[c].state == -top - 1) r.st_sat |= bit(c);
+    }
+    if (r.st_sat) ++cover.sat;
+    return r;
+  }
+
+  const std::array<Coef, M>& current() const { return cur_; }
+  int hold() const { return hold_; }
+
+  static int64_t dt_of(int64_t state) { return sat(floor_div(state + 32, 64), DT_W); }
+
+ private:
+  void restart_window() {
+    wcount_ = 0;
+    wmark_ = false;
+  }
+
+  std::array<Coef, M> cur_{};
+  std::array<Coef, M> snap_{};
+  std::array<int64_t, M> zref_{};
+  int hold_ = 0;
+  int wcount_ = 0;
+  bool wmark_ = false;
+};
+
+// ---------------------------------------------------------------------------
+// Harness
+// ---------------------------------------------------------------------------
+
+// Random trim unit: moves that keep the code in range, flags passed through.
+struct TrimPolicy {
+  int zero_pct = 70;
+  int one_pct = 20;
+  int jump_max = 40;
+  int flag_pct = 5;
+};
+
+// Where a reset cuts into a block, if at all
+enum class Cut { NONE, BEFORE_DECIDE, AFTER_DECIDE, AFTER_MOVE };
+
+class Bench {
+ public:
+  Bench(tb::Checker& check, uint32_t seed) : check_(check), rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vmth_guard_tb>(context_.get());
+    top_->i_clk = 0;
+    idle_inputs();
+    reset(3);
+  }
+
+  ~Bench() { top_->final(); }
+
+  void reset(int cycles) {
+    top_->i_rst_n = 0;
+    idle_inputs();
+    for (int i = 0; i < cycles; ++i) {
+      top_->eval();
+      check_.expect(all_trim_zero(), "o_trim_code not zero during reset");
+      tick();
+    }
+    top_->i_rst_n = 1;
+    model_.reset();
+  }
+
+  const Model& model() const { return model_; }
+  Cover& cover() { return cover_; }
+  std::mt19937& rng() { return rng_; }
+  long blocks() const { return blocks_; }
+
+  // One block end: results, decision, trim moves, commit. A cut resets the
+  // design in the given phase instead of finishing the block.
+  void block(const BlockEnd& b, const TrimPolicy& trim, Cut cut = Cut::NONE,
+             const Moves* forced = nullptr) {
+    ++blocks_;
+    drive_cfg(b);
+
+    const int pre = uniform(3, 12);
+    const int step_at = uniform(0, pre - 1);
+    const int stat_at = uniform(0, pre - 1);
+    const int det_at = uniform(0, pre - 1);
+    const int fact_at = uniform(0, pre + DECIDE_TO_COMMIT - 1);
+    for (int t = 0; t < pre; ++t) {
+      if (b.give_step && t == step_at) drive_step(b);
+      if (b.give_stat && t == stat_at) drive_stat(b);
+      if (b.give_det && t == det_at) drive_det(b);
+      if (t == fact_at) drive_fact(b);
+      if (cut == Cut::BEFORE_DECIDE && t == pre - 1) {
+        abort_block();
+        return;
+      }
+      tick();
+      top_->i_step_valid = 0;
+      top_->i_stat_valid = 0;
+      top_->i_det_valid = 0;
+    }
+
+    // Decision
+    const Decision d = model_.decide(b);
+    if (pre == fact_at) drive_fact(b);
+    top_->i_decide = 1;
+    tick();
+    top_->i_decide = 0;
+    int t = 1;  // cycles since i_decide
+    for (; t < PROP_LAT; ++t) {
+      check_.expect(!top_->o_prop_valid, "o_prop_valid %d cycles after i_decide", t);
+      if (pre + t == fact_at) drive_fact(b);
+      tick();
+    }
+    check_.expect(top_->o_prop_valid, "o_prop_valid missing %d cycles after i_decide", PROP_LAT);
+    check_.expect(top_->o_skew_adapt == d.skew_adapt(), "o_skew_adapt %d, expected %d",
+                  top_->o_skew_adapt, d.skew_adapt());
+    check_.expect(top_->o_rollback == d.drift, "o_rollback %d, expected %d", top_->o_rollback,
+                  d.drift);
+    if (d.skew_adapt()) {
+      for (int c = 0; c < M; ++c) {
+        const int64_t seen = tb::sign_extend(tb::get(top_->o_prop_state, c * STATE_W, STATE_W), STATE_W);
+        check_.expect(seen == d.state_p[c], "o_prop_state[%d] %lld, expected %lld", c,
+                      static_cast<long long>(seen), static_cast<long long>(d.state_p[c]));
+      }
+    }
+    if (cut == Cut::AFTER_DECIDE) {
+      abort_block();
+      return;
+    }
+
+    // Trim moves
+    Moves mv = forced ? *forced : random_moves(d, trim);
+    if (!d.skew_adapt()) mv = Moves{};
+    const int move_at = uniform(PROP_LAT, DECIDE_TO_COMMIT - 1);
+    for (; t < DECIDE_TO_COMMIT; ++t) {
+      if (t == move_at) drive_moves(mv);
+      if (pre + t == fact_at) drive_fact(b);
+      if (cut == Cut::AFTER_MOVE && t > move_at) {
+        abort_block();
+        return;
+      }
+      tick();
+      top_->i_move_valid = 0;
+    }
+
+    // Commit cycle
+    top_->i_commit = 1;
+    top_->eval();
+    const Report expected = model_.commit(b, d, mv, cover_);
+    check_report(expected);
+    tick();
+    top_->i_commit = 0;
+    check_.expect(top_->o_st_hold == (model_.hold() > 0), "status hold %d after the commit, expected %d",
+                  top_->o_st_hold, model_.hold() > 0);
+    check_set("after commit");
+
+    // The trim unit clears its moves after the commit.
+    drive_moves_idle();
+    tick();
+    check_trim_code();
+    tick();
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; ++i) tick();
+  }
+
+  int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+  int64_t uniform64(int64_t lo, int64_t hi) {
+    return std::uniform_int_distribution<int64_t>(lo, hi)(rng_);
+  }
+  bool chance(int pct) { return uniform(0, 99) < pct; }
+
+ private:
+  void abort_block() {
+    ++cover_.resets;
+    reset(uniform(1, 3));
+    drive_moves_idle();
+  }
+
+  Moves random_moves(const Decision& d, const TrimPolicy& trim) {
+    Moves mv;
+    if (!d.skew_adapt()) return mv;
+    for (int c = 1; c < M; ++c) {
+      const int draw = uniform(0, 99);
+      int64_t s = 0;
+      if (draw < trim.zero_pct) {
+        s = 0;
+      } else if (draw < trim.zero_pct + trim.one_pct) {
+        s = chance(50) ? 1 : -1;
+      } else {
+        s = uniform(-trim.jump_max, trim.jump_max);
+      }
+      const int64_t code = model_.current()[c].code;
+      mv.move[c] = clamp(code + s, -64, 63) - code;
+      if (chance(trim.flag_pct)) mv.end_stop |= bit(c);
+      if (chance(trim.flag_pct)) mv.reverse |= bit(c);
+    }
+    return mv;
+  }
+
+  void idle_inputs() {
+    top_->i_decide = 0;
+    top_->i_commit = 0;
+    top_->i_step_valid = 0;
+    top_->i_stat_valid = 0;
+    top_->i_det_valid = 0;
+    top_->i_move_valid = 0;
+    top_->i_load = 0;
+    top_->i_track_entry = 0;
+    top_->i_prev_mode = MODE_BYPASS;
+    top_->i_prev_phase = PHASE_NONE;
+    top_->i_prev_est = 0;
+    top_->i_why = 0;
+    top_->i_hits = 0;
+    for (int c = 0; c < M; ++c) {
+      tb::put(top_->i_step, c * STATE_W, STATE_W, 0);
+      tb::put(top_->i_ofs_step, c * OFS_W, OFS_W, 0);
+      tb::put(top_->i_gain_step, c * GAIN_STEP_W, GAIN_STEP_W, 0);
+    }
+    drive_moves_idle();
+  }
+
+  void drive_moves_idle() {
+    for (int c = 0; c < M; ++c) tb::put(top_->i_move, c * MOVE_W, MOVE_W, 0);
+    top_->i_end_stop = 0;
+    top_->i_reverse = 0;
+  }
+
+  void drive_cfg(const BlockEnd& b) {
+    top_->i_load = b.load;
+    top_->i_track_entry = b.track_entry;
+    top_->i_prev_mode = b.prev.mode;
+    top_->i_prev_phase = b.prev.phase;
+    top_->i_prev_est = b.prev.est;
+    top_->i_step_lim = static_cast<uint32_t>(b.prev.step_lim);
+    top_->i_drift_lim = static_cast<uint32_t>(b.prev.drift_lim);
+    top_->i_window = b.prev.window;
+    top_->i_hold = b.prev.hold;
+  }
+
+  void drive_step(const BlockEnd& b) {
+    top_->i_step_valid = 1;
+    for (int c = 0; c < M; ++c) {
+      tb::put(top_->i_step, c * STATE_W, STATE_W, static_cast<uint64_t>(c ? b.step[c] : 0));
+    }
+  }
+
+  void drive_stat(const BlockEnd& b) {
+    top_->i_stat_valid = 1;
+    for (int c = 0; c < M; ++c) {
+      tb::put(top_->i_ofs_step, c * OFS_W, OFS_W, static_cast<uint64_t>(c ? b.ofs[c] : 0));
+      tb::put(top_->i_gain_step, c * GAIN_STEP_W, GAIN_STEP_W,
+              static_cast<uint64_t>(c ? b.gain[c] : 0));
+    }
+  }
+
+  void drive_det(const BlockEnd& b) {
+    top_->i_det_valid = 1;
+    top_->i_why = b.why & 0x3f;
+    top_->i_hits = b.hits;
+  }
+
+  void drive_fact(const BlockEnd& b) {
+    for (int c = 0; c < M; ++c) {
+      tb::put(top_->i_fact_offset, c * OFS_W, OFS_W, static_cast<uint64_t>(b.fact[c].offset));
+      tb::put(top_->i_fact_gain, c * GAIN_W, GAIN_W, static_cast<uint64_t>(b.fact[c].gain));
+      tb::put(top_->i_fact_dt, c * DT_W, DT_W, static_cast<uint64_t>(b.fact[c].dt));
+      tb::put(top_->i_fact_code, c * TRIM_W, TRIM_W, static_cast<uint64_t>(b.fact[c].code));
+    }
+  }
+
+  void drive_moves(const Moves& mv) {
+    top_->i_move_valid = 1;
+    for (int c = 0; c < M; ++c) {
+      tb::put(top_->i_move, c * MOVE_W, MOVE_W, static_cast<uint64_t>(mv.move[c]));
+    }
+    top_->i_end_stop = mv.end_stop;
+    top_->i_reverse = mv.reverse;
+  }
+
+  void check_report(const Report& e) {
+    check_.expect(top_->o_rep_valid, "report not valid in the commit cycle");
+    check_.expect(top_->o_rep_est == e.est, "report est %d, expected %d", top_->o_rep_est, e.est);
+    check_.expect(top_->o_rep_mode == static_cast<unsigned>(e.mode), "report mode %d, expected %d",
+                  top_->o_rep_mode, e.mode);
+    check_.expect(top_->o_rep_phase == static_cast<unsigned>(e.phase),
+                  "report phase %d, expected %d", top_->o_rep_phase, e.phase);
+    check_.expect(top_->o_rep_allowed == e.allowed, "allowed %x, expected %x", top_->o_rep_allowed,
+                  e.allowed);
+    check_.expect(top_->o_rep_adapted == e.adapted, "adapted %x, expected %x", top_->o_rep_adapted,
+                  e.adapted);
+    check_.expect(top_->o_rep_why == e.why, "reasons %02x, expected %02x", top_->o_rep_why, e.why);
+    check_.expect(top_->o_rep_frozen == e.frozen, "frozen %d, expected %d", top_->o_rep_frozen,
+                  e.frozen);
+    check_.expect(top_->o_rep_load == e.load, "load %d, expected %d", top_->o_rep_load, e.load);
+    check_.expect(top_->o_rep_rollback == e.rollback, "rollback %d, expected %d",
+                  top_->o_rep_rollback, e.rollback);
+    check_.expect(top_->o_rep_clamp == e.clamp, "clamp %d, expected %d", top_->o_rep_clamp, e.clamp);
+    check_.expect(top_->o_rep_max_ofs == e.max_ofs, "max offset step %u, expected %llu",
+                  top_->o_rep_max_ofs, static_cast<unsigned long long>(e.max_ofs));
+    check_.expect(top_->o_rep_max_gain == e.max_gain, "max gain step %u, expected %llu",
+                  top_->o_rep_max_gain, static_cast<unsigned long long>(e.max_gain));
+    check_.expect(top_->o_rep_max_skew == e.max_skew, "max skew step %u, expected %llu",
+                  top_->o_rep_max_skew, static_cast<unsigned long long>(e.max_skew));
+    check_.expect(top_->o_st_clamp == e.st_clamp, "status clamp %04x, expected %04x",
+                  top_->o_st_clamp, e.st_clamp);
+    check_.expect(top_->o_st_sat == e.st_sat, "status sat %04x, expected %04x", top_->o_st_sat,
+                  e.st_sat);
+    check_.expect(top_->o_st_end_stop == e.st_end_stop, "status end stop %04x, expected %04x",
+                  top_->o_st_end_stop, e.st_end_stop);
+    check_.expect(top_->o_st_reverse == e.st_reverse, "status reverse %04x, expected %04x",
+                  top_->o_st_reverse, e.st_reverse);
+    check_.expect(top_->o_st_moved == e.st_moved, "status moved %04x, expected %04x",
+                  top_->o_st_moved, e.st_moved);
+    check_.expect(top_->o_st_hits == e.st_hits, "status hits %04x, expected %04x", top_->o_st_hits,
+                  e.st_hits);
+    check_.expect(top_->o_st_hold == e.st_hold, "status hold %d in the commit cycle, expected %d",
+                  top_->o_st_hold, e.st_hold);
+  }
+
+  void check_set(const char* when) {
+    const auto& cur = model_.current();
+    for (int c = 0; c < M; ++c) {
+      const int64_t offset = tb::sign_extend(tb::get(top_->o_offset, c * OFS_W, OFS_W), OFS_W);
+      const int64_t gain = static_cast<int64_t>(tb::get(top_->o_gain, c * GAIN_W, GAIN_W));
+      const int64_t state = tb::sign_extend(tb::get(top_->o_dt_state, c * STATE_W, STATE_W), STATE_W);
+      const int64_t dt = tb::sign_extend(tb::get(top_->o_dt, c * DT_W, DT_W), DT_W);
+      const int64_t code = tb::sign_extend(tb::get(top_->o_code, c * TRIM_W, TRIM_W), TRIM_W);
+      check_.expect(offset == cur[c].offset, "%s: offset[%d] %lld, expected %lld", when, c,
+                    static_cast<long long>(offset), static_cast<long long>(cur[c].offset));
+      check_.expect(gain == cur[c].gain, "%s: gain[%d] %lld, expected %lld", when, c,
+                    static_cast<long long>(gain), static_cast<long long>(cur[c].gain));
+      check_.expect(state == cur[c].state, "%s: state[%d] %lld, expected %lld", when, c,
+                    static_cast<long long>(state), static_cast<long long>(cur[c].state));
+      check_.expect(dt == Model::dt_of(cur[c].state), "%s: dt[%d] %lld, expected %lld", when, c,
+                    static_cast<long long>(dt), static_cast<long long>(Model::dt_of(cur[c].state)));
+      check_.expect(code == cur[c].code, "%s: code[%d] %lld, expected %lld", when, c,
+                    static_cast<long long>(code), static_cast<long long>(cur[c].code));
+    }
+  }
+
+  void check_trim_code() {
+    const auto& cur = model_.current();
+    for (int c = 0; c < M; ++c) {
+      const int64_t code = tb::sign_extend(tb::get(top_->o_trim_code, c * TRIM_W, TRIM_W), TRIM_W);
+      check_.expect(code == cur[c].code, "o_trim_code[%d] %lld, expected %lld", c,
+                    static_cast<long long>(code), static_cast<long long>(cur[c].code));
+    }
+  }
+
+  bool all_trim_zero() {
+    for (int c = 0; c < M; ++c) {
+      if (tb::get(top_->o_trim_code, c * TRIM_W, TRIM_W) != 0) return false;
+    }
+    return true;
+  }
+
+  // Inputs settle while the clock is low, so no input changes on the edge.
+  void tick() {
+    top_->eval();
+    const bool running = top_->i_rst_n;
+    const bool commit = top_->i_commit;
+    std::array<uint64_t, M> code_before{};
+    for (int c = 0; c < M; ++c) code_before[c] = tb::get(top_->o_code, c * TRIM_W, TRIM_W);
+    top_->i_clk = 1;
+    top_->eval();
+    ++cycle_;
+    top_->i_clk = 0;
+    top_->eval();
+    if (running && top_->i_rst_n) {
+      check_.expect(top_->o_set_valid == commit, "o_set_valid %d at cycle %ld, commit %d",
+                    top_->o_set_valid, cycle_, commit);
+      for (int c = 0; c < M; ++c) {
+        check_.expect(tb::get(top_->o_trim_code, c * TRIM_W, TRIM_W) == code_before[c],
+                      "o_trim_code[%d] is not o_code of the cycle before", c);
+      }
+    }
+  }
+
+  tb::Checker& check_;
+  std::mt19937 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vmth_guard_tb> top_;
+  Model model_;
+  Cover cover_;
+  long cycle_ = 0;
+  long blocks_ = 0;
+};
+
+// ---------------------------------------------------------------------------
+// Stimulus
+// ---------------------------------------------------------------------------
+
+int64_t signed_magnitude(Bench& bench, int lo_bits, int hi_bits) {
+  const int bits = bench.uniform(lo_bits, hi_bits);
+  const int64_t size = bench.uniform64(0, (int64_t{1} << bits) - 1);
+  return bench.chance(50) ? size : -size;
+}
+
+void random_proposals(Bench& bench, BlockEnd& b) {
+  for (int c = 1; c < M; ++c) {
+    const int draw = bench.uniform(0, 99);
+    if (draw < 55) {
+      b.step[c] = signed_magnitude(bench, 4, 14);
+    } else if (draw < 85) {
+      b.step[c] = signed_magnitude(bench, 14, 20);
+    } else if (draw < 95) {
+      b.step[c] = signed_magnitude(bench, 20, 23);
+    } else {
+      b.step[c] = bench.chance(50) ? -(int64_t{1} << 23) : (int64_t{1} << 23) - 1;
+    }
+    b.ofs[c] = bench.chance(75) ? signed_magnitude(bench, 0, 8) : bench.uniform64(-32768, 32767);
+    if (bench.chance(75)) {
+      b.gain[c] = signed_magnitude(bench, 4, 16);
+    } else {
+      b.gain[c] = bench.uniform64(-(int64_t{1} << 24), (int64_t{1} << 24) - 1);
+    }
+  }
+}
+
+void random_fact(Bench& bench, BlockEnd& b) {
+  for (int c = 0; c < M; ++c) {
+    b.fact[c].offset = bench.uniform64(-32768, 32767);
+    b.fact[c].gain = bench.uniform64(0, (int64_t{1} << 24) - 1);
+    b.fact[c].dt = bench.chance(10) ? (bench.chance(50) ? -(1 << 17) : (1 << 17) - 1)
+                                    : bench.uniform64(-(1 << 17), (1 << 17) - 1);
+    b.fact[c].code = bench.uniform(-64, 63);
+  }
+}
+
+BlockCfg random_loop_cfg(Bench& bench) {
+  BlockCfg cfg;
+  const int lim = bench.uniform(0, 99);
+  if (lim < 35) {
+    cfg.step_lim = 0;
+  } else if (lim < 70) {
+    cfg.step_lim = bench.uniform64(1, 1 << 12);
+  } else if (lim < 90) {
+    cfg.step_lim = bench.uniform64(1 << 12, 1 << 18);
+  } else {
+    cfg.step_lim = bench.uniform64(1 << 18, (1 << 24) - 1);
+  }
+  const int drift = bench.uniform(0, 99);
+  if (drift < 25) {
+    cfg.drift_lim = 0;
+  } else if (drift < 75) {
+    cfg.drift_lim = bench.uniform64(1 << 12, 1 << 19);
+  } else if (drift < 95) {
+    cfg.drift_lim = bench.uniform64(1 << 19, 1 << 23);
+  } else {
+    cfg.drift_lim = (1 << 24) - 1;
+  }
+  cfg.window = bench.chance(85) ? bench.uniform(0, 5) : bench.uniform(6, 255);
+  cfg.hold = bench.chance(85) ? bench.uniform(0, 4) : bench.uniform(5, 255);
+  return cfg;
+}
+
+// Mode and phase sequence of the sequencer, block by block
+class Sequence {
+ public:
+  explicit Sequence(Bench& bench) : bench_(bench) { loop_ = random_loop_cfg(bench); }
+
+  void restart() {
+    cur_ = BlockCfg{};
+    cur_.step_lim = loop_.step_lim;
+    cur_.drift_lim = loop_.drift_lim;
+    cur_.window = loop_.window;
+    cur_.hold = loop_.hold;
+    phase_blocks_ = 0;
+  }
+
+  // Next block end: the current block ends and a new one starts.
+  BlockEnd next() {
+    BlockEnd b;
+    b.prev = cur_;
+    if (bench_.chance(3)) loop_ = random_loop_cfg(bench_);
+
+    BlockCfg next = loop_;
+    next.mode = cur_.mode;
+    next.phase = cur_.phase;
+    if (bench_.chance(6)) {
+      const int draw = bench_.uniform(0, 99);
+      next.mode = draw < 35 ? MODE_ACQUIRE : draw < 75 ? MODE_TRACK : draw < 88 ? MODE_BYPASS : MODE_HOLD;
+      next.phase = next.mode == MODE_ACQUIRE ? PHASE_OFFSET : PHASE_NONE;
+      phase_blocks_ = 0;
+    } else if (next.mode == MODE_ACQUIRE && next.phase != PHASE_SKEW && ++phase_blocks_ > 3) {
+      next.phase = next.phase == PHASE_OFFSET ? PHASE_GAIN : PHASE_SKEW;
+      phase_blocks_ = 0;
+    }
+    next.est = next.mode == MODE_ACQUIRE || (next.mode == MODE_TRACK && bench_.chance(60));
+    b.track_entry = next.mode == MODE_TRACK && cur_.mode != MODE_TRACK;
+    b.load = bench_.chance(3);
+    cur_ = next;
+
+    if (b.prev.est) {
+      b.give_stat = true;
+      b.give_det = true;
+      b.give_step = !bench_.chance(5);
+      random_proposals(bench_, b);
+      for (int r = QUIET; r <= FRAMES; ++r) {
+        if (bench_.chance(5)) b.why |= bit(r);
+      }
+      if (bench_.chance(8)) b.hits = bench_.uniform(0, (1 << M) - 1);
+    }
+    random_fact(bench_, b);
+    return b;
+  }
+
+ private:
+  Bench& bench_;
+  BlockCfg loop_;
+  BlockCfg cur_;
+  int phase_blocks_ = 0;
+};
+
+// ---------------------------------------------------------------------------
+// Directed sequences
+// ---------------------------------------------------------------------------
+
+BlockCfg est_cfg(int mode, int phase) {
+  BlockCfg cfg;
+  cfg.mode = mode;
+  cfg.phase = phase;
+  cfg.est = true;
+  cfg.step_lim = 0;
+  cfg.drift_lim = 0;
+  cfg.window = 2;
+  cfg.hold = 3;
+  return cfg;
+}
+
+BlockEnd est_block(Bench& bench, const BlockCfg& prev) {
+  BlockEnd b;
+  b.prev = prev;
+  b.give_step = b.give_stat = b.give_det = true;
+  random_proposals(bench, b);
+  random_fact(bench, b);
+  return b;
+}
+
+void small_steps(Bench& bench, BlockEnd& b, int bits) {
+  for (int c = 1; c < M; ++c) b.step[c] = signed_magnitude(bench, bits - 2, bits);
+}
+
+// Every freeze reason alone, in an acquire skew block and in a track block
+void directed_freeze(Bench& bench, const TrimPolicy& trim) {
+  const int modes[2][2] = {{MODE_ACQUIRE, PHASE_SKEW}, {MODE_TRACK, PHASE_NONE}};
+  for (const auto& mp : modes) {
+    for (int r = QUIET; r <= FRAMES; ++r) {
+      BlockEnd b = est_block(bench, est_cfg(mp[0], mp[1]));
+      b.why = bit(r);
+      bench.block(b, trim);
+    }
+    BlockEnd b = est_block(bench, est_cfg(mp[0], mp[1]));
+    b.why = bit(DET_EVEN) | bit(OFS_IMPL);
+    bench.block(b, trim);
+    b = est_block(bench, est_cfg(mp[0], mp[1]));
+    bench.block(b, trim);
+  }
+
+  // Offset and gain phases, with a reason that leaves the offset loop running
+  for (int phase : {PHASE_OFFSET, PHASE_GAIN}) {
+    BlockEnd b = est_block(bench, est_cfg(MODE_ACQUIRE, phase));
+    b.why = bit(DET_EVEN);
+    bench.block(b, trim);
+    b = est_block(bench, est_cfg(MODE_ACQUIRE, phase));
+    b.why = bit(RSS_LOW) | bit(FRAMES);
+    bench.block(b, trim);
+  }
+
+  // Idle track block and a hold block commit nothing
+  BlockCfg idle = est_cfg(MODE_TRACK, PHASE_NONE);
+  idle.est = false;
+  BlockEnd b;
+  b.prev = idle;
+  bench.block(b, trim);
+  b.prev.mode = MODE_HOLD;
+  bench.block(b, trim);
+}
+
+// Step clamp, then a stale solver result
+void directed_clamp(Bench& bench, const TrimPolicy& trim) {
+  BlockCfg cfg = est_cfg(MODE_ACQUIRE, PHASE_SKEW);
+  cfg.step_lim = 1000;
+  BlockEnd b = est_block(bench, cfg);
+  for (int c = 1; c < M; ++c) b.step[c] = (c % 3 == 0) ? 5000 : (c % 3 == 1) ? -5000 : 999;
+  bench.block(b, trim);
+  b.step[1] = -1000;
+  b.step[M - 1] = 1001;
+  bench.block(b, trim);
+  b.give_step = false;
+  bench.block(b, trim);
+}
+
+// Track entry, a full unmarked window, a marked window, drift, rollback and hold
+void directed_drift(Bench& bench, const TrimPolicy& trim) {
+  BlockEnd entry = est_block(bench, est_cfg(MODE_ACQUIRE, PHASE_SKEW));
+  small_steps(bench, entry, 10);
+  entry.track_entry = true;
+  bench.block(entry, trim);
+
+  BlockCfg track = est_cfg(MODE_TRACK, PHASE_NONE);
+  track.window = 2;
+  track.hold = 3;
+  track.drift_lim = 40000;
+  track.step_lim = 3000;
+
+  // Unmarked window: the snapshot moves
+  for (int k = 0; k < 2; ++k) {
+    BlockEnd b = est_block(bench, track);
+    small_steps(bench, b, 10);
+    bench.block(b, trim);
+  }
+
+  // Marked window: z_ref moves, the snapshot stays
+  for (int k = 0; k < 2; ++k) {
+    BlockEnd b = est_block(bench, track);
+    small_steps(bench, b, 10);
+    if (k == 0) b.step[M - 1] = 20000;
+    bench.block(b, trim);
+  }
+
+  // Drift inside the next window
+  BlockEnd b = est_block(bench, track);
+  small_steps(bench, b, 10);
+  bench.block(b, trim);
+  track.step_lim = 0;
+  b = est_block(bench, track);
+  small_steps(bench, b, 10);
+  b.step[1] = 300000;
+  bench.block(b, trim);
+
+  // Hold: three frozen estimation blocks with an idle block between them
+  for (int k = 0; k < 4; ++k) {
+    BlockCfg cfg = track;
+    cfg.est = (k != 1);
+    BlockEnd h = cfg.est ? est_block(bench, cfg) : BlockEnd{};
+    h.prev = cfg;
+    bench.block(h, trim);
+  }
+
+  // Window restarted after the hold
+  for (int k = 0; k < 3; ++k) {
+    BlockEnd w = est_block(bench, track);
+    small_steps(bench, w, 12);
+    bench.block(w, trim);
+  }
+}
+
+// Factory loads in several states, and a load that meets a track entry
+void directed_load(Bench& bench, const TrimPolicy& trim) {
+  BlockEnd b = est_block(bench, est_cfg(MODE_ACQUIRE, PHASE_GAIN));
+  b.load = true;
+  bench.block(b, trim);
+
+  BlockCfg track = est_cfg(MODE_TRACK, PHASE_NONE);
+  track.drift_lim = 1000;
+  track.hold = 5;
+  b = est_block(bench, track);
+  b.step[1] = 500000;
+  bench.block(b, trim);  // drift, hold starts
+  b = est_block(bench, track);
+  b.load = true;
+  bench.block(b, trim);  // load clears the hold
+  b = est_block(bench, track);
+  small_steps(bench, b, 8);
+  bench.block(b, trim);
+
+  b = est_block(bench, est_cfg(MODE_ACQUIRE, PHASE_SKEW));
+  b.load = true;
+  b.track_entry = true;
+  bench.block(b, trim);
+
+  BlockEnd idle;
+  idle.prev.mode = MODE_BYPASS;
+  idle.load = true;
+  random_fact(bench, idle);
+  bench.block(idle, trim);
+}
+
+// Trim moves, jumps to the end stops and state saturation
+void directed_moves(Bench& bench, const TrimPolicy& trim) {
+  BlockCfg cfg = est_cfg(MODE_ACQUIRE, PHASE_SKEW);
+  for (int k = 0; k < 4; ++k) {
+    BlockEnd b = est_block(bench, cfg);
+    for (int c = 1; c < M; ++c) b.step[c] = (c % 2 ? 1 : -1) * ((int64_t{1} << 23) - 1);
+    Moves mv;
+    for (int c = 1; c < M; ++c) {
+      const int64_t code = bench.model().current()[c].code;
+      const int64_t want = (c % 2 ? 1 : -1) * 30 * (k + 1);
+      mv.move[c] = clamp(code + want, -64, 63) - code;
+      if (mv.move[c] != want) mv.end_stop |= bit(c);
+    }
+    bench.block(b, trim, Cut::NONE, &mv);
+  }
+  BlockEnd b = est_block(bench, cfg);
+  small_steps(bench, b, 8);
+  bench.block(b, trim);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  tb::Checker check;
+  Bench bench(check, 0x6a4d0000u + M);
+  TrimPolicy trim;
+
+  directed_freeze(bench, trim);
+  directed_clamp(bench, trim);
+  directed_drift(bench, trim);
+  directed_load(bench, trim);
+  directed_moves(bench, trim);
+
+  // Random block ends, with resets cut into some of them
+  Sequence seq(bench);
+  seq.restart();
+  const int RANDOM_BLOCKS = 4000;
+  for (int n = 0; n < RANDOM_BLOCKS; ++n) {
+    BlockEnd b = seq.next();
+    Cut cut = Cut::NONE;
+    if (bench.chance(1)) {
+      const int draw = bench.uniform(0, 2);
+      cut = draw == 0 ? Cut::BEFORE_DECIDE : draw == 1 ? Cut::AFTER_DECIDE : Cut::AFTER_MOVE;
+    }
+    bench.block(b, trim, cut);
+    if (cut != Cut::NONE) seq.restart();
+  }
+
+  // Coverage goals
+  const Cover& cv = bench.cover();
+  const char* names[7] = {"quiet", "det_odd", "det_even", "ofs_implausible", "rss_low", "frames", "hold"};
+  for (int r = 0; r < 7; ++r) {
+    check.expect(cv.reason[r] >= 3, "cover: reason %s seen %ld times", names[r], cv.reason[r]);
+  }
+  struct Goal {
+    const char* name;
+    long seen;
+    long need;
+  } goals[] = {
+      {"det_even with plausible offsets", cv.det_even_plausible, 3},
+      {"det_even with an implausible offset", cv.det_even_implausible, 3},
+      {"clamp", cv.clamp, 20},
+      {"rollback", cv.rollback, 10},
+      {"rollback that changes the set", cv.rollback_changed, 5},
+      {"hold reaching zero", cv.hold_done, 5},
+      {"window with snapshot", cv.window_snapshot, 10},
+      {"marked window", cv.window_marked, 5},
+      {"factory load", cv.load, 10},
+      {"track entry", cv.track_entry, 10},
+      {"trim move", cv.moves, 50},
+      {"trim move into saturation", cv.move_sat, 2},
+      {"saturated state", cv.sat, 5},
+      {"offset saturation", cv.ofs_sat, 5},
+      {"gain clamp", cv.gain_clamp, 5},
+      {"stale solver result", cv.stale_step, 3},
+      {"reset in a block", cv.resets, 5},
+  };
+  for (const Goal& g : goals) {
+    check.expect(g.seen >= g.need, "cover: %s seen %ld times, need %ld", g.name, g.seen, g.need);
+  }
+
+  std::printf("cover: commits %ld rollbacks %ld holds %ld windows %ld/%ld loads %ld entries %ld moves %ld resets %ld\n",
+              cv.commits, cv.rollback, cv.hold_done, cv.window_snapshot, cv.window_marked, cv.load,
+              cv.track_entry, cv.moves, cv.resets);
+  std::printf("%s: %ld blocks, %ld checks, %ld failures\n", check.failures ? "FAIL" : "PASS",
+              bench.blocks(), check.checks, check.failures);
+  return check.failures ? 1 : 0;
+}

@@ -1,0 +1,752 @@
+// Commit decision of the calibration loops: freeze, step limit, drift, snapshot and hold.
+module mth_guard
+  import mth_pkg::*;
+#(
+    parameter int unsigned M = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // BLOCK EVENTS
+    input logic i_decide,
+    input logic i_commit,
+    // Only the load and track-entry bits of the current block, and the mode,
+    // phase and loop fields of the ended block, are read here.
+    // verilator lint_off UNUSEDSIGNAL
+    input mth_cfg_t i_blk_cfg,
+    input mth_cfg_t i_prev_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // PROPOSALS
+    input logic                          i_step_valid,
+    input logic [M-1:0][ DT_STATE_W-1:0] i_step,
+    input logic                          i_stat_valid,
+    input logic [M-1:0][      OFS_W-1:0] i_ofs_step,
+    input logic [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
+    input logic                          i_det_valid,
+    input mth_freeze_t                   i_freeze,
+    input logic [M-1:0]                  i_hits,
+
+    // TRIM MOVES
+    input logic                     i_move_valid,
+    input logic [M-1:0][MOVE_W-1:0] i_move,
+    input logic [M-1:0]             i_end_stop,
+    input logic [M-1:0]             i_reverse,
+
+    // FACTORY SET
+    input logic [M-1:0][ OFS_W-1:0] i_fact_offset,
+    input logic [M-1:0][GAIN_W-1:0] i_fact_gain,
+    input logic [M-1:0][  DT_W-1:0] i_fact_dt,
+    input logic [M-1:0][TRIM_W-1:0] i_fact_code,
+
+    // PROPOSALS TO TRIM
+    output logic                         o_prop_valid,
+    output logic [M-1:0][DT_STATE_W-1:0] o_prop_state,
+    output logic                         o_skew_adapt,
+    output logic                         o_rollback,
+
+    // CURRENT SET
+    output logic                         o_set_valid,
+    output logic [M-1:0][     OFS_W-1:0] o_offset,
+    output logic [M-1:0][    GAIN_W-1:0] o_gain,
+    output logic [M-1:0][      DT_W-1:0] o_dt,
+    output logic [M-1:0][DT_STATE_W-1:0] o_dt_state,
+    output logic [M-1:0][    TRIM_W-1:0] o_code,
+    output logic [M-1:0][    TRIM_W-1:0] o_trim_code,
+
+    // OUTCOME
+    output mth_report_t       o_report,
+    output mth_guard_status_t o_status
+);
+
+  localparam int unsigned GROUPS = (M + 3) / 4;  // max trees reduce by four per stage
+  localparam int unsigned PROP_LAT = 4;  // i_decide to o_prop_valid
+  localparam int unsigned CODE_SHIFT = $clog2(TRIM_STATE_LSB);
+  localparam int unsigned ZC_W = STATIC_W + 1;  // z_ref plus the code in loop-state LSBs
+  localparam int unsigned DIFF_W = STATIC_W + 2;
+  localparam int unsigned HI_W = DT_STATE_W - CODE_SHIFT;  // state bits a trim move touches
+  localparam int unsigned WIN_W = BLOCKS_W + 1;
+  localparam logic [OFS_W-1:0] STEP16_MAX = '1;
+
+  // SATURATING ARITHMETIC
+  function automatic logic [DT_STATE_W-1:0] add_state(input logic [DT_STATE_W-1:0] state,
+                                                      input logic [DT_STATE_W-1:0] step);
+    logic [DT_STATE_W:0] sum;
+    sum = {state[DT_STATE_W-1], state} + {step[DT_STATE_W-1], step};
+    if (sum[DT_STATE_W] != sum[DT_STATE_W-1]) begin
+      add_state = {sum[DT_STATE_W], {(DT_STATE_W - 1) {~sum[DT_STATE_W]}}};
+    end else begin
+      add_state = sum[DT_STATE_W-1:0];
+    end
+  endfunction
+
+  // A move changes the state by whole trim steps, so only the upper bits add.
+  function automatic logic [DT_STATE_W-1:0] shift_state(input logic [DT_STATE_W-1:0] state,
+                                                        input logic [MOVE_W-1:0] move);
+    logic [HI_W:0] upper;
+    upper = (HI_W + 1)'($signed(state[DT_STATE_W-1:CODE_SHIFT])) + (HI_W + 1)'($signed(move));
+    if (upper[HI_W] != upper[HI_W-1]) begin
+      shift_state = {upper[HI_W], {(DT_STATE_W - 1) {~upper[HI_W]}}};
+    end else begin
+      shift_state = {upper[HI_W-1:0], state[CODE_SHIFT-1:0]};
+    end
+  endfunction
+
+  function automatic logic [OFS_W-1:0] add_offset(input logic [OFS_W-1:0] offset,
+                                                  input logic [OFS_W-1:0] step);
+    logic [OFS_W:0] sum;
+    sum = {offset[OFS_W-1], offset} + {step[OFS_W-1], step};
+    if (sum[OFS_W] != sum[OFS_W-1]) begin
+      add_offset = {sum[OFS_W], {(OFS_W - 1) {~sum[OFS_W]}}};
+    end else begin
+      add_offset = sum[OFS_W-1:0];
+    end
+  endfunction
+
+  function automatic logic [GAIN_W-1:0] add_gain(input logic [GAIN_W-1:0] gain,
+                                                 input logic [GAIN_STEP_W-1:0] step);
+    logic [GAIN_W+1:0] sum;
+    sum = {2'b00, gain} + {step[GAIN_STEP_W-1], step};
+    if (sum[GAIN_W+1]) begin
+      add_gain = '0;
+    end else if (sum[GAIN_W]) begin
+      add_gain = '1;
+    end else begin
+      add_gain = sum[GAIN_W-1:0];
+    end
+  endfunction
+
+  // Both limit tests are sign checks of one add each, so the negated limit
+  // is never formed.
+  function automatic logic limit_high(input logic [DIFF_W-1:0] value,
+                                      input logic [DT_STATE_W-1:0] limit);
+    logic [DIFF_W:0] margin;
+    margin = {1'b0, (DIFF_W)'(limit)} - {value[DIFF_W-1], value};
+    limit_high = margin[DIFF_W];
+  endfunction
+
+  function automatic logic limit_low(input logic [DIFF_W-1:0] value,
+                                     input logic [DT_STATE_W-1:0] limit);
+    logic [DIFF_W:0] margin;
+    margin = {value[DIFF_W-1], value} + {1'b0, (DIFF_W)'(limit)};
+    limit_low = margin[DIFF_W];
+  endfunction
+
+  function automatic logic [DT_STATE_W-1:0] magnitude_state(input logic [DT_STATE_W-1:0] value);
+    magnitude_state = value[DT_STATE_W-1] ? DT_STATE_W'(-value) : value;
+  endfunction
+
+  function automatic logic [OFS_W-1:0] magnitude_offset(input logic [OFS_W-1:0] value);
+    magnitude_offset = value[OFS_W-1] ? OFS_W'(-value) : value;
+  endfunction
+
+  // Gain steps are reported in 16 bits, saturated.
+  function automatic logic [OFS_W-1:0] magnitude_gain(input logic [GAIN_STEP_W-1:0] value);
+    logic [GAIN_STEP_W-1:0] size;
+    size = value[GAIN_STEP_W-1] ? GAIN_STEP_W'(-value) : value;
+    magnitude_gain = (size[GAIN_STEP_W-1:OFS_W] != '0) ? STEP16_MAX : size[OFS_W-1:0];
+  endfunction
+
+  // MAX TREES
+  function automatic logic [OFS_W-1:0] max4_short(input logic [3:0][OFS_W-1:0] value);
+    logic [OFS_W-1:0] low;
+    logic [OFS_W-1:0] high;
+    low = (value[0] > value[1]) ? value[0] : value[1];
+    high = (value[2] > value[3]) ? value[2] : value[3];
+    max4_short = (low > high) ? low : high;
+  endfunction
+
+  function automatic logic [DT_STATE_W-1:0] max4_state(input logic [3:0][DT_STATE_W-1:0] value);
+    logic [DT_STATE_W-1:0] low;
+    logic [DT_STATE_W-1:0] high;
+    low = (value[0] > value[1]) ? value[0] : value[1];
+    high = (value[2] > value[3]) ? value[2] : value[3];
+    max4_state = (low > high) ? low : high;
+  endfunction
+
+  // BANK VIEW
+  logic [M-1:0][OFS_W-1:0] live_offset;
+  logic [M-1:0][GAIN_W-1:0] live_gain;
+  logic [M-1:0][DT_STATE_W-1:0] live_state;
+  logic [M-1:0][TRIM_W-1:0] live_code;
+  logic [M-1:0][STATIC_W-1:0] z_ref;
+  logic [M-1:0] bank_sat;
+
+  // RESULT ARRIVALS
+  logic step_fresh_r;
+  logic stat_fresh_r;
+  logic det_fresh_r;
+  logic decided_r;
+
+  // DECISION
+  mth_adapt_t allowed;
+  mth_adapt_t frozen;
+  mth_adapt_t run;
+  mth_freeze_t reasons;
+  logic stop_all;
+  logic [M-1:0][DT_STATE_W-1:0] step_clamped;
+  logic [M-1:0] clamp;
+  logic [M-1:0][ZC_W-1:0] zc;
+  logic [GROUPS-1:0][OFS_W-1:0] ofs_part;
+  logic [GROUPS-1:0][OFS_W-1:0] gain_part;
+
+  mth_adapt_t allowed_r;
+  mth_adapt_t frozen_r;
+  mth_adapt_t run_r;
+  mth_freeze_t reasons_r;
+  logic track_r;
+  logic [M-1:0] clamp_r;
+  logic [M-1:0] hits_r;
+  logic [M-1:0][DT_STATE_W-1:0] step_r;
+  logic [M-1:0][ZC_W-1:0] zc_r;
+  logic [GROUPS-1:0][OFS_W-1:0] ofs_part_r;
+  logic [GROUPS-1:0][OFS_W-1:0] gain_part_r;
+
+  // PROPOSAL PIPELINE
+  logic [PROP_LAT-2:0] stage_r;
+  logic [M-1:0][DT_STATE_W-1:0] state_p_r;
+  logic [M-1:0][DT_STATE_W-1:0] skew_size_r;
+  logic [M-1:0][DIFF_W-1:0] diff_r;
+  logic [GROUPS-1:0][DT_STATE_W-1:0] skew_part_r;
+  logic [OFS_W-1:0] ofs_max_r;
+  logic [OFS_W-1:0] gain_max_r;
+  logic [DT_STATE_W-1:0] skew_max_r;
+  logic drift;
+  logic drift_r;
+  logic prop_valid_r;
+
+  // MOVES
+  logic [M-1:0][MOVE_W-1:0] move;
+  logic [M-1:0][DT_STATE_W-1:0] upd_state_r;
+  logic [M-1:0][TRIM_W-1:0] upd_code_r;
+  logic [M-1:0] moved_r;
+  logic [M-1:0] end_stop_r;
+  logic [M-1:0] reverse_r;
+  logic move_ready_r;
+
+  // COMMIT
+  mth_adapt_t apply;
+  logic load;
+  logic [M-1:0][OFS_W-1:0] upd_offset;
+  logic [M-1:0][GAIN_W-1:0] upd_gain;
+  logic snap_take;
+  logic ref_take;
+  logic [BLOCKS_W-1:0] hold_r;
+  logic [BLOCKS_W-1:0] hold_nxt;
+  logic [BLOCKS_W-1:0] window_count_r;
+  logic [BLOCKS_W-1:0] window_count_nxt;
+  logic window_mark_r;
+  logic window_mark_nxt;
+  logic [WIN_W-1:0] window_limit;
+  logic [WIN_W-1:0] window_count_inc;
+  logic window_mark_inc;
+
+  assign load = i_blk_cfg.load;
+
+  // RESULT ARRIVALS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_fresh_r <= 1'b0;
+      stat_fresh_r <= 1'b0;
+      det_fresh_r <= 1'b0;
+      decided_r <= 1'b0;
+    end else begin
+      if (i_commit) begin
+        step_fresh_r <= 1'b0;
+        stat_fresh_r <= 1'b0;
+        det_fresh_r <= 1'b0;
+        decided_r <= 1'b0;
+      end
+      if (i_step_valid) begin
+        step_fresh_r <= 1'b1;
+      end
+      if (i_stat_valid) begin
+        stat_fresh_r <= 1'b1;
+      end
+      if (i_det_valid) begin
+        det_fresh_r <= 1'b1;
+      end
+      if (i_decide) begin
+        decided_r <= 1'b1;
+      end
+    end
+  end
+
+  // LOOPS BY MODE AND PHASE
+  always_comb begin
+    allowed = '0;
+    if (i_prev_cfg.est) begin
+      unique case (i_prev_cfg.mode)
+        MODE_ACQUIRE: begin
+          unique case (i_prev_cfg.phase)
+            PHASE_OFFSET: allowed = '{offset: 1'b1, gain: 1'b0, skew: 1'b0};
+            PHASE_GAIN: allowed = '{offset: 1'b1, gain: 1'b1, skew: 1'b0};
+            PHASE_SKEW: allowed = '{offset: 1'b1, gain: 1'b1, skew: 1'b1};
+            default: allowed = '0;
+          endcase
+        end
+        MODE_TRACK: allowed = '{offset: 1'b1, gain: 1'b1, skew: 1'b1};
+        default: allowed = '0;
+      endcase
+    end
+  end
+
+  // FREEZE
+  // The hold reason comes from the own counter and replaces the detector's bit.
+  always_comb begin
+    reasons = i_freeze;
+    reasons.hold = (hold_r != '0);
+    if (!i_prev_cfg.est) begin
+      reasons = '0;
+    end
+  end
+
+  assign stop_all = reasons.quiet || reasons.det_odd || reasons.hold;
+  assign frozen.offset = stop_all || (reasons.det_even && reasons.ofs_implausible);
+  assign frozen.gain = stop_all || reasons.det_even;
+  assign frozen.skew = stop_all || reasons.det_even || reasons.rss_low || reasons.frames;
+
+  assign run.offset = allowed.offset && !frozen.offset && !load;
+  assign run.gain = allowed.gain && !frozen.gain && !load;
+  assign run.skew = allowed.skew && step_fresh_r && !frozen.skew && !load;
+
+  // STEP LIMIT
+  always_comb begin
+    for (int c = 0; c < M; c++) begin
+      logic [DT_STATE_W-1:0] limit;
+      logic high;
+      logic low;
+      limit = i_prev_cfg.loop.step_lim;
+      high = limit_high(DIFF_W'($signed(i_step[c])), limit);
+      low = limit_low(DIFF_W'($signed(i_step[c])), limit);
+      step_clamped[c] = i_step[c];
+      clamp[c] = 1'b0;
+      if (c == 0 || !run.skew) begin
+        step_clamped[c] = '0;
+      end else if (limit != '0 && high) begin
+        step_clamped[c] = limit;
+        clamp[c] = 1'b1;
+      end else if (limit != '0 && low) begin
+        step_clamped[c] = DT_STATE_W'(-limit);
+        clamp[c] = 1'b1;
+      end
+    end
+  end
+
+  // DRIFT REFERENCE IN STATE TERMS
+  always_comb begin
+    for (int c = 0; c < M; c++) begin
+      zc[c] = ZC_W'($signed(z_ref[c])) + (ZC_W'($signed(live_code[c])) << CODE_SHIFT);
+    end
+  end
+
+  // OFFSET AND GAIN STEP SIZES
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      logic [3:0][OFS_W-1:0] ofs_size;
+      logic [3:0][OFS_W-1:0] gain_size;
+      for (int k = 0; k < 4; k++) begin
+        ofs_size[k] = '0;
+        gain_size[k] = '0;
+        if (4 * g + k < M && 4 * g + k != 0) begin
+          if (run.offset) begin
+            ofs_size[k] = magnitude_offset(i_ofs_step[4*g+k]);
+          end
+          if (run.gain) begin
+            gain_size[k] = magnitude_gain(i_gain_step[4*g+k]);
+          end
+        end
+      end
+      ofs_part[g] = max4_short(ofs_size);
+      gain_part[g] = max4_short(gain_size);
+    end
+  end
+
+  // DECISION REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      allowed_r <= '0;
+      frozen_r <= '0;
+      run_r <= '0;
+      reasons_r <= '0;
+      track_r <= 1'b0;
+      clamp_r <= '0;
+      hits_r <= '0;
+    end else if (i_decide) begin
+      allowed_r <= allowed;
+      frozen_r <= frozen;
+      run_r <= run;
+      reasons_r <= reasons;
+      track_r <= (i_prev_cfg.mode == MODE_TRACK);
+      clamp_r <= clamp;
+      hits_r <= i_prev_cfg.est ? i_hits : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_decide) begin
+      step_r <= step_clamped;
+      zc_r <= zc;
+      ofs_part_r <= ofs_part;
+      gain_part_r <= gain_part;
+    end
+  end
+
+  // PROPOSAL PIPELINE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_r <= '0;
+      drift_r <= 1'b0;
+      prop_valid_r <= 1'b0;
+    end else begin
+      stage_r <= {stage_r[PROP_LAT-3:0], i_decide};
+      if (stage_r[PROP_LAT-2]) begin
+        drift_r <= drift;
+        prop_valid_r <= 1'b1;
+      end else if (i_commit) begin
+        drift_r <= 1'b0;
+        prop_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Proposed state and the step sizes
+  always_ff @(posedge i_clk) begin
+    if (stage_r[0]) begin
+      for (int c = 0; c < M; c++) begin
+        state_p_r[c] <= add_state(live_state[c], step_r[c]);
+        skew_size_r[c] <= magnitude_state(step_r[c]);
+      end
+      ofs_max_r <= max4_short((4 * OFS_W)'(ofs_part_r));
+      gain_max_r <= max4_short((4 * OFS_W)'(gain_part_r));
+    end
+  end
+
+  // Distance from the reference
+  always_ff @(posedge i_clk) begin
+    if (stage_r[1]) begin
+      for (int c = 0; c < M; c++) begin
+        diff_r[c] <= DIFF_W'($signed(state_p_r[c])) - DIFF_W'($signed(zc_r[c]));
+      end
+      for (int g = 0; g < GROUPS; g++) begin
+        logic [3:0][DT_STATE_W-1:0] skew_size;
+        for (int k = 0; k < 4; k++) begin
+          skew_size[k] = (4 * g + k < M) ? skew_size_r[(4*g+k)%M] : '0;
+        end
+        skew_part_r[g] <= max4_state(skew_size);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[2]) begin
+      skew_max_r <= max4_state((4 * DT_STATE_W)'(skew_part_r));
+    end
+  end
+
+  // DRIFT CHECK
+  always_comb begin
+    logic [DT_STATE_W-1:0] limit;
+    logic over;
+    limit = i_prev_cfg.loop.drift_lim;
+    over = 1'b0;
+    for (int c = 0; c < M; c++) begin
+      over = over || limit_high(diff_r[c], limit) || limit_low(diff_r[c], limit);
+    end
+    drift = track_r && run_r.skew && (limit != '0) && over;
+  end
+
+  // MOVES
+  // Moves are taken only when the skew loop adapts, and channel 1 never moves.
+  always_comb begin
+    for (int c = 0; c < M; c++) begin
+      move[c] = (o_skew_adapt && c != 0) ? i_move[c] : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_r <= '0;
+      end_stop_r <= '0;
+      reverse_r <= '0;
+      move_ready_r <= 1'b0;
+    end else if (i_move_valid) begin
+      for (int c = 0; c < M; c++) begin
+        moved_r[c] <= (move[c] != '0);
+      end
+      end_stop_r <= o_skew_adapt ? i_end_stop : '0;
+      reverse_r <= o_skew_adapt ? i_reverse : '0;
+      move_ready_r <= 1'b1;
+    end else if (i_commit) begin
+      move_ready_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_move_valid) begin
+      for (int c = 0; c < M; c++) begin
+        upd_state_r[c] <= shift_state(state_p_r[c], move[c]);
+        upd_code_r[c] <= live_code[c] + TRIM_W'(move[c]);
+      end
+    end
+  end
+
+  // COMMIT
+  assign apply.offset = run_r.offset && !drift_r;
+  assign apply.gain = run_r.gain && !drift_r;
+  assign apply.skew = run_r.skew && !drift_r;
+
+  // The offset and gain proposals hold until the next block's statistics,
+  // which come after this commit.
+  always_comb begin
+    for (int c = 0; c < M; c++) begin
+      upd_offset[c] = live_offset[c];
+      upd_gain[c] = live_gain[c];
+      if (c != 0) begin
+        upd_offset[c] = add_offset(live_offset[c], i_ofs_step[c]);
+        upd_gain[c] = add_gain(live_gain[c], i_gain_step[c]);
+      end
+    end
+  end
+
+  // WINDOW AND HOLD
+  assign window_limit = (i_prev_cfg.loop.window == '0) ? WIN_W'(1) : WIN_W'(i_prev_cfg.loop.window);
+  assign window_count_inc = WIN_W'(window_count_r) + WIN_W'(1);
+  assign window_mark_inc = window_mark_r || (clamp_r != '0);
+
+  always_comb begin
+    hold_nxt = hold_r;
+    window_count_nxt = window_count_r;
+    window_mark_nxt = window_mark_r;
+    snap_take = 1'b0;
+    ref_take = 1'b0;
+    if (i_commit) begin
+      if (drift_r) begin
+        hold_nxt = i_prev_cfg.loop.hold;
+        window_count_nxt = '0;
+        window_mark_nxt = 1'b0;
+      end else if (track_r && run_r.skew) begin
+        if (window_count_inc >= window_limit) begin
+          snap_take = !window_mark_inc;
+          ref_take = 1'b1;
+          window_count_nxt = '0;
+          window_mark_nxt = 1'b0;
+        end else begin
+          window_count_nxt = window_count_inc[BLOCKS_W-1:0];
+          window_mark_nxt = window_mark_inc;
+        end
+      end
+
+      // Hold blocks freeze every loop, so they never meet a drift event.
+      if (i_prev_cfg.est && hold_r != '0) begin
+        hold_nxt = hold_r - BLOCKS_W'(1);
+        if (hold_r == BLOCKS_W'(1)) begin
+          ref_take = 1'b1;
+          window_count_nxt = '0;
+          window_mark_nxt = 1'b0;
+        end
+      end
+
+      if (i_blk_cfg.track_entry || load) begin
+        snap_take = i_blk_cfg.track_entry;
+        ref_take = 1'b1;
+        hold_nxt = '0;
+        window_count_nxt = '0;
+        window_mark_nxt = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+      window_count_r <= '0;
+      window_mark_r <= 1'b0;
+    end else begin
+      hold_r <= hold_nxt;
+      window_count_r <= window_count_nxt;
+      window_mark_r <= window_mark_nxt;
+    end
+  end
+
+  // STATE BANK
+  mth_guard_bank #(
+      .M(M)
+  ) u_bank (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_commit(i_commit),
+      .i_load(load),
+      .i_rollback(drift_r),
+      .i_update(apply),
+      .i_snap_take(snap_take),
+      .i_ref_take(ref_take),
+      .i_upd_offset(upd_offset),
+      .i_upd_gain(upd_gain),
+      .i_upd_state(upd_state_r),
+      .i_upd_code(upd_code_r),
+      .i_fact_offset(i_fact_offset),
+      .i_fact_gain(i_fact_gain),
+      .i_fact_dt(i_fact_dt),
+      .i_fact_code(i_fact_code),
+      .o_set_valid(o_set_valid),
+      .o_offset(live_offset),
+      .o_gain(live_gain),
+      .o_dt(o_dt),
+      .o_dt_state(live_state),
+      .o_code(live_code),
+      .o_trim_code(o_trim_code),
+      .o_z_ref(z_ref),
+      .o_sat(bank_sat)
+  );
+
+  // OUTPUTS
+  assign o_prop_valid = prop_valid_r;
+  assign o_prop_state = state_p_r;
+  assign o_skew_adapt = prop_valid_r && apply.skew;
+  assign o_rollback = prop_valid_r && drift_r;
+
+  assign o_offset = live_offset;
+  assign o_gain = live_gain;
+  assign o_dt_state = live_state;
+  assign o_code = live_code;
+
+  always_comb begin
+    o_report = '0;
+    o_report.valid = i_commit;
+    o_report.est = i_prev_cfg.est;
+    o_report.mode = i_prev_cfg.mode;
+    o_report.phase = i_prev_cfg.phase;
+    o_report.allowed = allowed_r;
+    o_report.adapted = apply;
+    o_report.freeze = reasons_r;
+    o_report.frozen = (allowed_r & frozen_r) != '0;
+    o_report.load = load;
+    o_report.rollback = drift_r;
+    o_report.clamp = (clamp_r != '0);
+    o_report.max_ofs_step = apply.offset ? ofs_max_r : '0;
+    o_report.max_gain_step = apply.gain ? gain_max_r : '0;
+    o_report.max_skew_step = apply.skew ? skew_max_r : '0;
+  end
+
+  always_comb begin
+    o_status = '0;
+    o_status.clamp = MAX_M'(clamp_r);
+    o_status.sat = MAX_M'(bank_sat);
+    o_status.end_stop = MAX_M'(end_stop_r);
+    o_status.reverse = MAX_M'(reverse_r);
+    o_status.moved = MAX_M'(moved_r);
+    o_status.hits = MAX_M'(hits_r);
+    o_status.hold = (hold_r != '0);
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (M < 2 || M > MAX_M || GROUPS > 4) begin : g_size_check
+    $error("mth_guard: M must lie between 2 and MAX_M");
+  end
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  // Block-end order
+  a_results_at_decide :
+  assert property (i_decide && i_prev_cfg.est |-> stat_fresh_r && det_fresh_r);
+
+  a_no_result_after_decide :
+  assert property (i_step_valid || i_stat_valid || i_det_valid |-> !decided_r && !i_decide);
+
+  a_one_decide :
+  assert property (i_decide |-> !decided_r && !i_commit);
+
+  a_prop_latency :
+  assert property (o_prop_valid && !$past(o_prop_valid) |-> $past(i_decide, PROP_LAT));
+
+  a_commit_after_proposals :
+  assert property (i_commit |-> prop_valid_r);
+
+  a_proposals_held :
+  assert property (o_prop_valid && !i_commit |=> o_prop_valid && $stable(
+      o_prop_state
+  ) && $stable(
+      o_skew_adapt
+  ) && $stable(
+      o_rollback
+  ));
+
+  // Trim handshake
+  a_move_before_commit :
+  assert property (i_commit |-> move_ready_r);
+
+  a_move_after_proposals :
+  assert property (i_move_valid |-> prop_valid_r && !move_ready_r && !i_commit);
+
+  a_move_idle :
+  assert property (i_move_valid && !o_skew_adapt |-> i_move == '0 && i_end_stop == '0 && i_reverse == '0);
+
+  localparam logic signed [MOVE_W:0] CODE_LOW = (MOVE_W + 1)'(TRIM_CODE_MIN);
+  localparam logic signed [MOVE_W:0] CODE_HIGH = (MOVE_W + 1)'(TRIM_CODE_MAX);
+
+  function automatic logic codes_in_range(input logic [M-1:0][TRIM_W-1:0] code,
+                                          input logic [M-1:0][MOVE_W-1:0] step);
+    logic signed [MOVE_W:0] target;
+    codes_in_range = 1'b1;
+    for (int c = 0; c < M; c++) begin
+      target = (MOVE_W + 1)'($signed(code[c])) + (MOVE_W + 1)'($signed(step[c]));
+      if (target < CODE_LOW || target > CODE_HIGH) begin
+        codes_in_range = 1'b0;
+      end
+    end
+  endfunction
+
+  a_move_code_range :
+  assert property (i_move_valid |-> codes_in_range(live_code, move));
+
+  // Channel 1 is the reference
+  a_reference_proposals :
+  assert property (i_step_valid |-> i_step[0] == '0);
+
+  a_reference_stat :
+  assert property (i_stat_valid |-> i_ofs_step[0] == '0 && i_gain_step[0] == '0);
+
+  a_reference_move :
+  assert property (i_move_valid |-> i_move[0] == '0);
+
+  // Frozen and idle loops keep their state bit for bit
+  a_offset_kept :
+  assert property (i_commit && !load && !drift_r && !apply.offset |=> $stable(o_offset));
+
+  a_gain_kept :
+  assert property (i_commit && !load && !drift_r && !apply.gain |=> $stable(o_gain));
+
+  a_skew_kept :
+  assert property (i_commit && !load && !drift_r && !apply.skew |=> $stable(
+      o_dt_state
+  ) && $stable(
+      o_code
+  ));
+
+  a_frozen_kept :
+  assert property (i_commit && !load && frozen_r.skew && allowed_r.skew |=> $stable(
+      o_dt_state
+  ) && $stable(
+      o_code
+  ));
+
+  // Guard state moves in the commit cycle only
+  a_counters_stable :
+  assert property (!i_commit |=> $stable(
+      hold_r
+  ) && $stable(
+      window_count_r
+  ) && $stable(
+      window_mark_r
+  ));
+
+  a_rollback_sets_hold :
+  assert property (i_commit && drift_r && !load |=> hold_r == $past(i_prev_cfg.loop.hold));
+`endif
+
+endmodule

@@ -1,0 +1,503 @@
+// Trim code moves of channels 2 to M, decided between the proposals and the commit.
+module mth_trim
+  import mth_pkg::*;
+#(
+    parameter int unsigned M = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // BLOCK EVENTS
+    input logic i_commit,
+    input logic i_prop_valid,
+
+    // PROPOSALS
+    input logic     [M-1:0][DT_STATE_W-1:0] i_prop_state,
+    input logic     [M-1:0][    TRIM_W-1:0] i_code,
+    input logic                             i_skew_adapt,
+    input logic                             i_rollback,
+    input logic                             i_load,
+    input mth_cfg_t                         i_prev_cfg,
+
+    // APPLIED MOVES
+    output logic                     o_move_valid,
+    output logic [M-1:0][MOVE_W-1:0] o_move,
+    output logic [M-1:0]             o_end_stop,
+    output logic [M-1:0]             o_reverse
+);
+
+  // WIDTHS
+  localparam int unsigned JUMP_SHIFT = $clog2(TRIM_DT_LSB);
+  localparam int unsigned JUMP_W = DT_W - JUMP_SHIFT + 1;  // -trunc(dt / 1024) reaches +128
+  localparam int unsigned SUM_W = JUMP_W + 1;
+  localparam int unsigned THR_CMP_W = DT_W + 1;
+  localparam int unsigned LATENCY = 4;  // i_prop_valid edge to o_move_valid
+
+  localparam logic [BLOCKS_W-1:0] BLOCKS_MAX = '1;
+  localparam logic signed [SUM_W-1:0] SUM_CODE_MAX = SUM_W'(TRIM_CODE_MAX);
+  localparam logic signed [SUM_W-1:0] SUM_CODE_MIN = SUM_W'(TRIM_CODE_MIN);
+  localparam logic [TRIM_W-1:0] CODE_MAX = TRIM_W'(TRIM_CODE_MAX);
+  localparam logic [TRIM_W-1:0] CODE_MIN = TRIM_W'(TRIM_CODE_MIN);
+  localparam logic [JUMP_W-1:0] STEP_UP = JUMP_W'(1);
+  localparam logic [JUMP_W-1:0] STEP_DOWN = '1;
+
+  // CHANNEL STATE
+  // Entry c is channel c+1. Channel 1 has no state and never moves.
+  logic [M-1:1][BLOCKS_W-1:0] count_r;  // consecutive blocks past the threshold
+  logic [M-1:1] negative_r;  // sign of the counted dt_p
+  logic [M-1:1] last_valid_r;  // a track move is remembered
+  logic [M-1:1] last_down_r;  // direction of that move
+  logic [M-1:1][BLOCKS_W-1:0] since_r;  // adapting track blocks since that move
+  logic [BLOCKS_W-1:0] acquire_blocks_r;  // adapting blocks of the present skew phase
+
+  // BLOCK DECISIONS
+  logic acquire_block;
+  logic skew_phase_block;
+  logic track_block;
+  logic replaced;
+  logic adapting;
+  logic start;
+  logic prop_valid_q_r;
+
+  // ROUND STAGE
+  logic round_valid_r;
+  logic jump_en_r;  // acquire jump allowed
+  logic count_en_r;  // track counting allowed
+  logic track_adapt_r;  // an adapting track block, so hold-off counts
+  logic idle_r;  // nothing changes at this commit
+  logic forget_r;  // last track moves are forgotten
+  logic fresh_r;  // first commit of a track entry
+  logic [BLOCKS_W-1:0] acquire_blocks_pending_r;
+  logic [M-1:1][DT_W-1:0] dt_r;
+  logic [M-1:1][DT_W-1:0] dt_round;
+
+  // SPLIT STAGE
+  logic split_valid_r;
+  logic [M-1:1] above_r;
+  logic [M-1:1] negative_split_r;
+  logic [M-1:1][JUMP_W-1:0] jump_r;
+  logic [M-1:1] above;
+  logic [M-1:1] negative;
+  logic [M-1:1][JUMP_W-1:0] jump;
+
+  // DECIDE STAGE
+  logic decide_valid_r;
+  logic [BLOCKS_W-1:0] count_target;
+  logic holdoff_forever;
+  logic [M-1:1][JUMP_W-1:0] step_r;
+  logic [M-1:1][JUMP_W-1:0] step;
+  logic [M-1:1] track_move_r;
+  logic [M-1:1] track_move;
+  logic [M-1:1] down_r;
+  logic [M-1:1] reverse_r;
+  logic [M-1:1] reverse;
+  logic [M-1:1][BLOCKS_W-1:0] count_pending_r;
+  logic [M-1:1][BLOCKS_W-1:0] count_pending;
+  logic [M-1:1] negative_pending_r;
+  logic [M-1:1] negative_pending;
+
+  // END STOP STAGE
+  logic move_valid_r;
+  logic ready_r;  // a decision waits for the commit
+  logic [M-1:1][MOVE_W-1:0] move_r;
+  logic [M-1:1][MOVE_W-1:0] move;
+  logic [M-1:1] end_stop_r;
+  logic [M-1:1] end_stop;
+  logic [M-1:1] reverse_out_r;
+  logic [M-1:1] last_valid_pending_r;
+  logic [M-1:1] last_valid_pending;
+  logic [M-1:1] last_down_pending_r;
+  logic [M-1:1] last_down_pending;
+  logic [M-1:1][BLOCKS_W-1:0] since_pending_r;
+  logic [M-1:1][BLOCKS_W-1:0] since_pending;
+
+  // Channel 1 never moves, and most block fields belong to other units.
+  logic unused_inputs;
+  assign unused_inputs = ^{i_prop_state[0], i_code[0], i_prev_cfg};
+
+  // BLOCK CLASS
+  assign acquire_block = i_prev_cfg.mode == MODE_ACQUIRE;
+  assign skew_phase_block = acquire_block && (i_prev_cfg.phase == PHASE_SKEW);
+  assign track_block = i_prev_cfg.mode == MODE_TRACK;
+  assign replaced = i_load || i_rollback;
+  assign adapting = i_skew_adapt && !replaced;
+
+  // The proposals are held until the commit, so only their first cycle starts
+  // a decision.
+  assign start = i_prop_valid && !prop_valid_q_r;
+
+  // ROUND
+  always_comb begin
+    for (int c = 1; c < M; c++) begin
+      logic [DT_W:0] scaled;
+      scaled = {i_prop_state[c][DT_STATE_W-1], i_prop_state[c][DT_STATE_W-1:DT_STATE_FRAC]}
+          + (DT_W + 1)'(i_prop_state[c][DT_STATE_FRAC-1]);
+      if (scaled[DT_W] != scaled[DT_W-1]) begin
+        dt_round[c] = {scaled[DT_W], {(DT_W - 1) {~scaled[DT_W]}}};
+      end else begin
+        dt_round[c] = scaled[DT_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prop_valid_q_r <= 1'b0;
+      round_valid_r <= 1'b0;
+      jump_en_r <= 1'b0;
+      count_en_r <= 1'b0;
+      track_adapt_r <= 1'b0;
+      idle_r <= 1'b0;
+      forget_r <= 1'b0;
+      fresh_r <= 1'b0;
+      acquire_blocks_pending_r <= '0;
+    end else begin
+      prop_valid_q_r <= i_prop_valid;
+      round_valid_r  <= start;
+      if (start) begin
+        jump_en_r <= skew_phase_block && adapting && i_prev_cfg.loop.trim_en
+            && (acquire_blocks_r >= i_prev_cfg.loop.acq_wait);
+        count_en_r <= track_block && i_prev_cfg.est && adapting && i_prev_cfg.loop.trim_en;
+        track_adapt_r <= track_block && i_prev_cfg.est && adapting;
+        idle_r <= track_block && !i_prev_cfg.est && !replaced;
+        forget_r <= acquire_block || replaced;
+        fresh_r <= track_block && i_prev_cfg.track_entry;
+        if (!skew_phase_block) begin
+          acquire_blocks_pending_r <= '0;
+        end else if (adapting && acquire_blocks_r != BLOCKS_MAX) begin
+          acquire_blocks_pending_r <= acquire_blocks_r + BLOCKS_W'(1);
+        end else begin
+          acquire_blocks_pending_r <= acquire_blocks_r;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      dt_r <= dt_round;
+    end
+  end
+
+  // THRESHOLD AND JUMP
+  // |dt_p| > TRIM_THR is tested as two parallel compares to keep the negation
+  // off the path.
+  always_comb begin
+    for (int c = 1; c < M; c++) begin
+      logic signed [THR_CMP_W-1:0] dt_wide;
+      logic signed [THR_CMP_W-1:0] thr_wide;
+      logic signed [THR_CMP_W-1:0] high_margin;
+      logic signed [THR_CMP_W-1:0] low_margin;
+      logic [DT_W-JUMP_SHIFT-1:0] floor_part;
+      logic inexact_negative;
+
+      dt_wide = $signed({dt_r[c][DT_W-1], dt_r[c]});
+      thr_wide = $signed(THR_CMP_W'(i_prev_cfg.loop.trim_thr));
+      high_margin = thr_wide - dt_wide;
+      low_margin = dt_wide + thr_wide;
+      above[c] = high_margin[THR_CMP_W-1] || low_margin[THR_CMP_W-1];
+      negative[c] = dt_r[c][DT_W-1];
+
+      // -trunc(dt / 1024) = ~floor(dt / 1024) + 1, less one for an inexact
+      // negative dt.
+      floor_part = dt_r[c][DT_W-1:JUMP_SHIFT];
+      inexact_negative = dt_r[c][DT_W-1] && (|dt_r[c][JUMP_SHIFT-1:0]);
+      jump[c] = ~{floor_part[DT_W-JUMP_SHIFT-1], floor_part} + JUMP_W'(!inexact_negative);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      split_valid_r <= 1'b0;
+    end else begin
+      split_valid_r <= round_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (round_valid_r) begin
+      above_r <= above;
+      negative_split_r <= negative;
+      jump_r <= jump;
+    end
+  end
+
+  // DECIDE
+  assign count_target = (i_prev_cfg.loop.trim_count == '0) ? BLOCKS_W'(1)
+      : i_prev_cfg.loop.trim_count;
+  assign holdoff_forever = i_prev_cfg.loop.trim_holdoff == BLOCKS_MAX;
+
+  always_comb begin
+    for (int c = 1; c < M; c++) begin
+      logic [BLOCKS_W-1:0] count_base;
+      logic [BLOCKS_W:0] count_run;
+      logic counting;
+      logic reached;
+      logic opposite;
+      logic holdoff_active;
+      logic want;
+
+      count_base = fresh_r ? '0 : count_r[c];
+      if (count_base != '0 && negative_r[c] == negative_split_r[c]) begin
+        count_run = {1'b0, count_base} + (BLOCKS_W + 1)'(1);
+      end else begin
+        count_run = (BLOCKS_W + 1)'(1);
+      end
+      counting = count_en_r && above_r[c];
+      reached = count_run >= {1'b0, count_target};
+      want = counting && reached;
+
+      opposite = last_valid_r[c] && (last_down_r[c] == negative_split_r[c]);
+      holdoff_active = holdoff_forever || (since_r[c] < i_prev_cfg.loop.trim_holdoff);
+      reverse[c] = want && opposite && holdoff_active;
+      track_move[c] = want && !reverse[c];
+
+      // A positive dt_p is corrected by a lower code.
+      if (jump_en_r) begin
+        step[c] = jump_r[c];
+      end else if (track_move[c]) begin
+        step[c] = negative_split_r[c] ? STEP_UP : STEP_DOWN;
+      end else begin
+        step[c] = '0;
+      end
+
+      if (idle_r) begin
+        count_pending[c] = count_r[c];
+      end else if (!counting) begin
+        count_pending[c] = '0;
+      end else if (!reached) begin
+        count_pending[c] = count_run[BLOCKS_W-1:0];
+      end else if (reverse[c]) begin
+        count_pending[c] = count_target;
+      end else begin
+        count_pending[c] = '0;
+      end
+      negative_pending[c] = counting ? negative_split_r[c] : negative_r[c];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decide_valid_r <= 1'b0;
+    end else begin
+      decide_valid_r <= split_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (split_valid_r) begin
+      step_r <= step;
+      track_move_r <= track_move;
+      down_r <= ~negative_split_r;
+      reverse_r <= reverse;
+      count_pending_r <= count_pending;
+      negative_pending_r <= negative_pending;
+    end
+  end
+
+  // END STOPS
+  always_comb begin
+    for (int c = 1; c < M; c++) begin
+      logic signed [SUM_W-1:0] sum;
+      logic [TRIM_W-1:0] new_code;
+      logic [MOVE_W-1:0] applied;
+
+      sum = $signed({{(SUM_W - TRIM_W) {i_code[c][TRIM_W-1]}}, i_code[c]}) +
+          $signed({step_r[c][JUMP_W-1], step_r[c]});
+      end_stop[c] = (sum > SUM_CODE_MAX) || (sum < SUM_CODE_MIN);
+      if (sum > SUM_CODE_MAX) begin
+        new_code = CODE_MAX;
+      end else if (sum < SUM_CODE_MIN) begin
+        new_code = CODE_MIN;
+      end else begin
+        new_code = sum[TRIM_W-1:0];
+      end
+      applied = {new_code[TRIM_W-1], new_code} - {i_code[c][TRIM_W-1], i_code[c]};
+      move[c] = applied;
+
+      // A move that the end stop cancels is not remembered, so the first move
+      // away from the stop is never blocked.
+      if (track_move_r[c] && applied != '0) begin
+        last_valid_pending[c] = 1'b1;
+        last_down_pending[c] = down_r[c];
+        since_pending[c] = '0;
+      end else if (forget_r) begin
+        last_valid_pending[c] = 1'b0;
+        last_down_pending[c] = 1'b0;
+        since_pending[c] = '0;
+      end else begin
+        last_valid_pending[c] = last_valid_r[c];
+        last_down_pending[c]  = last_down_r[c];
+        if (track_adapt_r && since_r[c] != BLOCKS_MAX) begin
+          since_pending[c] = since_r[c] + BLOCKS_W'(1);
+        end else begin
+          since_pending[c] = since_r[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_valid_r <= 1'b0;
+      ready_r <= 1'b0;
+      move_r <= '0;
+      end_stop_r <= '0;
+      reverse_out_r <= '0;
+    end else begin
+      move_valid_r <= decide_valid_r;
+      if (decide_valid_r) begin
+        ready_r <= 1'b1;
+        move_r <= move;
+        end_stop_r <= end_stop;
+        reverse_out_r <= reverse_r;
+      end else if (i_commit) begin
+        ready_r <= 1'b0;
+        move_r <= '0;
+        end_stop_r <= '0;
+        reverse_out_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decide_valid_r) begin
+      last_valid_pending_r <= last_valid_pending;
+      last_down_pending_r <= last_down_pending;
+      since_pending_r <= since_pending;
+    end
+  end
+
+  // COMMIT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      negative_r <= '0;
+      last_valid_r <= '0;
+      last_down_r <= '0;
+      since_r <= '0;
+      acquire_blocks_r <= '0;
+    end else if (i_commit && ready_r) begin
+      count_r <= count_pending_r;
+      negative_r <= negative_pending_r;
+      last_valid_r <= last_valid_pending_r;
+      last_down_r <= last_down_pending_r;
+      since_r <= since_pending_r;
+      acquire_blocks_r <= acquire_blocks_pending_r;
+    end
+  end
+
+  // OUTPUTS
+  assign o_move_valid = move_valid_r;
+  assign o_move = {move_r, MOVE_W'(0)};
+  assign o_end_stop = {end_stop_r, 1'b0};
+  assign o_reverse = {reverse_out_r, 1'b0};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (M != 4 && M != 8 && M != 16) begin : g_bad_m
+    $error("mth_trim supports M = 4, 8 and 16");
+  end
+
+  function automatic logic moves_within_one(input logic [M-1:0][MOVE_W-1:0] moves);
+    moves_within_one = 1'b1;
+    for (int c = 0; c < M; c++) begin
+      if ($signed(moves[c]) > 1 || $signed(moves[c]) < -1) moves_within_one = 1'b0;
+    end
+  endfunction
+
+  function automatic logic codes_in_range(input logic [M-1:0][TRIM_W-1:0] codes,
+                                          input logic [M-1:0][MOVE_W-1:0] moves);
+    codes_in_range = 1'b1;
+    for (int c = 0; c < M; c++) begin
+      int target;
+      target = int'($signed(codes[c])) + int'($signed(moves[c]));
+      if (target > TRIM_CODE_MAX || target < TRIM_CODE_MIN) codes_in_range = 1'b0;
+    end
+  endfunction
+
+  function automatic logic [M-1:0] moved(input logic [M-1:0][MOVE_W-1:0] moves);
+    for (int c = 0; c < M; c++) begin
+      moved[c] = moves[c] != '0;
+    end
+  endfunction
+
+  logic busy;
+  assign busy = round_valid_r || split_valid_r || decide_valid_r || ready_r;
+
+  a_reference_still :
+  assert property (@(posedge i_clk) o_move[0] == '0 && !o_end_stop[0] && !o_reverse[0]);
+
+  a_track_single_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_move_valid && i_prev_cfg.mode == MODE_TRACK |-> moves_within_one(
+      o_move
+  ));
+
+  a_code_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_move_valid |-> codes_in_range(
+      i_code, o_move
+  ));
+
+  a_no_move_when_replaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_move_valid && (i_load || i_rollback || !i_skew_adapt || !i_prev_cfg.loop.trim_en)
+      |-> o_move == '0 && o_end_stop == '0 && o_reverse == '0);
+
+  a_reverse_in_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reverse != '0 |-> i_prev_cfg.mode == MODE_TRACK);
+
+  a_reverse_not_moved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_reverse & moved(o_move)) == '0);
+
+  a_move_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> ##LATENCY o_move_valid);
+
+  a_move_before_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> ready_r);
+
+  a_one_decision_per_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !busy);
+
+  a_proposals_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy |-> $stable(
+      i_prop_state
+  ) && $stable(
+      i_code
+  ) && $stable(
+      {i_skew_adapt, i_rollback, i_load}
+  ) && $stable(
+      i_prev_cfg
+  ));
+
+  a_adapt_excludes_replace :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_prop_valid |-> !(i_skew_adapt && (i_load || i_rollback)));
+
+  a_outputs_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit |=> o_move_valid || ($stable(
+      o_move
+  ) && $stable(
+      o_end_stop
+  ) && $stable(
+      o_reverse
+  )));
+
+  a_state_at_commit_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit |=> $stable(
+      count_r
+  ) && $stable(
+      negative_r
+  ) && $stable(
+      last_valid_r
+  ) && $stable(
+      last_down_r
+  ) && $stable(
+      since_r
+  ) && $stable(
+      acquire_blocks_r
+  ));
+`endif
+
+endmodule
