@@ -254,3 +254,102 @@ Review of the changed architecture
        sample for sample, and the double-precision model runs the five-tone
        set.
 
+
+Review of the calibration loops
+-------------------------------
+
+The rules for the gain and offset loops, the guard, the trim handoff and
+power sequencing were reviewed the same way before their RTL was written.
+The reviewer had only the requirements and the changed specification and
+interface documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Whole-frame exclusion keeps frames whose peaks fall on the outer
+       channels. A tone at 373/2048 fs driven 0.17 dB over range on M = 4
+       keeps 53 % of the frames and settles channels 2 and 3 at a gain error
+       of −13 %.
+     - high
+     - A clipped reason freezes offset and gain when N < L − L/64.
+     - guard_overrange_burst.
+   * - On M = 8 and 16 a −6 dBFS tone at 0.125 fs is an even-k detection
+       with mean differences up to 32,768 output LSBs, inside the old
+       OFS_PLAUS default of 0xFFFF, so the offset loop learned the tone and
+       removed it in about 20 blocks.
+     - high
+     - OFS_PLAUS resets to 128 output LSBs, and the specification says why
+       it must be small.
+     - guard_tone_fs8 and plan_offset_plausible.
+   * - DET_THR had an LSB of ρ = 1/128, while a critical-frequency tone of
+       ρ = 10⁻³ already pulls the skew loop by 1.2·10⁻³ T (−68 dBc). At
+       k = M the test was twice as sensitive.
+     - high
+     - DET_THR is 16 bits with an LSB of ρ = 2^−16, and E_M is halved.
+     - guard_tone_fs8 and the model self-check of the detector energy.
+   * - At M = 16 one complex MAC needs 256 products after the statistics
+       are ready near block cycle 56, past DECIDE_CYCLE = 300. The solver's
+       contract said COMMIT_CYCLE − 2.
+     - high
+     - The detectors use as many MAC lanes as M = 16 needs, and the solver
+       and detectors assert completion by DECIDE_CYCLE.
+     - The a_results_by_decide assertions in every M = 16 test.
+   * - With every guard check off at reset, a constant input with settled
+       offsets of [0, +1, −2, +1] output LSBs gives d = [0, −2(D+1)L, 0],
+       and channels 2 and 4 walk to ±0.25 T in 16 blocks.
+     - high
+     - QUIET_THR resets to 256 output LSB² (about −63 dBFS of AC power), so
+       a constant input freezes every loop.
+     - guard_dc_mid_block and guard_zero_mid_block.
+   * - The skew loop counted as settled on its step. With SETTLE_SKEW = 4096
+       and a loop gain of 0.031 it settled at a residual of 3.9·10⁻³ T, and a
+       step limit below the threshold made every clamped step look settled.
+     - medium
+     - Steps are scaled by the inverse step size before the compare, a clamp
+       clears the skew count, and SETTLE_K = 0 acts as one.
+     - est_five_tone_m4 (through the phases into track) and plan_quiet_start.
+   * - With HOLD = 0, z_ref was rebased only when a hold ended, so after a
+       rollback every later block rolled back again.
+     - medium
+     - A rollback sets z_ref to the snapshot's static skews and clears the
+       window mark.
+     - plan_snapshot_after_hold and the guard unit testbench.
+   * - The trim logic shared the estimator's clock, so a factory load in
+       hold or bypass did not clear its counters or its last move, and the
+       move back to the loaded code was blocked as a reverse for ever.
+     - medium
+     - Trim runs on the guard's clock, which is open from DECIDE_CYCLE to
+       COMMIT_CYCLE of every block.
+     - plan_factory_load_track.
+   * - TRIM_HOLDOFF reset to 255 (never), so after three −1 moves a drift
+       reversal left 3072 Δt LSBs in the digital Δt for ever.
+     - medium
+     - TRIM_HOLDOFF resets to 16 adapting blocks.
+     - plan_reverse_move.
+   * - A factory load meeting a drift event, and CMD.CLR meeting a counter
+       increment, had no stated outcome.
+     - medium
+     - Both are rows of the collision table of the interface specification.
+     - regs_counters_clear and guard unit testbench (load with drift).
+   * - KGAIN of 0 or 1 gives a gain loop gain of up to 4 or 2, which
+       diverges or never shrinks.
+     - low
+     - A KGAIN write below 2 stores 2.
+     - regs_loop_reset.
+   * - Round half up gives the offset loop an asymmetric dead band of −2 to
+       +1 output LSBs.
+     - low
+     - None. The band is 1/8 of an input LSB at 12 bits, and the quiet check
+       now covers the constant-input case it fed.
+     - Not needed.
+   * - The 31-tap differentiator's gain spread over the five tones is 2.3 %,
+       not under 1 %, which leaves spurs near −96 dBc for one channel and
+       −87 dBc for three aligned channels.
+     - low
+     - None. The five-tone target is still met, with less margin.
+     - est_five_tone_m4.

@@ -377,7 +377,6 @@ void check_loops() {
   bench.reset();
   bench.write("CONFIG", 0x0801030a);       // L 2^10, mu 2^-3, x'' on, TLAT 8
   bench.write("LOOP_CFG", 0x3132);         // k_off 2, k_gain 3, duty 1, auto, trim
-  bench.write("SETTLE_SKEW", 65536);       // one trim LSB
   bench.write("WINDOW_CFG", 0x00020810);   // window 16, hold 8, wait 2
   bench.write("DRIFT_LIM", 40000);
   bench.write("CMD", 1);
