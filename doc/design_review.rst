@@ -59,7 +59,7 @@ First review
        residual, which caps SFDR near 84 dB.
      - high
      - The loop state is 24 bits and the skew stage gets the rounded 18-bit Δt.
-     - The est_ cases, whose loop-state reads are compared with the model.
+     - The ``est_*`` cases, whose loop-state reads are compared with the model.
    * - A 23-tap differentiator leaves the five-tone set near −84 dB for one
        channel and −75 dB for three aligned channels.
      - high
@@ -213,7 +213,7 @@ Review of the changed architecture
      - The commit frame, the x'' enable and load and capture belong to the
        new block. Only μ and the estimation attribute come from the block
        that ended.
-     - est_config_boundary and the commit_ cases against the model.
+     - est_config_boundary and the ``commit_*`` cases against the model.
    * - The trim code direction was not stated, so the drift quantity could
        move on every move.
      - medium

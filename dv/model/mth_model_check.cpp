@@ -437,6 +437,8 @@ void check_loops() {
       check(std::llabs(zr - zs) <= 40000, "rolled-back set far from the last good set");
     }
     // With duty 1 every second commit follows an estimation block
+    std::printf("loops: rollback at record %zu of %zu\n", roll, all.size());
+    for (size_t i = roll; i < all.size(); ++i) std::printf("  rec %zu mode %d frozen %d rb %d st %d\n", i, all[i].mode, all[i].frozen, all[i].rollback, all[i].state[1]);
     check(roll + 2 < all.size() && (all[roll + 1].frozen || all[roll + 2].frozen),
           "no hold freeze after the rollback");
   }
