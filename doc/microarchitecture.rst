@@ -170,9 +170,13 @@ mth_guard_det
 ~~~~~~~~~~~~~
 
 Freeze checks of one block: quiet input, the M critical-frequency
-detectors, plausible offsets, low R'ss and frame balance. One time-shared
-complex multiply-accumulate with the constant twiddle table forms Re_k and
-Im_k, and one squarer the energies.
+detectors, plausible offsets, low R'ss, frame balance and clipping. M/4
+time-shared complex multiply-accumulate lanes with the constant twiddle
+table form Re_k and Im_k, so the M² products of M = 16 finish about 100
+cycles after ``i_start``. The detector lanes run only when DET_THR is not
+zero. It reads ``i_r`` and ``i_cnt`` from about 4M cycles after ``i_start``
+until ``o_done``, which holds because mth_xcorr's block registers are
+updated in the same cycle as ``o_stat_done``.
 
 ==============  ===  ================  ==========================================
 Port            Dir  Type              Meaning
@@ -180,6 +184,7 @@ Port            Dir  Type              Meaning
 i_start         in   1                 ``o_stat_done`` of mth_gainoff
 i_sum ..        in   from mth_gainoff  o_sum, o_alt, o_sq, o_half_sum, o_half_sq
 i_half_sq
+i_frames        in   CNT_W             N of the same block (from mth_gainoff)
 i_r             in   ACC_W             R'ss of the same block (from mth_xcorr)
 i_cnt           in   M×CNT_W           correlator counts (from mth_xcorr)
 i_prev_cfg      in   mth_cfg_t         configuration of the block that ended

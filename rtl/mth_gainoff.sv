@@ -55,21 +55,19 @@ module mth_gainoff
 
   // Saturating rounding step: floor((z + 1) / 2) clamped to width bits.
   function automatic logic [OFS_W-1:0] round_ofs(logic [OFS_Z_W-1:0] z);
-    logic signed [OFS_Z_W:0] half;
-    half = ($signed({z[OFS_Z_W-1], z}) + (OFS_Z_W + 1)'(1)) >>> 1;
-    if (half > $signed((OFS_Z_W + 1)'((1 << (OFS_W - 1)) - 1))) return {1'b0, {(OFS_W - 1) {1'b1}}};
-    if (half < -$signed((OFS_Z_W + 1)'(1 << (OFS_W - 1)))) return {1'b1, {(OFS_W - 1) {1'b0}}};
+    logic [OFS_Z_W:0] half;
+    half = ({z[OFS_Z_W-1], z} + (OFS_Z_W + 1)'(1)) >> 1;
+    if (half[OFS_Z_W-1:OFS_W-1] != '0 && half[OFS_Z_W-1:OFS_W-1] != '1) begin
+      return {half[OFS_Z_W-1], {(OFS_W - 1) {!half[OFS_Z_W-1]}}};
+    end
     return half[OFS_W-1:0];
   endfunction
 
   function automatic logic [GAIN_STEP_W-1:0] round_gain(logic [GAIN_Z_W-1:0] z);
-    logic signed [GAIN_Z_W:0] half;
-    half = ($signed({z[GAIN_Z_W-1], z}) + (GAIN_Z_W + 1)'(1)) >>> 1;
-    if (half > $signed((GAIN_Z_W + 1)'((1 << (GAIN_STEP_W - 1)) - 1))) begin
-      return {1'b0, {(GAIN_STEP_W - 1) {1'b1}}};
-    end
-    if (half < -$signed((GAIN_Z_W + 1)'(1 << (GAIN_STEP_W - 1)))) begin
-      return {1'b1, {(GAIN_STEP_W - 1) {1'b0}}};
+    logic [GAIN_Z_W:0] half;
+    half = ({z[GAIN_Z_W-1], z} + (GAIN_Z_W + 1)'(1)) >> 1;
+    if (half[GAIN_Z_W-1:GAIN_STEP_W-1] != '0 && half[GAIN_Z_W-1:GAIN_STEP_W-1] != '1) begin
+      return {half[GAIN_Z_W-1], {(GAIN_STEP_W - 1) {!half[GAIN_Z_W-1]}}};
     end
     return half[GAIN_STEP_W-1:0];
   endfunction
@@ -84,90 +82,90 @@ module mth_gainoff
   endfunction
 
   // FRAME SELECTION
-  logic [GROUPS-1:0]                                   take;
-  logic [GROUPS-1:0]                                   whole;
-  logic [GROUPS-1:0]                                   inc_nxt;
+  logic [      GROUPS-1:0]                             take;
+  logic [      GROUPS-1:0]                             whole;
+  logic [      GROUPS-1:0]                             inc_nxt;
 
   // TAP STAGE
-  logic [GROUPS-1:0]                                   tap_inc_r;
+  logic [      GROUPS-1:0]                             tap_inc_r;
   logic                                                tap_late_r;
   logic                                                tap_last_r;
-  logic [GROUPS-1:0][     M-1:0][      OUT_W-1:0]      tap_y_r;
+  logic [      GROUPS-1:0][          M-1:0][OUT_W-1:0] tap_y_r;
 
   // PRODUCT STAGE
-  logic [GROUPS-1:0]                                   prod_inc_r;
+  logic [      GROUPS-1:0]                             prod_inc_r;
   logic                                                prod_any_r;
   logic                                                prod_late_r;
   logic                                                prod_last_r;
-  logic [ INC_W-1:0]                                   prod_frames_r;
-  logic [GROUPS-1:0][     M-1:0][       SQ_W-1:0]      prod_sq_r;
-  logic [     M-1:0][PAIR_W-1:0]                       prod_sum_r;
-  logic [     M-1:0][PAIR_W-1:0]                       prod_alt_r;
+  logic [       INC_W-1:0]                             prod_frames_r;
+  logic [      GROUPS-1:0][          M-1:0][ SQ_W-1:0] prod_sq_r;
+  logic [           M-1:0][     PAIR_W-1:0]            prod_sum_r;
+  logic [           M-1:0][     PAIR_W-1:0]            prod_alt_r;
 
   // SQUARE PAIR STAGE
   logic                                                pair_any_r;
   logic                                                pair_late_r;
   logic                                                pair_last_r;
-  logic [     M-1:0][ SQ_PAIR_W-1:0]                   pair_sq_r;
+  logic [           M-1:0][  SQ_PAIR_W-1:0]            pair_sq_r;
 
   // ACCUMULATORS
   logic                                                flush_r;
-  logic [     M-1:0][STAT_SUM_W-1:0]                   sum_acc_r;
-  logic [     M-1:0][STAT_SUM_W-1:0]                   alt_acc_r;
-  logic [HALVES-1:0][STAT_SUM_W-1:0]                   half_sum_acc_r;
-  logic [ CNT_W-1:0]                                   frames_acc_r;
-  logic [     M-1:0][   SQ_LO_W-1:0]                   sq_lo_r;
-  logic [     M-1:0][   SQ_HI_W-1:0]                   sq_hi_r;
-  logic [     M-1:0]                                   sq_carry_r;
-  logic [HALVES-1:0][   SQ_LO_W-1:0]                   half_sq_lo_r;
-  logic [HALVES-1:0][   SQ_HI_W-1:0]                   half_sq_hi_r;
-  logic [HALVES-1:0]                                   half_sq_carry_r;
+  logic [           M-1:0][ STAT_SUM_W-1:0]            sum_acc_r;
+  logic [           M-1:0][ STAT_SUM_W-1:0]            alt_acc_r;
+  logic [      HALVES-1:0][ STAT_SUM_W-1:0]            half_sum_acc_r;
+  logic [       CNT_W-1:0]                             frames_acc_r;
+  logic [           M-1:0][    SQ_LO_W-1:0]            sq_lo_r;
+  logic [           M-1:0][    SQ_HI_W-1:0]            sq_hi_r;
+  logic [           M-1:0]                             sq_carry_r;
+  logic [      HALVES-1:0][    SQ_LO_W-1:0]            half_sq_lo_r;
+  logic [      HALVES-1:0][    SQ_HI_W-1:0]            half_sq_hi_r;
+  logic [      HALVES-1:0]                             half_sq_carry_r;
 
   // BLOCK REGISTERS
   logic                                                done_r;
-  logic [     M-1:0][STAT_SUM_W-1:0]                   blk_sum_r;
-  logic [     M-1:0][STAT_SUM_W-1:0]                   blk_alt_r;
-  logic [     M-1:0][ STAT_SQ_W-1:0]                   blk_sq_r;
-  logic [ CNT_W-1:0]                                   blk_frames_r;
-  logic [HALVES-1:0][STAT_SUM_W-1:0]                   blk_half_sum_r;
-  logic [HALVES-1:0][ STAT_SQ_W-1:0]                   blk_half_sq_r;
-  logic [LLOG_W-1:0]                                   l_log2_r;
-  logic [KSHIFT_W-1:0]                                 k_off_r;
-  logic [KSHIFT_W-1:0]                                 k_gain_r;
+  logic [           M-1:0][ STAT_SUM_W-1:0]            blk_sum_r;
+  logic [           M-1:0][ STAT_SUM_W-1:0]            blk_alt_r;
+  logic [           M-1:0][  STAT_SQ_W-1:0]            blk_sq_r;
+  logic [       CNT_W-1:0]                             blk_frames_r;
+  logic [      HALVES-1:0][ STAT_SUM_W-1:0]            blk_half_sum_r;
+  logic [      HALVES-1:0][  STAT_SQ_W-1:0]            blk_half_sq_r;
+  logic [      LLOG_W-1:0]                             l_log2_r;
+  logic [    KSHIFT_W-1:0]                             k_off_r;
+  logic [    KSHIFT_W-1:0]                             k_gain_r;
 
   // PROPOSAL CONTROL
   logic                                                prep_r;
-  logic [LEAD_W-1:0]                                   lead_r;
+  logic [      LEAD_W-1:0]                             lead_r;
   logic                                                q1_zero_r;
-  logic [OFS_SHIFT_W-1:0]                              ofs_shift_r;
+  logic [ OFS_SHIFT_W-1:0]                             ofs_shift_r;
   logic [GAIN_SHIFT_W-1:0]                             gain_shift_r;
   logic                                                walk_r;
-  logic [CHAN_W-1:0]                                   walk_chan_r;
+  logic [      CHAN_W-1:0]                             walk_chan_r;
 
   // PROPOSAL DATAPATH
   logic                                                sel_valid_r;
-  logic [CHAN_W-1:0]                                   sel_chan_r;
-  logic [STAT_SUM_W-1:0]                               sel_sum_r;
-  logic [STAT_SQ_W-1:0]                                sel_sq_r;
+  logic [      CHAN_W-1:0]                             sel_chan_r;
+  logic [  STAT_SUM_W-1:0]                             sel_sum_r;
+  logic [   STAT_SQ_W-1:0]                             sel_sq_r;
   logic                                                diff_valid_r;
-  logic [CHAN_W-1:0]                                   diff_chan_r;
-  logic [DIFF_W-1:0]                                   diff_r;
-  logic [SQ_LO_W:0]                                    gdiff_lo_r;  // with the borrow on top
-  logic [SQ_HI_W-1:0]                                  gdiff_sq_hi_r;
+  logic [      CHAN_W-1:0]                             diff_chan_r;
+  logic [      DIFF_W-1:0]                             diff_r;
+  logic [       SQ_LO_W:0]                             gdiff_lo_r;  // with the borrow on top
+  logic [     SQ_HI_W-1:0]                             gdiff_sq_hi_r;
   logic                                                full_valid_r;
-  logic [CHAN_W-1:0]                                   full_chan_r;
-  logic [DIFF_W-1:0]                                   full_diff_r;
-  logic [GDIFF_W-1:0]                                  full_gdiff_r;
-  logic [GDIFF_HI_W-1:0]                               gdiff_hi;
-  logic [DIFF_W-1:0]                                   ofs_shifted;
-  logic [GAIN_WIDE_W-1:0]                              gain_shifted;
+  logic [      CHAN_W-1:0]                             full_chan_r;
+  logic [      DIFF_W-1:0]                             full_diff_r;
+  logic [     GDIFF_W-1:0]                             full_gdiff_r;
+  logic [  GDIFF_HI_W-1:0]                             gdiff_hi;
+  logic [      DIFF_W-1:0]                             ofs_shifted;
+  logic [ GAIN_WIDE_W-1:0]                             gain_shifted;
   logic                                                clamp_valid_r;
-  logic [CHAN_W-1:0]                                   clamp_chan_r;
-  logic [OFS_Z_W-1:0]                                  ofs_z_r;
-  logic [GAIN_Z_W-1:0]                                 gain_z_r;
+  logic [      CHAN_W-1:0]                             clamp_chan_r;
+  logic [     OFS_Z_W-1:0]                             ofs_z_r;
+  logic [    GAIN_Z_W-1:0]                             gain_z_r;
   logic                                                step_done_r;
-  logic [M-1:1][OFS_W-1:0]                             ofs_step_r;
-  logic [M-1:1][GAIN_STEP_W-1:0]                       gain_step_r;
+  logic [           M-1:1][      OFS_W-1:0]            ofs_step_r;
+  logic [           M-1:1][GAIN_STEP_W-1:0]            gain_step_r;
 
   // The commit and bypass fields and the valid bit are not used here.
   logic                                                unused_side;
@@ -231,7 +229,8 @@ module mth_gainoff
     for (int group = 0; group < GROUPS; group++) begin
       if (tap_inc_r[group]) begin
         for (int chan = 0; chan < M; chan++) begin
-          prod_sq_r[group][chan] <= SQ_W'($signed(tap_y_r[group][chan]) * $signed(tap_y_r[group][chan]));
+          prod_sq_r[group][chan] <=
+              SQ_W'($signed(tap_y_r[group][chan]) * $signed(tap_y_r[group][chan]));
         end
       end
     end
@@ -286,8 +285,9 @@ module mth_gainoff
         sum_acc_r[chan] <= sum_acc_r[chan] + STAT_SUM_W'($signed(prod_sum_r[chan]));
         alt_acc_r[chan] <= alt_acc_r[chan] + STAT_SUM_W'($signed(prod_alt_r[chan]));
       end
-      half_sum_acc_r[prod_late_r] <= half_sum_acc_r[prod_late_r] +
-          STAT_SUM_W'($signed(prod_sum_r[0]));
+      half_sum_acc_r[prod_late_r] <= half_sum_acc_r[prod_late_r] + STAT_SUM_W'($signed(
+          prod_sum_r[0]
+      ));
       frames_acc_r <= frames_acc_r + CNT_W'(prod_frames_r);
     end
   end
@@ -300,7 +300,7 @@ module mth_gainoff
       sq_carry_r <= '0;
     end else begin
       for (int chan = 0; chan < M; chan++) begin
-        logic [SQ_LO_W:0] low;
+        logic [  SQ_LO_W:0] low;
         logic [SQ_HI_W-1:0] high;
         low  = {1'b0, sq_lo_r[chan]};
         high = sq_hi_r[chan] + SQ_HI_W'(sq_carry_r[chan]);
@@ -308,8 +308,10 @@ module mth_gainoff
           low  = low + (SQ_LO_W + 1)'(pair_sq_r[chan][SQ_LO_W-1:0]);
           high = high + SQ_HI_W'(pair_sq_r[chan][SQ_PAIR_W-1:SQ_LO_W]);
         end
-        {sq_carry_r[chan], sq_lo_r[chan]} <= low;
-        sq_hi_r[chan] <= high;
+        if (pair_any_r || sq_carry_r[chan]) begin
+          {sq_carry_r[chan], sq_lo_r[chan]} <= low;
+          sq_hi_r[chan] <= high;
+        end
       end
     end
   end
@@ -321,7 +323,7 @@ module mth_gainoff
       half_sq_carry_r <= '0;
     end else begin
       for (int half = 0; half < HALVES; half++) begin
-        logic [SQ_LO_W:0] low;
+        logic [  SQ_LO_W:0] low;
         logic [SQ_HI_W-1:0] high;
         low  = {1'b0, half_sq_lo_r[half]};
         high = half_sq_hi_r[half] + SQ_HI_W'(half_sq_carry_r[half]);
@@ -329,8 +331,10 @@ module mth_gainoff
           low  = low + (SQ_LO_W + 1)'(pair_sq_r[0][SQ_LO_W-1:0]);
           high = high + SQ_HI_W'(pair_sq_r[0][SQ_PAIR_W-1:SQ_LO_W]);
         end
-        {half_sq_carry_r[half], half_sq_lo_r[half]} <= low;
-        half_sq_hi_r[half] <= high;
+        if ((pair_any_r && (pair_late_r == half[0])) || half_sq_carry_r[half]) begin
+          {half_sq_carry_r[half], half_sq_lo_r[half]} <= low;
+          half_sq_hi_r[half] <= high;
+        end
       end
     end
   end
@@ -551,12 +555,12 @@ module mth_gainoff
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat_done |-> sum_acc_r == '0 &&
       alt_acc_r == '0 && sq_lo_r == '0 && sq_hi_r == '0 && sq_carry_r == '0 && frames_acc_r == '0);
   a_frames_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_frames <= CNT_W'(1 << LLOG_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frames <= CNT_W'(1 << LLOG_MAX));
   for (genvar group = 0; group < GROUPS; group++) begin : g_hold
     a_operands_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !inc_nxt[group] |=> $stable(tap_y_r[group]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !inc_nxt[group] |=> $stable(
+        tap_y_r[group]
+    ));
   end
   a_l_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

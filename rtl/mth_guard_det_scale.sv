@@ -96,7 +96,9 @@ module mth_guard_det_scale #(
       if (i_start) begin
         product_r <= '0;
       end else if (part_valid_r) begin
-        product_r <= {part_r + PART_W'(product_r[PROD_W-1-:SHORT_W]), product_r[PROD_W-SHORT_W-1:CHUNK_W]};
+        product_r <= {
+          part_r + PART_W'(product_r[PROD_W-1-:SHORT_W]), product_r[PROD_W-SHORT_W-1:CHUNK_W]
+        };
       end
     end
   end

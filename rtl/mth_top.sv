@@ -86,9 +86,7 @@ module mth_top
   logic [M-1:0][STAT_SUM_W-1:0] stat_sum;
   logic [M-1:0][STAT_SUM_W-1:0] stat_alt;
   logic [M-1:0][STAT_SQ_W-1:0] stat_sq;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CNT_W-1:0] stat_frames;  // kept for debug visibility only
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CNT_W-1:0] stat_frames;
   logic [1:0][STAT_SUM_W-1:0] stat_half_sum;
   logic [1:0][STAT_SQ_W-1:0] stat_half_sq;
   logic gainoff_done;
@@ -348,6 +346,7 @@ module mth_top
       .i_sq(stat_sq),
       .i_half_sum(stat_half_sum),
       .i_half_sq(stat_half_sq),
+      .i_frames(stat_frames),
       .i_r(blk_r),
       .i_cnt(blk_cnt),
       .i_prev_cfg(prev_cfg),

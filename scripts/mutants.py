@@ -28,6 +28,11 @@ UNITS = [
     "mth_guard_bank",
     "mth_regs",
     "mth_clk_gate",
+    "mth_gainoff",
+    "mth_guard_det",
+    "mth_guard",
+    "mth_trim",
+    "mth_pwrseq",
 ]
 TIMEOUT_S = 1800
 JOBS = 3
@@ -245,6 +250,8 @@ def draw(args):
     rows = read_table()
     taken = {(r["file"], r["old"]) for r in rows}
     pool = [c for c in candidates() if (c["file"], c["old"]) not in taken]
+    if args.units:
+        pool = [c for c in pool if c["unit"] in args.units.split(",")]
     units = sorted({c["unit"] for c in pool})
     print(f"drawing from units: {' '.join(units)}")
     next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
@@ -442,6 +449,7 @@ def main():
     draw_parser = sub.add_parser("draw", help="add rows drawn from the current RTL")
     draw_parser.add_argument("--seed", type=int, default=SEED)
     draw_parser.add_argument("--per-class", type=int, default=ROWS_PER_CLASS)
+    draw_parser.add_argument("--units", help="comma-separated units to draw from, all when absent")
     run_parser = sub.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--units", default="all", help="all, ci or a comma-separated list")
     run_parser.add_argument("--only", nargs="*", help="row ids")
