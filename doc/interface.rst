@@ -124,7 +124,9 @@ Bit c of a per-channel field is channel c+1, and bits of channels the build
 does not have read zero. The counters saturate at 0xFFFF. FREEZE_STAT,
 CLAMP_STAT.CLAMP and TRIM_STAT describe the last commit after an estimation
 block and hold at other commits. CLAMP_STAT.SAT follows the loop state at
-every commit. These fields, the counters and the causes ROLL, DET, END, TOUT,
+every commit: a channel's bit is set while its loop state is −2^23 or
+2^23 − 1, and the DTSAT cause is set by every commit that leaves any channel
+there. These fields, the counters and the causes ROLL, DET, END, TOUT,
 CLAMP and DTSAT change only at the end of block cycle 318, when the commit is
 written. TRACK is set at the boundary that enters track.
 SEQ_STATUS.PHASE and EST change at a boundary, the settled and timeout flags
@@ -209,10 +211,10 @@ SEQ_STATUS   9        TGAIN   gain phase timed out                          0
 SEQ_STATUS   10       TSKEW   skew phase timed out                          0
 SEQ_STATUS   12       HOLD    post-rollback hold counter not zero           0
 SEQ_STATUS   13       EST     the current block estimates                   0
-FREEZE_STAT  6:0      WHY     reasons of the last estimation commit:        0
+FREEZE_STAT  7:0      WHY     reasons of the last estimation commit:        0
                               quiet, det_odd, det_even,
-                              ofs_implausible, rss_low, frames, hold
-                              (bit 0 to 6)
+                              ofs_implausible, rss_low, frames, hold,
+                              clipped (bit 0 to 7)
 FREEZE_STAT  10:8     ADAPT   loops the last estimation commit moved:       0
                               offset, gain, skew (bit 8 to 10)
 FREEZE_STAT  31:16    HITS    detector hits, bit 16 + k − 1 for k           0

@@ -509,8 +509,13 @@ before any trim move, and a clamped skew step clears the skew count. A loop
 is settled while its count is at least SETTLE_K (zero acts as one). In acquire, a commit in which
 the present phase's loop adapted advances the phase counter, and when it
 reaches TIMEOUT in a phase that has not settled, the phase's timeout flag
-and the TIMEOUT cause are set. The phase continues. Frozen blocks and
-idle blocks count towards neither.
+and the TIMEOUT cause are set (a TIMEOUT of zero never times out, and the
+counter stops at 0xFFFF). The phase continues. Frozen blocks and idle
+blocks count towards neither. Only commits of blocks in the present mode and
+phase count, so the commit in the first block after an acquire entry, which
+reports on the block before the entry, leaves the cleared counters as they
+are. A settled flag is re-evaluated only at commits in which its loop
+adapted.
 
 In off every unit is gated. In bypass and hold the correlators, gain and
 offset statistics, solver and detectors are gated. Their clock runs from the

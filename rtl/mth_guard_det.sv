@@ -929,7 +929,7 @@ module mth_guard_det
       STAT_SUM_W'($signed(sel_alt_r) >>> l_log2_r), V_W
   ));
   a_hold_zero :
-  assert property (@(posedge i_clk) o_freeze.hold == 1'b0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freeze.hold == 1'b0);
 `endif
 
 endmodule

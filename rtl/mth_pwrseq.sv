@@ -142,19 +142,26 @@ module mth_pwrseq
   end
 
   // SETTLE COUNTS
+  // A step times 2^k is at or below a threshold exactly when the step is at
+  // or below the threshold shifted right by k, which avoids a wide product.
   // The commit in the first block of an acquire run belongs to the block
   // before the entry, so it leaves the cleared counts alone.
   logic commit_counts;
   logic [LOOPS-1:0] adapted;
   logic [LOOPS-1:0] step_small;
+  logic [BLOCKS_W-1:0] settle_k;
 
   assign commit_counts = i_report.valid && i_report.est && !i_blk_cfg.acq_entry;
   assign adapted[LOOP_OFFSET] = i_report.adapted.offset;
   assign adapted[LOOP_GAIN] = i_report.adapted.gain;
   assign adapted[LOOP_SKEW] = i_report.adapted.skew;
-  assign step_small[LOOP_OFFSET] = i_report.max_ofs_step <= i_prev_cfg.loop.settle_ofs;
-  assign step_small[LOOP_GAIN] = i_report.max_gain_step <= i_prev_cfg.loop.settle_gain;
-  assign step_small[LOOP_SKEW] = i_report.max_skew_step <= i_prev_cfg.loop.settle_skew;
+  assign step_small[LOOP_OFFSET] =
+      i_report.max_ofs_step <= (i_prev_cfg.loop.settle_ofs >> i_prev_cfg.loop.k_off);
+  assign step_small[LOOP_GAIN] =
+      i_report.max_gain_step <= (i_prev_cfg.loop.settle_gain >> i_prev_cfg.loop.k_gain);
+  assign step_small[LOOP_SKEW] = !i_report.clamp
+      && (i_report.max_skew_step <= (i_prev_cfg.loop.settle_skew >> i_prev_cfg.mu_k));
+  assign settle_k = (i_prev_cfg.loop.settle_k == '0) ? BLOCKS_W'(1) : i_prev_cfg.loop.settle_k;
 
   logic [LOOPS-1:0][BLOCKS_W-1:0] settle_count_commit;
   logic [LOOPS-1:0] settled_commit;
@@ -162,14 +169,15 @@ module mth_pwrseq
   always_comb begin
     for (int loop = 0; loop < LOOPS; loop++) begin
       settle_count_commit[loop] = settle_count_r[loop];
+      settled_commit[loop] = settled_r[loop];
       if (adapted[loop]) begin
         if (!step_small[loop]) begin
           settle_count_commit[loop] = '0;
         end else if (settle_count_r[loop] != SETTLE_MAX) begin
           settle_count_commit[loop] = settle_count_r[loop] + BLOCKS_W'(1);
         end
+        settled_commit[loop] = settle_count_commit[loop] >= settle_k;
       end
-      settled_commit[loop] = settle_count_commit[loop] >= i_prev_cfg.loop.settle_k;
     end
   end
 

@@ -164,6 +164,7 @@ module mth_regs
   localparam int unsigned LOOP_DUTY_LSB = 8;
   localparam int unsigned LOOP_AUTO_BIT = 12;
   localparam int unsigned LOOP_TRIM_BIT = 13;
+  localparam logic [KSHIFT_W-1:0] KGAIN_MIN = KSHIFT_W'(2);  // gain loop unstable below
   localparam int unsigned SETTLE_K_LSB = 0;
   localparam int unsigned SETTLE_TOUT_LSB = 16;
   localparam int unsigned SETTLE_OFS_LSB = 0;
@@ -232,9 +233,11 @@ module mth_regs
     end
   endfunction
 
-  // Freeze reasons in register order, quiet in bit 0.
+  // Freeze reasons in register order, quiet in bit 0. Clipping came last, so
+  // it sits above hold to keep the older bit positions.
   function automatic logic [FREEZE_W-1:0] freeze_bits(input mth_freeze_t freeze);
     return {
+      freeze.clipped,
       freeze.hold,
       freeze.frames,
       freeze.rss_low,
@@ -680,6 +683,9 @@ module mth_regs
       loop_write_word[loop_index] = write_word;
     end
     shadow_loop_nxt = loop_unpack(loop_write_word);
+    if (shadow_loop_nxt.k_gain < KGAIN_MIN) begin
+      shadow_loop_nxt.k_gain = KGAIN_MIN;
+    end
   end
 
   // NEXT BLOCK CONFIGURATION
@@ -778,7 +784,8 @@ module mth_regs
   end
 
   // INTERRUPTS
-  // DTSAT marks a channel whose loop state newly reached its saturation.
+  // DTSAT needs a skew update that leaves a loop state at its saturation,
+  // so a factory load of a saturated state raises no cause.
   assign result_store = i_result_req && i_prev_est;
   assign capture = i_set_valid && i_blk_cfg.capture;
 
@@ -787,12 +794,12 @@ module mth_regs
     irq_set[IRQ_BLK_BIT] = result_store;
     irq_set[IRQ_CAPT_BIT] = capture;
     irq_set[IRQ_ROLL_BIT] = commit && i_report.rollback;
-    irq_set[IRQ_DET_BIT] = est_commit && (i_report.freeze.det_odd || i_report.freeze.det_even);
+    irq_set[IRQ_DET_BIT] = est_commit && (|M'(i_status.hits));
     irq_set[IRQ_END_BIT] = commit && (|M'(i_status.end_stop));
     irq_set[IRQ_TOUT_BIT] = i_timeout_set;
     irq_set[IRQ_CLAMP_BIT] = commit && i_report.clamp;
     irq_set[IRQ_TRACK_BIT] = i_track_set;
-    irq_set[IRQ_DTSAT_BIT] = commit && (|(M'(i_status.sat) & ~sat_r));
+    irq_set[IRQ_DTSAT_BIT] = commit && i_report.adapted.skew && (|M'(i_status.sat));
     irq_clear = irq_clear_write;
     irq_raw_nxt = (irq_raw_r & ~irq_clear) | irq_set;
     irq_enable_nxt = write_irq_enable ? write_word[IRQ_W-1:0] : irq_enable_r;

@@ -457,7 +457,7 @@ module mth_top
 
   // Every block-end result is in place when the guard decides.
   a_results_by_decide :
-  assert property (decide_req && prev_cfg.est |-> est_en && ctl_en);
+  assert property (disable iff (!i_rst_n) decide_req && prev_cfg.est |-> est_en && ctl_en);
 `endif
 
 endmodule

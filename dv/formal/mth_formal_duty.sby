@@ -1,0 +1,15 @@
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS mth_pkg.sv mth_pwrseq.sv mth_formal_duty.sv --top mth_formal_duty
+prep -top mth_formal_duty
+
+[files]
+../../rtl/mth_pkg.sv
+../../rtl/mth_pwrseq.sv
+mth_formal_duty.sv
