@@ -34,10 +34,8 @@ module mth_trim
   localparam int unsigned LATENCY = 4;  // i_prop_valid edge to o_move_valid
 
   localparam logic [BLOCKS_W-1:0] BLOCKS_MAX = '1;
-  localparam logic signed [SUM_W-1:0] SUM_CODE_MAX = SUM_W'(TRIM_CODE_MAX);
-  localparam logic signed [SUM_W-1:0] SUM_CODE_MIN = SUM_W'(TRIM_CODE_MIN);
-  localparam logic [TRIM_W-1:0] CODE_MAX = TRIM_W'(TRIM_CODE_MAX);
-  localparam logic [TRIM_W-1:0] CODE_MIN = TRIM_W'(TRIM_CODE_MIN);
+  localparam logic [MOVE_W-1:0] MOVE_CODE_MAX = MOVE_W'(TRIM_CODE_MAX);
+  localparam logic [MOVE_W-1:0] MOVE_CODE_MIN = MOVE_W'(TRIM_CODE_MIN);
   localparam logic [JUMP_W-1:0] STEP_UP = JUMP_W'(1);
   localparam logic [JUMP_W-1:0] STEP_DOWN = '1;
 
@@ -71,10 +69,10 @@ module mth_trim
   logic [M-1:1][DT_W-1:0] dt_r;
   logic [M-1:1][DT_W-1:0] dt_round;
 
-  // SPLIT STAGE
-  logic split_valid_r;
+  // THRESHOLD STAGE
+  logic threshold_valid_r;
   logic [M-1:1] above_r;
-  logic [M-1:1] negative_split_r;
+  logic [M-1:1] dt_negative_r;
   logic [M-1:1][JUMP_W-1:0] jump_r;
   logic [M-1:1] above;
   logic [M-1:1] negative;
@@ -86,15 +84,18 @@ module mth_trim
   logic holdoff_forever;
   logic [M-1:1][JUMP_W-1:0] step_r;
   logic [M-1:1][JUMP_W-1:0] step;
-  logic [M-1:1] track_move_r;
-  logic [M-1:1] track_move;
-  logic [M-1:1] down_r;
   logic [M-1:1] reverse_r;
   logic [M-1:1] reverse;
   logic [M-1:1][BLOCKS_W-1:0] count_pending_r;
   logic [M-1:1][BLOCKS_W-1:0] count_pending;
   logic [M-1:1] negative_pending_r;
   logic [M-1:1] negative_pending;
+  logic [M-1:1] last_valid_pending_r;
+  logic [M-1:1] last_valid_pending;
+  logic [M-1:1] last_down_pending_r;
+  logic [M-1:1] last_down_pending;
+  logic [M-1:1][BLOCKS_W-1:0] since_pending_r;
+  logic [M-1:1][BLOCKS_W-1:0] since_pending;
 
   // END STOP STAGE
   logic move_valid_r;
@@ -104,12 +105,6 @@ module mth_trim
   logic [M-1:1] end_stop_r;
   logic [M-1:1] end_stop;
   logic [M-1:1] reverse_out_r;
-  logic [M-1:1] last_valid_pending_r;
-  logic [M-1:1] last_valid_pending;
-  logic [M-1:1] last_down_pending_r;
-  logic [M-1:1] last_down_pending;
-  logic [M-1:1][BLOCKS_W-1:0] since_pending_r;
-  logic [M-1:1][BLOCKS_W-1:0] since_pending;
 
   // Channel 1 never moves, and most block fields belong to other units.
   logic unused_inputs;
@@ -161,6 +156,8 @@ module mth_trim
         track_adapt_r <= track_block && i_prev_cfg.est && adapting;
         idle_r <= track_block && !i_prev_cfg.est && !replaced;
         forget_r <= acquire_block || replaced;
+        // A track entry counts from zero even if the commit before it was not
+        // clocked here.
         fresh_r <= track_block && i_prev_cfg.track_entry;
         if (!skew_phase_block) begin
           acquire_blocks_pending_r <= '0;
@@ -208,16 +205,16 @@ module mth_trim
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      split_valid_r <= 1'b0;
+      threshold_valid_r <= 1'b0;
     end else begin
-      split_valid_r <= round_valid_r;
+      threshold_valid_r <= round_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (round_valid_r) begin
       above_r <= above;
-      negative_split_r <= negative;
+      dt_negative_r <= negative;
       jump_r <= jump;
     end
   end
@@ -233,12 +230,14 @@ module mth_trim
       logic [BLOCKS_W:0] count_run;
       logic counting;
       logic reached;
+      logic [BLOCKS_W-1:0] since_now;
       logic opposite;
       logic holdoff_active;
       logic want;
+      logic track_move;
 
       count_base = fresh_r ? '0 : count_r[c];
-      if (count_base != '0 && negative_r[c] == negative_split_r[c]) begin
+      if (count_base != '0 && negative_r[c] == dt_negative_r[c]) begin
         count_run = {1'b0, count_base} + (BLOCKS_W + 1)'(1);
       end else begin
         count_run = (BLOCKS_W + 1)'(1);
@@ -247,16 +246,18 @@ module mth_trim
       reached = count_run >= {1'b0, count_target};
       want = counting && reached;
 
-      opposite = last_valid_r[c] && (last_down_r[c] == negative_split_r[c]);
-      holdoff_active = holdoff_forever || (since_r[c] < i_prev_cfg.loop.trim_holdoff);
+      // The block that ends counts among those passed since the last move.
+      since_now = (since_r[c] == BLOCKS_MAX) ? since_r[c] : since_r[c] + BLOCKS_W'(1);
+      opposite = last_valid_r[c] && (last_down_r[c] == dt_negative_r[c]);
+      holdoff_active = holdoff_forever || (since_now < i_prev_cfg.loop.trim_holdoff);
       reverse[c] = want && opposite && holdoff_active;
-      track_move[c] = want && !reverse[c];
+      track_move = want && !reverse[c];
 
       // A positive dt_p is corrected by a lower code.
       if (jump_en_r) begin
         step[c] = jump_r[c];
-      end else if (track_move[c]) begin
-        step[c] = negative_split_r[c] ? STEP_UP : STEP_DOWN;
+      end else if (track_move) begin
+        step[c] = dt_negative_r[c] ? STEP_UP : STEP_DOWN;
       end else begin
         step[c] = '0;
       end
@@ -272,54 +273,12 @@ module mth_trim
       end else begin
         count_pending[c] = '0;
       end
-      negative_pending[c] = counting ? negative_split_r[c] : negative_r[c];
-    end
-  end
+      negative_pending[c] = counting ? dt_negative_r[c] : negative_r[c];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      decide_valid_r <= 1'b0;
-    end else begin
-      decide_valid_r <= split_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (split_valid_r) begin
-      step_r <= step;
-      track_move_r <= track_move;
-      down_r <= ~negative_split_r;
-      reverse_r <= reverse;
-      count_pending_r <= count_pending;
-      negative_pending_r <= negative_pending;
-    end
-  end
-
-  // END STOPS
-  always_comb begin
-    for (int c = 1; c < M; c++) begin
-      logic signed [SUM_W-1:0] sum;
-      logic [TRIM_W-1:0] new_code;
-      logic [MOVE_W-1:0] applied;
-
-      sum = $signed({{(SUM_W - TRIM_W) {i_code[c][TRIM_W-1]}}, i_code[c]}) +
-          $signed({step_r[c][JUMP_W-1], step_r[c]});
-      end_stop[c] = (sum > SUM_CODE_MAX) || (sum < SUM_CODE_MIN);
-      if (sum > SUM_CODE_MAX) begin
-        new_code = CODE_MAX;
-      end else if (sum < SUM_CODE_MIN) begin
-        new_code = CODE_MIN;
-      end else begin
-        new_code = sum[TRIM_W-1:0];
-      end
-      applied = {new_code[TRIM_W-1], new_code} - {i_code[c][TRIM_W-1], i_code[c]};
-      move[c] = applied;
-
-      // A move that the end stop cancels is not remembered, so the first move
-      // away from the stop is never blocked.
-      if (track_move_r[c] && applied != '0) begin
+      // A move that an end stop shortens is still the last move.
+      if (track_move) begin
         last_valid_pending[c] = 1'b1;
-        last_down_pending[c] = down_r[c];
+        last_down_pending[c] = !dt_negative_r[c];
         since_pending[c] = '0;
       end else if (forget_r) begin
         last_valid_pending[c] = 1'b0;
@@ -327,13 +286,60 @@ module mth_trim
         since_pending[c] = '0;
       end else begin
         last_valid_pending[c] = last_valid_r[c];
-        last_down_pending[c]  = last_down_r[c];
-        if (track_adapt_r && since_r[c] != BLOCKS_MAX) begin
-          since_pending[c] = since_r[c] + BLOCKS_W'(1);
-        end else begin
-          since_pending[c] = since_r[c];
-        end
+        last_down_pending[c] = last_down_r[c];
+        since_pending[c] = track_adapt_r ? since_now : since_r[c];
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decide_valid_r <= 1'b0;
+    end else begin
+      decide_valid_r <= threshold_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (threshold_valid_r) begin
+      step_r <= step;
+      reverse_r <= reverse;
+      count_pending_r <= count_pending;
+      negative_pending_r <= negative_pending;
+      last_valid_pending_r <= last_valid_pending;
+      last_down_pending_r <= last_down_pending;
+      since_pending_r <= since_pending;
+    end
+  end
+
+  // END STOPS
+  // The distances to both stops are formed beside the sum, so the clamp is a
+  // range test on the sum's top bits and one select.
+  always_comb begin
+    for (int c = 1; c < M; c++) begin
+      logic [SUM_W-1:0] sum;
+      logic [MOVE_W-1:0] code_wide;
+      logic [MOVE_W-1:0] to_max;
+      logic [MOVE_W-1:0] to_min;
+      logic high;
+      logic low;
+
+      code_wide = {i_code[c][TRIM_W-1], i_code[c]};
+      sum = {{(SUM_W - MOVE_W) {code_wide[MOVE_W-1]}}, code_wide}
+          + {step_r[c][JUMP_W-1], step_r[c]};
+      to_max = MOVE_CODE_MAX - code_wide;
+      to_min = MOVE_CODE_MIN - code_wide;
+      high = !sum[SUM_W-1] && (|sum[SUM_W-2:TRIM_W-1]);
+      low = sum[SUM_W-1] && !(&sum[SUM_W-2:TRIM_W-1]);
+      end_stop[c] = high || low;
+      if (high) begin
+        move[c] = to_max;
+      end else if (low) begin
+        move[c] = to_min;
+      end else begin
+        move[c] = step_r[c][MOVE_W-1:0];
+      end
+
     end
   end
 
@@ -357,14 +363,6 @@ module mth_trim
         end_stop_r <= '0;
         reverse_out_r <= '0;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (decide_valid_r) begin
-      last_valid_pending_r <= last_valid_pending;
-      last_down_pending_r <= last_down_pending;
-      since_pending_r <= since_pending;
     end
   end
 
@@ -423,7 +421,7 @@ module mth_trim
   endfunction
 
   logic busy;
-  assign busy = round_valid_r || split_valid_r || decide_valid_r || ready_r;
+  assign busy = round_valid_r || threshold_valid_r || decide_valid_r || ready_r;
 
   a_reference_still :
   assert property (@(posedge i_clk) o_move[0] == '0 && !o_end_stop[0] && !o_reverse[0]);
@@ -450,6 +448,11 @@ module mth_trim
 
   a_reverse_not_moved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_reverse & moved(o_move)) == '0);
+
+  a_jump_after_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_move_valid && o_move != '0 && i_prev_cfg.mode == MODE_ACQUIRE
+      |-> acquire_blocks_r >= i_prev_cfg.loop.acq_wait);
 
   a_move_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> ##LATENCY o_move_valid);
