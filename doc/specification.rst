@@ -447,12 +447,15 @@ dt_p = sat_18(floor((state_p + 32)/64)) be the proposed Δt of a channel.
   ``|dt_p| > TRIM_THR`` and the same sign. When the count reaches TRIM_COUNT
   (zero acts as one) the move is s = −sign(dt_p) and the count clears. A
   block at or below the threshold clears the count, a sign change restarts
-  it at one, and a frozen estimation block, a rollback, a factory load and
-  any commit after a block that was not track clear it. Commits after
+  it at one, and an estimation block in which the skew loop did not adapt
+  (for any reason), a rollback, a factory load and any commit after a block
+  that was not track clear it. A move that an end stop cuts to zero still
+  clears the count and counts as the last move. Commits after
   non-estimation track blocks (the duty cycle's idle blocks) change nothing.
 * Reverse moves. A track move opposite to the channel's last track move is
   blocked, and flagged, while fewer than TRIM_HOLDOFF adapting track blocks
-  have passed since that move (TRIM_HOLDOFF = 255 blocks it for ever). The
+  have passed since that move, the block being committed included
+  (TRIM_HOLDOFF = 255 blocks it for ever). The
   count then stays at TRIM_COUNT, so the move is made once it is allowed.
   Any acquire commit, a rollback and a factory load forget the last move.
 * End stops. The new code is clamp(code + s, −64, 63). A move that the clamp
