@@ -188,7 +188,7 @@ SETTLE_CFG   7:0      K       settled blocks in a row, SETTLE_K             4
 SETTLE_CFG   31:16    TOUT    phase timeout in blocks, TIMEOUT              64
 SETTLE_THR   15:0     OFS     offset settle threshold, output LSBs          1
 SETTLE_THR   31:16    GAIN    gain settle threshold, gain LSBs              256
-SETTLE_SKEW  23:0     SKEW    skew settle threshold, loop-state LSBs        4096
+SETTLE_SKEW  23:0     SKEW    skew settle threshold, loop-state LSBs        65536
 QUIET_THR    31:0     THR     AC power threshold, output LSB², 0 off        256
 DET_CFG      15:0     DET     detector threshold DET_THR, LSB 2^−16         0
 DET_CFG      25:16    RSS     R'ss threshold RSS_THR, 0 off                 0

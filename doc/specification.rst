@@ -350,9 +350,13 @@ The guard reads the same statistics, the correlators' R'ss and counts, and
 the block's configuration. A threshold of zero turns its check off.
 
 * Quiet input. AC_h = floor(Q1_h / 2^(l−1)) − floor(S1_h / 2^(l−1))² for each
-  half. The block is quiet when min(AC_0, AC_1) < QUIET_THR (signed). Input
+  half. The block is quiet when min(AC_0, AC_1), a signed value, is below
+  QUIET_THR. Input
   that falls to zero or to a constant in either half makes that half's AC
-  power zero.
+  power zero. In track each half holds one group only, so channel 1 is
+  sampled every 2M samples there, and a tone that channel 1 sees as constant
+  at that rate (fs/(2M) and its multiples, all critical frequencies) also
+  reads as quiet.
 * Critical frequencies. For k = 1 to M let V_c = A_c for odd k and S_c for
   even k, and V'_c = floor(V_c / 2^l). With the twiddle table
   TW[j] = round(256·cos(πj/16)), j = 0 to 31, and J = 16/M::
@@ -509,7 +513,11 @@ block that ended), is at or below its SETTLE threshold, and otherwise clears
 its count. The product estimates the loop's residual, so the thresholds do
 not depend on the step sizes. The skew step is taken after the clamp and
 before any trim move, and a clamped skew step clears the skew count. A loop
-is settled while its count is at least SETTLE_K (zero acts as one). In acquire, a commit in which
+is settled while its count is at least SETTLE_K (zero acts as one). The
+scaled step also carries the estimation noise divided by the step size, so
+the skew threshold resets to 65536 loop-state LSBs (one trim LSB): a 0.5 FS
+tone with half an LSB of noise moves the loop state by about 1,700 LSBs per
+block at μ = 1/64, which a threshold of 4096 never lets settle. In acquire, a commit in which
 the present phase's loop adapted advances the phase counter, and when it
 reaches TIMEOUT in a phase that has not settled, the phase's timeout flag
 and the TIMEOUT cause are set (a TIMEOUT of zero never times out, and the

@@ -154,7 +154,7 @@ package mth_pkg;
       timeout: TIMEOUT_W'(64),
       settle_ofs: OFS_W'(1),
       settle_gain: OFS_W'(256),
-      settle_skew: DT_STATE_W'(4096),
+      settle_skew: DT_STATE_W'(65536),
       quiet_thr: QUIET_W'(256),
       det_thr: '0,
       rss_thr: '0,
