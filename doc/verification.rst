@@ -348,45 +348,120 @@ unit_CONFIGURATION               unit configurations        the unit testbenches
 
 Estimation tests are listed in the estimator verification note.
 
-Planned tests
--------------
+Loop, guard and sequencing tests
+--------------------------------
 
-These cases belong to units that are not built yet (the trim unit, the
-guard checks, the gain and offset loops and power sequencing). Each comes
-from a case of the design review and will be written when its unit lands.
+These cases cover the gain and offset loops, the guard, the trim handoff
+rules and power sequencing at the top level. Most of them run on the m4
+build with L = 1024, so an acquire block is 1024 cycles and a track block
+1536. The block-end work of block j commits in block cycle 318 of block
+j+1, and the cases read status and readback registers from block cycle 330
+on. A capture requested in block j shows the set of block j+1's commit.
 
-=============================  ==================================================
-Planned test                   Checks
-=============================  ==================================================
-plan_quiet_start               acquire on a silent input, then a 0.055 T skew
-                               arriving: frozen blocks do not count towards
-                               settling or timeout, a timeout stays in its
-                               phase, track starts only after all three loops
-                               settled, and the drift limit does not roll the
-                               correction back
-plan_offset_plausible          M = 8, an alternating ±40 LSB offset appearing
-                               after a long hold with a −40 dBFS tone: the
-                               offset loop keeps running under the even-k
-                               detection below the plausible-offset limit and
-                               freezes above it, in every phase
-plan_snapshot_after_hold       track with W = 16, a drift limit of 0.004 T and a
-                               false drift of 0.0003 T per block: the window
-                               restarts after the post-rollback hold, and the
-                               snapshot never takes a half-hold window
-plan_drift_static_skew         a track move inside a drift window with the
-                               limit at one trim LSB, with no rollback
-plan_factory_load_track        a factory load followed by track with a tight
-                               drift limit, with no rollback
-plan_reverse_move              sweep points 249/512 and 252/512 on the seeded
-                               skew sets, with no reverse move
-plan_gain_track_fs16           M = 4, track, tone at 32/512: the gain loop
-                               settles to the plant gains
-plan_gain_coupling             low-frequency sweep points with plant gain
-                               mismatch, skew within the stated bound
-plan_offset_convergence        plant offsets on every channel, including
-                               [0, +6, 0, −6] LSB with a −40 dBFS tone, through
-                               all three phases
-=============================  ==================================================
+Where a case needs exact values, it builds them from the specification.
+DC input on one channel, with gain 1.0, zero Δt and zero R'ss, makes every
+offset step round(d·L/2^(l + k_off)) with d the channel's mean difference,
+and silent input gives zero steps, so the phase sequence follows from
+SETTLE_K and TIMEOUT alone. A factory load just before a frozen stretch
+makes the last-good set equal to the FACT registers, so the RB registers
+and ``o_trim_code`` are compared with them bit for bit. A load in track
+also sets z_ref, so while no drift window closes every committed loop
+state lies within DRIFT_LIM of the loaded one. Bounds on converged values
+are set from the plant and from ``dv/scripts/double_model.py`` runs of the
+same stimulus. Every case of this list runs in the ci suite, each in a few
+seconds.
+
+===============================  ==================================================
+Test                             Checks
+===============================  ==================================================
+plan_quiet_start                 silent input with QUIET_THR: twelve frozen commits
+                                 (FREEZE_STAT quiet, COUNT0) leave the offset phase
+                                 unsettled and untimed; after a 0.055 T skew
+                                 arrives the skew phase times out (TSKEW, TOUT) and
+                                 stays, track starts only after every loop settled,
+                                 and a 0.004 T drift limit rolls nothing back
+plan_offset_plausible            M = 8, ±40 LSB alternating offsets appearing in a
+                                 long hold under a −40 dBFS tone: det_even at k =
+                                 M, the offset loop runs in track, in the offset
+                                 phase and in the gain phase while the differences
+                                 are below OFS_PLAUS, and every loop freezes above
+                                 it in the gain phase, track and the offset phase
+                                 (which then never settles)
+plan_snapshot_after_hold         WINDOW 16, HOLD 8, drift limit 0.004 T and channel
+                                 2 walking 0.0004 T per block from a factory load:
+                                 repeated rollbacks, and every captured loop state
+                                 within the limit of the loaded one, so no window
+                                 that spans a hold reaches the snapshot
+plan_drift_static_skew           two track moves of channel 2 (code 0 to −2) inside
+                                 a window with the drift limit at one trim LSB: no
+                                 rollback, MOVE 2, readback code and loop state
+plan_factory_load_track          factory loads with codes into track, before and
+                                 during track, with a 0.002 T drift limit: no
+                                 rollback, codes and readback as loaded
+plan_reverse_move*               sweep points 249/512 and 252/512 on the seeded
+                                 skew sets, with no reverse move (written apart)
+plan_gain_track_fs16             M = 4, track at fs/16 with plant gains 1.01, 0.985
+                                 and 1.02: RB_GAIN within 1500 LSBs of 2^22/gain
+plan_gain_coupling               17/512 and 33/512 with 3 % gain mismatch, acquire
+                                 through the gain phase: gains within 2000 LSBs and
+                                 loop states within 0.002 T of the plant
+plan_offset_convergence          offsets on every channel (±3 LSB of the exact
+                                 16·(o_c − o_1)), then [0, +6, 0, −6] LSB under a
+                                 −40 dBFS tone: first commit frozen for gain and
+                                 skew by det_even at k = 2 with the exact first
+                                 step, and the offsets reached through all three
+                                 phases
+guard_tone_fs8                   fs/8 (k = 1 of M = 4) after a load: det_odd
+                                 freezes every loop, FREEZE_STAT and HITS, DET
+                                 cause and ``o_irq``, codes and RB equal to the
+                                 factory set over six blocks, adaptation again
+                                 after the tone
+guard_tone_fs8_default           the same on M = 8, where fs/8 is even k = 2 and
+                                 the default OFS_PLAUS freezes the offset loop too
+guard_image_drift                five-tone set, then 373/2048 moved to 312/2048, in
+                                 track after a factory load: every captured loop
+                                 state within DRIFT_LIM of the load over 60 blocks
+guard_zero_mid_block             input falling to zero in the first window half:
+                                 quiet freeze of that block only, RB equal to the
+                                 loaded set, COUNT0
+guard_dc_mid_block               the same with input falling to a DC level
+guard_overrange_burst            bursts of 10 to 200 cycles on channel 3 in either
+                                 window half: RESULT_CNT of every correlator, the
+                                 clipped freeze (offset and gain) and the frames
+                                 freeze (skew), COUNT0
+guard_config_mid_block           k_off, L and QUIET_THR written mid-block on DC
+                                 input: exact offset readback after each commit
+                                 shows the latched values
+seq_timeout_m4                   exact offset step sequence with TIMEOUT 8: TOFS
+                                 and TOUT at the eighth commit, the phase
+                                 continuing, settling, automatic track entry
+                                 (TRACK, ``o_irq``); then TIMEOUT 2 times out every
+                                 phase in turn
+seq_request_collision_m4         a hold request at the boundary of an automatic
+                                 track entry wins, the same run without it enters
+                                 track, and an acquire request restarts the phases
+seq_off_acquire_m4               acquire to off and back: flags and code held in
+                                 off, BLOCK_COUNT, a capture pending through off,
+                                 acquire entry clearing the flags
+seq_duty_track_m4                DUTY 2 and then 3: SEQ_STATUS.EST and the BLK
+                                 cause in every block, the index counted from the
+                                 track entry, a repeated track request not an entry
+regs_reset_default               reset values of the loop and status registers,
+                                 read-only writes ignored, reserved range 0x074 to
+                                 0x07C
+regs_loop_pstrb_default          PSTRB on every loop register, field widths, the
+                                 KGAIN floor of 2, nine IRQ_EN bits
+regs_count_clear_m4              CMD.CLR away from a commit, in the commit cycle
+                                 (the field keeps only the increment) and after it
+regs_irq_guard_m4                DET, CLAMP and ROLL causes with IRQ_EN and
+                                 ``o_irq``, CLAMP_STAT, COUNT0 and COUNT1, the hold
+                                 and its end, a second rollback
+regs_irq_trim_m4                 DTSAT at the loop-state end (RB −2^23,
+                                 CLAMP_STAT.SAT) and END at code 63 (TRIM_STAT)
+regs_reset_loops_m4              reset alone in the window and in the settle
+                                 interval of running acquire blocks, with an access
+                                 in the first cycle after each
+===============================  ==================================================
 
 Gate-level simulation
 ---------------------
