@@ -18,14 +18,14 @@ module mth_guard
     // verilator lint_on UNUSEDSIGNAL
 
     // PROPOSALS
-    input logic                          i_step_valid,
-    input logic [M-1:0][ DT_STATE_W-1:0] i_step,
-    input logic                          i_stat_valid,
-    input logic [M-1:0][      OFS_W-1:0] i_ofs_step,
-    input logic [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
-    input logic                          i_det_valid,
-    input mth_freeze_t                   i_freeze,
-    input logic [M-1:0]                  i_hits,
+    input logic                                 i_step_valid,
+    input logic        [M-1:0][ DT_STATE_W-1:0] i_step,
+    input logic                                 i_stat_valid,
+    input logic        [M-1:0][      OFS_W-1:0] i_ofs_step,
+    input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
+    input logic                                 i_det_valid,
+    input mth_freeze_t                          i_freeze,
+    input logic        [M-1:0]                  i_hits,
 
     // TRIM MOVES
     input logic                     i_move_valid,
@@ -164,6 +164,21 @@ module mth_guard
     max4_state = (low > high) ? low : high;
   endfunction
 
+  // Channels 4g to 4g+3, zero past the last channel
+  function automatic logic [3:0][OFS_W-1:0] group_short(input logic [M-1:0][OFS_W-1:0] value,
+                                                        input int g);
+    for (int k = 0; k < 4; k++) begin
+      group_short[k] = (4 * g + k < M) ? value[(4*g+k)%M] : '0;
+    end
+  endfunction
+
+  function automatic logic [3:0][DT_STATE_W-1:0] group_state(
+      input logic [M-1:0][DT_STATE_W-1:0] value, input int g);
+    for (int k = 0; k < 4; k++) begin
+      group_state[k] = (4 * g + k < M) ? value[(4*g+k)%M] : '0;
+    end
+  endfunction
+
   // BANK VIEW
   logic [M-1:0][OFS_W-1:0] live_offset;
   logic [M-1:0][GAIN_W-1:0] live_gain;
@@ -172,11 +187,8 @@ module mth_guard
   logic [M-1:0][STATIC_W-1:0] z_ref;
   logic [M-1:0] bank_sat;
 
-  // RESULT ARRIVALS
-  logic step_fresh_r;
-  logic stat_fresh_r;
-  logic det_fresh_r;
-  logic decided_r;
+  // RESULT ARRIVAL
+  logic step_fresh_r;  // a solver result arrived after the previous commit
 
   // DECISION
   mth_adapt_t allowed;
@@ -184,11 +196,12 @@ module mth_guard
   mth_adapt_t run;
   mth_freeze_t reasons;
   logic stop_all;
+  logic stop_level;  // offset and gain loops
   logic [M-1:0][DT_STATE_W-1:0] step_clamped;
   logic [M-1:0] clamp;
   logic [M-1:0][ZC_W-1:0] zc;
-  logic [GROUPS-1:0][OFS_W-1:0] ofs_part;
-  logic [GROUPS-1:0][OFS_W-1:0] gain_part;
+  logic [M-1:0][OFS_W-1:0] ofs_size;
+  logic [M-1:0][OFS_W-1:0] gain_size;
 
   mth_adapt_t allowed_r;
   mth_adapt_t frozen_r;
@@ -199,8 +212,8 @@ module mth_guard
   logic [M-1:0] hits_r;
   logic [M-1:0][DT_STATE_W-1:0] step_r;
   logic [M-1:0][ZC_W-1:0] zc_r;
-  logic [GROUPS-1:0][OFS_W-1:0] ofs_part_r;
-  logic [GROUPS-1:0][OFS_W-1:0] gain_part_r;
+  logic [M-1:0][OFS_W-1:0] ofs_size_r;
+  logic [M-1:0][OFS_W-1:0] gain_size_r;
 
   // PROPOSAL PIPELINE
   logic [PROP_LAT-2:0] stage_r;
@@ -208,6 +221,8 @@ module mth_guard
   logic [M-1:0][DT_STATE_W-1:0] skew_size_r;
   logic [M-1:0][DIFF_W-1:0] diff_r;
   logic [GROUPS-1:0][DT_STATE_W-1:0] skew_part_r;
+  logic [GROUPS-1:0][OFS_W-1:0] ofs_part_r;
+  logic [GROUPS-1:0][OFS_W-1:0] gain_part_r;
   logic [OFS_W-1:0] ofs_max_r;
   logic [OFS_W-1:0] gain_max_r;
   logic [DT_STATE_W-1:0] skew_max_r;
@@ -243,32 +258,14 @@ module mth_guard
 
   assign load = i_blk_cfg.load;
 
-  // RESULT ARRIVALS
+  // SOLVER RESULT ARRIVAL
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_fresh_r <= 1'b0;
-      stat_fresh_r <= 1'b0;
-      det_fresh_r <= 1'b0;
-      decided_r <= 1'b0;
-    end else begin
-      if (i_commit) begin
-        step_fresh_r <= 1'b0;
-        stat_fresh_r <= 1'b0;
-        det_fresh_r <= 1'b0;
-        decided_r <= 1'b0;
-      end
-      if (i_step_valid) begin
-        step_fresh_r <= 1'b1;
-      end
-      if (i_stat_valid) begin
-        stat_fresh_r <= 1'b1;
-      end
-      if (i_det_valid) begin
-        det_fresh_r <= 1'b1;
-      end
-      if (i_decide) begin
-        decided_r <= 1'b1;
-      end
+    end else if (i_step_valid) begin
+      step_fresh_r <= 1'b1;
+    end else if (i_commit) begin
+      step_fresh_r <= 1'b0;
     end
   end
 
@@ -292,7 +289,7 @@ module mth_guard
   end
 
   // FREEZE
-  // The hold reason comes from the own counter and replaces the detector's bit.
+  // The hold reason comes from the hold counter, not from the detectors.
   always_comb begin
     reasons = i_freeze;
     reasons.hold = (hold_r != '0);
@@ -302,8 +299,9 @@ module mth_guard
   end
 
   assign stop_all = reasons.quiet || reasons.det_odd || reasons.hold;
-  assign frozen.offset = stop_all || (reasons.det_even && reasons.ofs_implausible);
-  assign frozen.gain = stop_all || reasons.det_even;
+  assign stop_level = stop_all || reasons.clipped;
+  assign frozen.offset = stop_level || (reasons.det_even && reasons.ofs_implausible);
+  assign frozen.gain = stop_level || reasons.det_even;
   assign frozen.skew = stop_all || reasons.det_even || reasons.rss_low || reasons.frames;
 
   assign run.offset = allowed.offset && !frozen.offset && !load;
@@ -342,23 +340,15 @@ module mth_guard
 
   // OFFSET AND GAIN STEP SIZES
   always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      logic [3:0][OFS_W-1:0] ofs_size;
-      logic [3:0][OFS_W-1:0] gain_size;
-      for (int k = 0; k < 4; k++) begin
-        ofs_size[k] = '0;
-        gain_size[k] = '0;
-        if (4 * g + k < M && 4 * g + k != 0) begin
-          if (run.offset) begin
-            ofs_size[k] = magnitude_offset(i_ofs_step[4*g+k]);
-          end
-          if (run.gain) begin
-            gain_size[k] = magnitude_gain(i_gain_step[4*g+k]);
-          end
-        end
+    for (int c = 0; c < M; c++) begin
+      ofs_size[c]  = '0;
+      gain_size[c] = '0;
+      if (c != 0 && run.offset) begin
+        ofs_size[c] = magnitude_offset(i_ofs_step[c]);
       end
-      ofs_part[g] = max4_short(ofs_size);
-      gain_part[g] = max4_short(gain_size);
+      if (c != 0 && run.gain) begin
+        gain_size[c] = magnitude_gain(i_gain_step[c]);
+      end
     end
   end
 
@@ -387,8 +377,8 @@ module mth_guard
     if (i_decide) begin
       step_r <= step_clamped;
       zc_r <= zc;
-      ofs_part_r <= ofs_part;
-      gain_part_r <= gain_part;
+      ofs_size_r <= ofs_size;
+      gain_size_r <= gain_size;
     end
   end
 
@@ -414,11 +404,13 @@ module mth_guard
   always_ff @(posedge i_clk) begin
     if (stage_r[0]) begin
       for (int c = 0; c < M; c++) begin
-        state_p_r[c] <= add_state(live_state[c], step_r[c]);
+        state_p_r[c]   <= add_state(live_state[c], step_r[c]);
         skew_size_r[c] <= magnitude_state(step_r[c]);
       end
-      ofs_max_r <= max4_short((4 * OFS_W)'(ofs_part_r));
-      gain_max_r <= max4_short((4 * OFS_W)'(gain_part_r));
+      for (int g = 0; g < GROUPS; g++) begin
+        ofs_part_r[g]  <= max4_short(group_short(ofs_size_r, g));
+        gain_part_r[g] <= max4_short(group_short(gain_size_r, g));
+      end
     end
   end
 
@@ -429,12 +421,10 @@ module mth_guard
         diff_r[c] <= DIFF_W'($signed(state_p_r[c])) - DIFF_W'($signed(zc_r[c]));
       end
       for (int g = 0; g < GROUPS; g++) begin
-        logic [3:0][DT_STATE_W-1:0] skew_size;
-        for (int k = 0; k < 4; k++) begin
-          skew_size[k] = (4 * g + k < M) ? skew_size_r[(4*g+k)%M] : '0;
-        end
-        skew_part_r[g] <= max4_state(skew_size);
+        skew_part_r[g] <= max4_state(group_state(skew_size_r, g));
       end
+      ofs_max_r  <= max4_short((4 * OFS_W)'(ofs_part_r));
+      gain_max_r <= max4_short((4 * OFS_W)'(gain_part_r));
     end
   end
 
@@ -449,7 +439,7 @@ module mth_guard
     logic [DT_STATE_W-1:0] limit;
     logic over;
     limit = i_prev_cfg.loop.drift_lim;
-    over = 1'b0;
+    over  = 1'b0;
     for (int c = 0; c < M; c++) begin
       over = over || limit_high(diff_r[c], limit) || limit_low(diff_r[c], limit);
     end
@@ -486,25 +476,25 @@ module mth_guard
     if (i_move_valid) begin
       for (int c = 0; c < M; c++) begin
         upd_state_r[c] <= shift_state(state_p_r[c], move[c]);
-        upd_code_r[c] <= live_code[c] + TRIM_W'(move[c]);
+        upd_code_r[c]  <= live_code[c] + TRIM_W'(move[c]);
       end
     end
   end
 
   // COMMIT
   assign apply.offset = run_r.offset && !drift_r;
-  assign apply.gain = run_r.gain && !drift_r;
-  assign apply.skew = run_r.skew && !drift_r;
+  assign apply.gain   = run_r.gain && !drift_r;
+  assign apply.skew   = run_r.skew && !drift_r;
 
   // The offset and gain proposals hold until the next block's statistics,
   // which come after this commit.
   always_comb begin
     for (int c = 0; c < M; c++) begin
       upd_offset[c] = live_offset[c];
-      upd_gain[c] = live_gain[c];
+      upd_gain[c]   = live_gain[c];
       if (c != 0) begin
         upd_offset[c] = add_offset(live_offset[c], i_ofs_step[c]);
-        upd_gain[c] = add_gain(live_gain[c], i_gain_step[c]);
+        upd_gain[c]   = add_gain(live_gain[c], i_gain_step[c]);
       end
     end
   end
@@ -522,6 +512,7 @@ module mth_guard
     ref_take = 1'b0;
     if (i_commit) begin
       if (drift_r) begin
+        ref_take = 1'b1;
         hold_nxt = i_prev_cfg.loop.hold;
         window_count_nxt = '0;
         window_mark_nxt = 1'b0;
@@ -533,7 +524,7 @@ module mth_guard
           window_mark_nxt = 1'b0;
         end else begin
           window_count_nxt = window_count_inc[BLOCKS_W-1:0];
-          window_mark_nxt = window_mark_inc;
+          window_mark_nxt  = window_mark_inc;
         end
       end
 
@@ -652,6 +643,33 @@ module mth_guard
   default disable iff (!i_rst_n);
 
   // Block-end order
+  logic stat_fresh_r;
+  logic det_fresh_r;
+  logic decided_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_fresh_r <= 1'b0;
+      det_fresh_r <= 1'b0;
+      decided_r <= 1'b0;
+    end else begin
+      if (i_commit) begin
+        stat_fresh_r <= 1'b0;
+        det_fresh_r <= 1'b0;
+        decided_r <= 1'b0;
+      end
+      if (i_stat_valid) begin
+        stat_fresh_r <= 1'b1;
+      end
+      if (i_det_valid) begin
+        det_fresh_r <= 1'b1;
+      end
+      if (i_decide) begin
+        decided_r <= 1'b1;
+      end
+    end
+  end
+
   a_results_at_decide :
   assert property (i_decide && i_prev_cfg.est |-> stat_fresh_r && det_fresh_r);
 
@@ -684,7 +702,8 @@ module mth_guard
   assert property (i_move_valid |-> prop_valid_r && !move_ready_r && !i_commit);
 
   a_move_idle :
-  assert property (i_move_valid && !o_skew_adapt |-> i_move == '0 && i_end_stop == '0 && i_reverse == '0);
+  assert property (i_move_valid && !o_skew_adapt |-> i_move == '0 && i_end_stop == '0
+      && i_reverse == '0);
 
   localparam logic signed [MOVE_W:0] CODE_LOW = (MOVE_W + 1)'(TRIM_CODE_MIN);
   localparam logic signed [MOVE_W:0] CODE_HIGH = (MOVE_W + 1)'(TRIM_CODE_MAX);

@@ -38,7 +38,7 @@ module mth_guard_bank
 
     // DRIFT REFERENCE
     output logic [M-1:0][STATIC_W-1:0] o_z_ref,
-    output logic [M-1:0]               o_sat      // state written by this cycle is saturated
+    output logic [M-1:0]               o_sat     // state written by this cycle is saturated
 );
 
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
@@ -64,8 +64,8 @@ module mth_guard_bank
   function automatic logic [STATIC_W-1:0] static_skew(input logic [DT_STATE_W-1:0] state,
                                                       input logic [TRIM_W-1:0] code);
     logic [STATIC_W-CODE_SHIFT-1:0] upper;
-    upper = (STATIC_W - CODE_SHIFT)'($signed(state[DT_STATE_W-1:CODE_SHIFT]))
-        - (STATIC_W - CODE_SHIFT)'($signed(code));
+    upper = (STATIC_W - CODE_SHIFT)'($signed(state[DT_STATE_W-1:CODE_SHIFT])) -
+        (STATIC_W - CODE_SHIFT)'($signed(code));
     static_skew = {upper, state[CODE_SHIFT-1:0]};
   endfunction
 
@@ -135,7 +135,8 @@ module mth_guard_bank
     end
   end
 
-  // A load writes the snapshot and the references from the loaded set.
+  // A load writes the snapshot and the references from the loaded set, and a
+  // rollback rebases the references on the snapshot it restores.
   always_comb begin
     snap_offset_nxt = snap_offset_r;
     snap_gain_nxt = snap_gain_r;
@@ -144,9 +145,9 @@ module mth_guard_bank
     z_ref_nxt = z_ref_r;
     if (i_commit && (i_load || i_snap_take)) begin
       snap_offset_nxt = live_offset_nxt;
-      snap_gain_nxt = live_gain_nxt;
-      snap_state_nxt = live_state_nxt;
-      snap_code_nxt = live_code_nxt;
+      snap_gain_nxt   = live_gain_nxt;
+      snap_state_nxt  = live_state_nxt;
+      snap_code_nxt   = live_code_nxt;
     end
     if (i_commit && (i_load || i_ref_take)) begin
       for (int c = 0; c < M; c++) begin
@@ -156,9 +157,23 @@ module mth_guard_bank
   end
 
   // SATURATION FLAGS
+  // Each source is compared on its own, so the commit only selects a flag.
+  function automatic logic saturated(input logic [DT_STATE_W-1:0] state);
+    saturated = (state == STATE_MAX) || (state == STATE_MIN);
+  endfunction
+
   always_comb begin
     for (int c = 0; c < M; c++) begin
-      o_sat[c] = (live_state_nxt[c] == STATE_MAX) || (live_state_nxt[c] == STATE_MIN);
+      o_sat[c] = saturated(live_state_r[c]);
+      if (i_commit) begin
+        if (i_load) begin
+          o_sat[c] = saturated({i_fact_dt[c], DT_STATE_FRAC'(0)});
+        end else if (i_rollback) begin
+          o_sat[c] = saturated(snap_state_r[c]);
+        end else if (i_update.skew) begin
+          o_sat[c] = saturated(i_upd_state[c]);
+        end
+      end
     end
   end
 
@@ -223,8 +238,7 @@ module mth_guard_bank
     end
   endfunction
 
-  function automatic logic [M-1:0][DT_STATE_W-1:0] fact_state_all(
-      input logic [M-1:0][DT_W-1:0] dt);
+  function automatic logic [M-1:0][DT_STATE_W-1:0] fact_state_all(input logic [M-1:0][DT_W-1:0] dt);
     for (int c = 0; c < M; c++) begin
       fact_state_all[c] = {dt[c], DT_STATE_FRAC'(0)};
     end
@@ -233,9 +247,7 @@ module mth_guard_bank
   default clocking @(posedge i_clk);
   endclocking
 
-  default disable iff (!i_rst_n);
-
-  a_set_valid_after_commit :
+  default disable iff (!i_rst_n); a_set_valid_after_commit :
   assert property (i_commit |=> o_set_valid);
 
   a_set_valid_only_after_commit :
@@ -274,7 +286,7 @@ module mth_guard_bank
 
   // Rollback and load
   a_rollback_alone :
-  assert property (i_commit && i_rollback |-> !i_load && !i_snap_take && !i_ref_take);
+  assert property (i_commit && i_rollback |-> !i_load && !i_snap_take);
 
   a_rollback_exact :
   assert property (i_commit && i_rollback |=> live_offset_r == $past(

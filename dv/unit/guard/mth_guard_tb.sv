@@ -27,7 +27,7 @@ module mth_guard_tb
     input logic [M-1:0][OFS_W-1:0] i_ofs_step,
     input logic [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
     input logic i_det_valid,
-    input logic [6:0] i_why,  // quiet, det_odd, det_even, ofs_implausible, rss_low, frames, hold
+    input logic [7:0] i_why,  // quiet, det_odd, det_even, ofs_implausible, rss_low, frames, hold, clipped
     input logic [M-1:0] i_hits,
 
     // TRIM MOVES
@@ -37,9 +37,9 @@ module mth_guard_tb
     input logic [M-1:0] i_reverse,
 
     // FACTORY SET
-    input logic [M-1:0][OFS_W-1:0] i_fact_offset,
+    input logic [M-1:0][ OFS_W-1:0] i_fact_offset,
     input logic [M-1:0][GAIN_W-1:0] i_fact_gain,
-    input logic [M-1:0][DT_W-1:0] i_fact_dt,
+    input logic [M-1:0][  DT_W-1:0] i_fact_dt,
     input logic [M-1:0][TRIM_W-1:0] i_fact_code,
 
     // PROPOSALS TO TRIM
@@ -64,7 +64,7 @@ module mth_guard_tb
     output logic [1:0] o_rep_phase,
     output logic [2:0] o_rep_allowed,  // offset, gain, skew
     output logic [2:0] o_rep_adapted,
-    output logic [6:0] o_rep_why,
+    output logic [7:0] o_rep_why,
     output logic o_rep_frozen,
     output logic o_rep_load,
     output logic o_rep_rollback,
@@ -104,15 +104,16 @@ module mth_guard_tb
     prev_cfg.loop.hold = i_hold;
   end
 
-  always_comb begin
-    freeze.quiet = i_why[0];
-    freeze.det_odd = i_why[1];
-    freeze.det_even = i_why[2];
-    freeze.ofs_implausible = i_why[3];
-    freeze.rss_low = i_why[4];
-    freeze.frames = i_why[5];
-    freeze.hold = i_why[6];
-  end
+  assign freeze = '{
+          quiet: i_why[0],
+          det_odd: i_why[1],
+          det_even: i_why[2],
+          ofs_implausible: i_why[3],
+          rss_low: i_why[4],
+          frames: i_why[5],
+          clipped: i_why[7],
+          hold: i_why[6]
+      };
 
   mth_guard #(
       .M(M)
@@ -162,6 +163,7 @@ module mth_guard_tb
   assign o_rep_allowed = {report.allowed.skew, report.allowed.gain, report.allowed.offset};
   assign o_rep_adapted = {report.adapted.skew, report.adapted.gain, report.adapted.offset};
   assign o_rep_why = {
+    report.freeze.clipped,
     report.freeze.hold,
     report.freeze.frames,
     report.freeze.rss_low,

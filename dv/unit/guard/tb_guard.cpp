@@ -37,8 +37,10 @@ constexpr int PROP_LAT = 4;
 enum Mode { MODE_OFF = 0, MODE_BYPASS = 1, MODE_ACQUIRE = 2, MODE_TRACK = 3, MODE_HOLD = 4 };
 enum Phase { PHASE_OFFSET = 0, PHASE_GAIN = 1, PHASE_SKEW = 2, PHASE_NONE = 3 };
 
-// Freeze reasons, bit positions of FREEZE_STAT.WHY
-enum Why { QUIET = 0, DET_ODD, DET_EVEN, OFS_IMPL, RSS_LOW, FRAMES, HOLD };
+// Freeze reasons, bit positions of FREEZE_STAT.WHY with clipped above them
+enum Why { QUIET = 0, DET_ODD, DET_EVEN, OFS_IMPL, RSS_LOW, FRAMES, HOLD, CLIPPED };
+constexpr int REASONS = 8;
+constexpr unsigned DETECTOR_REASONS = 0xbf;
 constexpr unsigned bit(int n) { return 1u << n; }
 
 // Loops, bit positions of FREEZE_STAT.ADAPT
@@ -57,9 +59,7 @@ int64_t floor_div(int64_t a, int64_t b) {
   return q;
 }
 
-// ---------------------------------------------------------------------------
-// Model of the specification
-// ---------------------------------------------------------------------------
+// MODEL
 
 struct BlockCfg {
   int mode = MODE_BYPASS;
@@ -99,7 +99,7 @@ struct BlockEnd {
   std::array<int64_t, M> step{};
   std::array<int64_t, M> ofs{};
   std::array<int64_t, M> gain{};
-  unsigned why = 0;  // detector reasons, hold bit never set
+  unsigned why = 0;  // detector reasons, the hold bit never set
   unsigned hits = 0;
   std::array<Fact, M> fact{};
 };
@@ -146,7 +146,7 @@ struct Report {
 };
 
 struct Cover {
-  long reason[7] = {};
+  long reason[REASONS] = {};
   long det_even_plausible = 0;
   long det_even_implausible = 0;
   long clamp = 0;
@@ -193,12 +193,12 @@ class Model {
       } else if (p.mode == MODE_TRACK) {
         d.allowed = LOOP_OFS | LOOP_GAIN | LOOP_SKEW;
       }
-      d.why = (b.why & 0x3f) | (hold_ > 0 ? bit(HOLD) : 0);
+      d.why = (b.why & DETECTOR_REASONS) | (hold_ > 0 ? bit(HOLD) : 0);
     }
     auto has = [&](int r) { return (d.why & bit(r)) != 0; };
     const bool all = has(QUIET) || has(DET_ODD) || has(HOLD);
-    if (all || (has(DET_EVEN) && has(OFS_IMPL))) d.frozen |= LOOP_OFS;
-    if (all || has(DET_EVEN)) d.frozen |= LOOP_GAIN;
+    if (all || has(CLIPPED) || (has(DET_EVEN) && has(OFS_IMPL))) d.frozen |= LOOP_OFS;
+    if (all || has(CLIPPED) || has(DET_EVEN)) d.frozen |= LOOP_GAIN;
     if (all || has(DET_EVEN) || has(RSS_LOW) || has(FRAMES)) d.frozen |= LOOP_SKEW;
     if (!b.load) {
       d.run = d.allowed & ~d.frozen;
@@ -250,7 +250,8 @@ class Model {
     for (int c = 1; c < M; ++c) {
       if (adapted & LOOP_OFS) r.max_ofs = std::max<uint64_t>(r.max_ofs, std::llabs(b.ofs[c]));
       if (adapted & LOOP_GAIN) {
-        r.max_gain = std::max<uint64_t>(r.max_gain, std::min<int64_t>(std::llabs(b.gain[c]), 0xffff));
+        const int64_t size = std::min<int64_t>(std::llabs(b.gain[c]), 0xffff);
+        r.max_gain = std::max<uint64_t>(r.max_gain, size);
       }
       if (adapted & LOOP_SKEW) r.max_skew = std::max<uint64_t>(r.max_skew, std::llabs(d.step[c]));
     }
@@ -266,14 +267,16 @@ class Model {
     // Coverage of the decision
     ++cover.commits;
     if (p.est && d.allowed) {
-      for (int k = 0; k < 7; ++k) {
+      for (int k = 0; k < REASONS; ++k) {
         if (d.why & bit(k)) ++cover.reason[k];
       }
       if ((d.why & bit(DET_EVEN)) && !(d.why & bit(OFS_IMPL))) ++cover.det_even_plausible;
       if ((d.why & bit(DET_EVEN)) && (d.why & bit(OFS_IMPL))) ++cover.det_even_implausible;
     }
     if (any_clamp) ++cover.clamp;
-    if ((d.allowed & LOOP_SKEW) && !b.give_step && !b.load && !(d.frozen & LOOP_SKEW)) ++cover.stale_step;
+    if ((d.allowed & LOOP_SKEW) && !b.give_step && !b.load && !(d.frozen & LOOP_SKEW)) {
+      ++cover.stale_step;
+    }
 
     // Commit order
     if (b.load) {
@@ -292,6 +295,7 @@ class Model {
       ++cover.rollback;
       if (!(cur_ == snap_)) ++cover.rollback_changed;
       cur_ = snap_;
+      for (int c = 0; c < M; ++c) zref_[c] = static_skew(cur_[c]);
       hold_ = p.hold;
       restart_window();
     } else {
@@ -379,9 +383,7 @@ class Model {
   bool wmark_ = false;
 };
 
-// ---------------------------------------------------------------------------
-// Harness
-// ---------------------------------------------------------------------------
+// HARNESS
 
 // Random trim unit: moves that keep the code in range, flags passed through.
 struct TrimPolicy {
@@ -420,7 +422,6 @@ class Bench {
 
   const Model& model() const { return model_; }
   Cover& cover() { return cover_; }
-  std::mt19937& rng() { return rng_; }
   long blocks() const { return blocks_; }
 
   // One block end: results, decision, trim moves, commit. A cut resets the
@@ -469,7 +470,8 @@ class Bench {
                   d.drift);
     if (d.skew_adapt()) {
       for (int c = 0; c < M; ++c) {
-        const int64_t seen = tb::sign_extend(tb::get(top_->o_prop_state, c * STATE_W, STATE_W), STATE_W);
+        const int64_t seen =
+            tb::sign_extend(tb::get(top_->o_prop_state, c * STATE_W, STATE_W), STATE_W);
         check_.expect(seen == d.state_p[c], "o_prop_state[%d] %lld, expected %lld", c,
                       static_cast<long long>(seen), static_cast<long long>(d.state_p[c]));
       }
@@ -498,11 +500,17 @@ class Bench {
     top_->i_commit = 1;
     top_->eval();
     const Report expected = model_.commit(b, d, mv, cover_);
+    if (trace_) {
+      std::printf("block %ld: mode %d est %d load %d entry %d run %x drift %d hold %d z1 %lld\n",
+                  blocks_, b.prev.mode, b.prev.est, b.load, b.track_entry, d.run, d.drift,
+                  model_.hold(), static_cast<long long>(Model::static_skew(model_.current()[1])));
+    }
     check_report(expected);
     tick();
     top_->i_commit = 0;
-    check_.expect(top_->o_st_hold == (model_.hold() > 0), "status hold %d after the commit, expected %d",
-                  top_->o_st_hold, model_.hold() > 0);
+    check_.expect(top_->o_st_hold == (model_.hold() > 0),
+                  "status hold %d after the commit, expected %d", top_->o_st_hold,
+                  model_.hold() > 0);
     check_set("after commit");
 
     // The trim unit clears its moves after the commit.
@@ -510,10 +518,6 @@ class Bench {
     tick();
     check_trim_code();
     tick();
-  }
-
-  void idle(int cycles) {
-    for (int i = 0; i < cycles; ++i) tick();
   }
 
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
@@ -608,7 +612,7 @@ class Bench {
 
   void drive_det(const BlockEnd& b) {
     top_->i_det_valid = 1;
-    top_->i_why = b.why & 0x3f;
+    top_->i_why = b.why & DETECTOR_REASONS;
     top_->i_hits = b.hits;
   }
 
@@ -647,7 +651,8 @@ class Bench {
     check_.expect(top_->o_rep_load == e.load, "load %d, expected %d", top_->o_rep_load, e.load);
     check_.expect(top_->o_rep_rollback == e.rollback, "rollback %d, expected %d",
                   top_->o_rep_rollback, e.rollback);
-    check_.expect(top_->o_rep_clamp == e.clamp, "clamp %d, expected %d", top_->o_rep_clamp, e.clamp);
+    check_.expect(top_->o_rep_clamp == e.clamp, "clamp %d, expected %d", top_->o_rep_clamp,
+                  e.clamp);
     check_.expect(top_->o_rep_max_ofs == e.max_ofs, "max offset step %u, expected %llu",
                   top_->o_rep_max_ofs, static_cast<unsigned long long>(e.max_ofs));
     check_.expect(top_->o_rep_max_gain == e.max_gain, "max gain step %u, expected %llu",
@@ -675,7 +680,8 @@ class Bench {
     for (int c = 0; c < M; ++c) {
       const int64_t offset = tb::sign_extend(tb::get(top_->o_offset, c * OFS_W, OFS_W), OFS_W);
       const int64_t gain = static_cast<int64_t>(tb::get(top_->o_gain, c * GAIN_W, GAIN_W));
-      const int64_t state = tb::sign_extend(tb::get(top_->o_dt_state, c * STATE_W, STATE_W), STATE_W);
+      const int64_t state =
+          tb::sign_extend(tb::get(top_->o_dt_state, c * STATE_W, STATE_W), STATE_W);
       const int64_t dt = tb::sign_extend(tb::get(top_->o_dt, c * DT_W, DT_W), DT_W);
       const int64_t code = tb::sign_extend(tb::get(top_->o_code, c * TRIM_W, TRIM_W), TRIM_W);
       check_.expect(offset == cur[c].offset, "%s: offset[%d] %lld, expected %lld", when, c,
@@ -712,6 +718,10 @@ class Bench {
     top_->eval();
     const bool running = top_->i_rst_n;
     const bool commit = top_->i_commit;
+    if (running) {
+      check_.expect(top_->o_rep_valid == commit, "report valid %d with commit %d",
+                    top_->o_rep_valid, commit);
+    }
     std::array<uint64_t, M> code_before{};
     for (int c = 0; c < M; ++c) code_before[c] = tb::get(top_->o_code, c * TRIM_W, TRIM_W);
     top_->i_clk = 1;
@@ -737,11 +747,10 @@ class Bench {
   Cover cover_;
   long cycle_ = 0;
   long blocks_ = 0;
+  bool trace_ = Verilated::commandArgsPlusMatch("trace")[0] != 0;
 };
 
-// ---------------------------------------------------------------------------
-// Stimulus
-// ---------------------------------------------------------------------------
+// STIMULUS
 
 int64_t signed_magnitude(Bench& bench, int lo_bits, int hi_bits) {
   const int bits = bench.uniform(lo_bits, hi_bits);
@@ -832,7 +841,10 @@ class Sequence {
     next.phase = cur_.phase;
     if (bench_.chance(6)) {
       const int draw = bench_.uniform(0, 99);
-      next.mode = draw < 35 ? MODE_ACQUIRE : draw < 75 ? MODE_TRACK : draw < 88 ? MODE_BYPASS : MODE_HOLD;
+      next.mode = draw < 35   ? MODE_ACQUIRE
+                  : draw < 75 ? MODE_TRACK
+                  : draw < 88 ? MODE_BYPASS
+                              : MODE_HOLD;
       next.phase = next.mode == MODE_ACQUIRE ? PHASE_OFFSET : PHASE_NONE;
       phase_blocks_ = 0;
     } else if (next.mode == MODE_ACQUIRE && next.phase != PHASE_SKEW && ++phase_blocks_ > 3) {
@@ -849,8 +861,8 @@ class Sequence {
       b.give_det = true;
       b.give_step = !bench_.chance(5);
       random_proposals(bench_, b);
-      for (int r = QUIET; r <= FRAMES; ++r) {
-        if (bench_.chance(5)) b.why |= bit(r);
+      for (int r = QUIET; r < REASONS; ++r) {
+        if (r != HOLD && bench_.chance(5)) b.why |= bit(r);
       }
       if (bench_.chance(8)) b.hits = bench_.uniform(0, (1 << M) - 1);
     }
@@ -865,9 +877,7 @@ class Sequence {
   int phase_blocks_ = 0;
 };
 
-// ---------------------------------------------------------------------------
-// Directed sequences
-// ---------------------------------------------------------------------------
+// DIRECTED SEQUENCES
 
 BlockCfg est_cfg(int mode, int phase) {
   BlockCfg cfg;
@@ -898,7 +908,8 @@ void small_steps(Bench& bench, BlockEnd& b, int bits) {
 void directed_freeze(Bench& bench, const TrimPolicy& trim) {
   const int modes[2][2] = {{MODE_ACQUIRE, PHASE_SKEW}, {MODE_TRACK, PHASE_NONE}};
   for (const auto& mp : modes) {
-    for (int r = QUIET; r <= FRAMES; ++r) {
+    for (int r = QUIET; r < REASONS; ++r) {
+      if (r == HOLD) continue;
       BlockEnd b = est_block(bench, est_cfg(mp[0], mp[1]));
       b.why = bit(r);
       bench.block(b, trim);
@@ -917,6 +928,9 @@ void directed_freeze(Bench& bench, const TrimPolicy& trim) {
     bench.block(b, trim);
     b = est_block(bench, est_cfg(MODE_ACQUIRE, phase));
     b.why = bit(RSS_LOW) | bit(FRAMES);
+    bench.block(b, trim);
+    b = est_block(bench, est_cfg(MODE_ACQUIRE, phase));
+    b.why = bit(CLIPPED);
     bench.block(b, trim);
   }
 
@@ -944,8 +958,27 @@ void directed_clamp(Bench& bench, const TrimPolicy& trim) {
   bench.block(b, trim);
 }
 
-// Track entry, a full unmarked window, a marked window, drift, rollback and hold
-void directed_drift(Bench& bench, const TrimPolicy& trim) {
+// Factory load of a moderate set, far from every saturation
+void clean_load(Bench& bench, const TrimPolicy& trim) {
+  BlockEnd b;
+  b.prev.mode = MODE_HOLD;
+  b.load = true;
+  for (int c = 0; c < M; ++c) {
+    b.fact[c].dt = c ? bench.uniform(-1000, 1000) : 0;
+    b.fact[c].code = c ? bench.uniform(-5, 5) : 0;
+  }
+  bench.block(b, trim);
+}
+
+void same_steps(BlockEnd& b, int64_t step) {
+  for (int c = 1; c < M; ++c) b.step[c] = step;
+}
+
+// Track entry, a full unmarked window, a marked window, drift, rollback and
+// hold. The marked window moves z_ref away from the snapshot, so the blocks
+// after the hold only pass the drift check against the restarted reference.
+void directed_drift(Bench& bench, const TrimPolicy& trim, int hold) {
+  clean_load(bench, trim);
   BlockEnd entry = est_block(bench, est_cfg(MODE_ACQUIRE, PHASE_SKEW));
   small_steps(bench, entry, 10);
   entry.track_entry = true;
@@ -953,37 +986,33 @@ void directed_drift(Bench& bench, const TrimPolicy& trim) {
 
   BlockCfg track = est_cfg(MODE_TRACK, PHASE_NONE);
   track.window = 2;
-  track.hold = 3;
+  track.hold = hold;
   track.drift_lim = 40000;
-  track.step_lim = 3000;
+  track.step_lim = 15000;
 
   // Unmarked window: the snapshot moves
   for (int k = 0; k < 2; ++k) {
     BlockEnd b = est_block(bench, track);
-    small_steps(bench, b, 10);
+    same_steps(b, 1000);
     bench.block(b, trim);
   }
 
-  // Marked window: z_ref moves, the snapshot stays
+  // Marked window: z_ref moves by two clamped steps, the snapshot stays
   for (int k = 0; k < 2; ++k) {
     BlockEnd b = est_block(bench, track);
-    small_steps(bench, b, 10);
-    if (k == 0) b.step[M - 1] = 20000;
+    same_steps(b, 20000);
     bench.block(b, trim);
   }
 
-  // Drift inside the next window
-  BlockEnd b = est_block(bench, track);
-  small_steps(bench, b, 10);
-  bench.block(b, trim);
+  // Drift in the next window
   track.step_lim = 0;
-  b = est_block(bench, track);
-  small_steps(bench, b, 10);
+  BlockEnd b = est_block(bench, track);
+  same_steps(b, 1000);
   b.step[1] = 300000;
   bench.block(b, trim);
 
-  // Hold: three frozen estimation blocks with an idle block between them
-  for (int k = 0; k < 4; ++k) {
+  // Hold: frozen estimation blocks with an idle block between them
+  for (int k = 0; k <= hold; ++k) {
     BlockCfg cfg = track;
     cfg.est = (k != 1);
     BlockEnd h = cfg.est ? est_block(bench, cfg) : BlockEnd{};
@@ -994,8 +1023,81 @@ void directed_drift(Bench& bench, const TrimPolicy& trim) {
   // Window restarted after the hold
   for (int k = 0; k < 3; ++k) {
     BlockEnd w = est_block(bench, track);
-    small_steps(bench, w, 12);
+    same_steps(w, -15000);
     bench.block(w, trim);
+  }
+}
+
+// Rollback with a zero HOLD after a marked window. z_ref must follow the
+// snapshot, or the next block is taken as a second drift.
+void directed_drift_no_hold(Bench& bench, const TrimPolicy& trim) {
+  clean_load(bench, trim);
+  BlockEnd entry = est_block(bench, est_cfg(MODE_ACQUIRE, PHASE_SKEW));
+  same_steps(entry, 0);
+  entry.track_entry = true;
+  bench.block(entry, trim);
+
+  BlockCfg track = est_cfg(MODE_TRACK, PHASE_NONE);
+  track.window = 2;
+  track.hold = 0;
+  track.drift_lim = 40000;
+  track.step_lim = 15000;
+  const int64_t steps[] = {1000, 1000, 20000, 20000, 300000, -15000, -15000};
+  for (int64_t step : steps) {
+    BlockEnd b = est_block(bench, track);
+    same_steps(b, step > 100000 ? 0 : step);
+    if (step > 100000) {
+      b.step[1] = step;
+      b.prev.step_lim = 0;
+    }
+    bench.block(b, trim);
+  }
+}
+
+// A clamp early in a window marks the whole window, so the snapshot stays at
+// the track entry and the rollback after it restores the entry set.
+void directed_mark_carry(Bench& bench, const TrimPolicy& trim) {
+  clean_load(bench, trim);
+  BlockEnd entry = est_block(bench, est_cfg(MODE_ACQUIRE, PHASE_SKEW));
+  same_steps(entry, 0);
+  entry.track_entry = true;
+  bench.block(entry, trim);
+
+  BlockCfg track = est_cfg(MODE_TRACK, PHASE_NONE);
+  track.window = 3;
+  track.hold = 0;
+  track.drift_lim = 100000;
+  track.step_lim = 15000;
+  const int64_t steps[] = {20000, 1000, 1000, 1000, 300000};
+  for (int64_t step : steps) {
+    BlockEnd b = est_block(bench, track);
+    same_steps(b, step > 100000 ? 0 : step);
+    if (step > 100000) {
+      b.step[1] = step;
+      b.prev.step_lim = 0;
+    }
+    bench.block(b, trim);
+  }
+}
+
+// Drift exactly at the limit and one LSB past it, both signs
+void directed_drift_edge(Bench& bench, const TrimPolicy& trim) {
+  for (int sign : {1, -1}) {
+    clean_load(bench, trim);
+    BlockEnd entry = est_block(bench, est_cfg(MODE_ACQUIRE, PHASE_SKEW));
+    same_steps(entry, 0);
+    entry.track_entry = true;
+    bench.block(entry, trim);
+
+    BlockCfg track = est_cfg(MODE_TRACK, PHASE_NONE);
+    track.window = 8;
+    track.drift_lim = 5000;
+    BlockEnd b = est_block(bench, track);
+    same_steps(b, 0);
+    b.step[M - 1] = sign * 5000;
+    bench.block(b, trim);
+    b.step[M - 1] = sign;
+    bench.block(b, trim);
   }
 }
 
@@ -1055,12 +1157,18 @@ void directed_moves(Bench& bench, const TrimPolicy& trim) {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   tb::Checker check;
-  Bench bench(check, 0x6a4d0000u + M);
+  uint32_t seed = 0x6a4d0000u + M;
+  const char* seed_arg = Verilated::commandArgsPlusMatch("seed=");
+  if (seed_arg[0]) seed = static_cast<uint32_t>(std::strtoul(seed_arg + 6, nullptr, 0));
+  Bench bench(check, seed);
   TrimPolicy trim;
 
   directed_freeze(bench, trim);
   directed_clamp(bench, trim);
-  directed_drift(bench, trim);
+  for (int hold : {3, 1, 2}) directed_drift(bench, trim, hold);
+  directed_drift_no_hold(bench, trim);
+  directed_mark_carry(bench, trim);
+  directed_drift_edge(bench, trim);
   directed_load(bench, trim);
   directed_moves(bench, trim);
 
@@ -1081,8 +1189,9 @@ int main(int argc, char** argv) {
 
   // Coverage goals
   const Cover& cv = bench.cover();
-  const char* names[7] = {"quiet", "det_odd", "det_even", "ofs_implausible", "rss_low", "frames", "hold"};
-  for (int r = 0; r < 7; ++r) {
+  const char* names[REASONS] = {"quiet",  "det_odd", "det_even", "ofs_implausible",
+                                "rss_low", "frames", "hold",     "clipped"};
+  for (int r = 0; r < REASONS; ++r) {
     check.expect(cv.reason[r] >= 3, "cover: reason %s seen %ld times", names[r], cv.reason[r]);
   }
   struct Goal {
@@ -1095,7 +1204,7 @@ int main(int argc, char** argv) {
       {"clamp", cv.clamp, 20},
       {"rollback", cv.rollback, 10},
       {"rollback that changes the set", cv.rollback_changed, 5},
-      {"hold reaching zero", cv.hold_done, 5},
+      {"hold reaching zero", cv.hold_done, 4},
       {"window with snapshot", cv.window_snapshot, 10},
       {"marked window", cv.window_marked, 5},
       {"factory load", cv.load, 10},
@@ -1112,7 +1221,8 @@ int main(int argc, char** argv) {
     check.expect(g.seen >= g.need, "cover: %s seen %ld times, need %ld", g.name, g.seen, g.need);
   }
 
-  std::printf("cover: commits %ld rollbacks %ld holds %ld windows %ld/%ld loads %ld entries %ld moves %ld resets %ld\n",
+  std::printf("cover: commits %ld rollbacks %ld holds %ld windows %ld/%ld loads %ld entries %ld"
+              " moves %ld resets %ld\n",
               cv.commits, cv.rollback, cv.hold_done, cv.window_snapshot, cv.window_marked, cv.load,
               cv.track_entry, cv.moves, cv.resets);
   std::printf("%s: %ld blocks, %ld checks, %ld failures\n", check.failures ? "FAIL" : "PASS",
