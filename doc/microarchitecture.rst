@@ -308,7 +308,9 @@ the software part of the next block's configuration, with CTRL.MODE as its
 mode and ``o_mode_req`` for a pending mode request. Status, counters and the
 causes take ``i_report``, ``i_status`` and ``i_seq_status`` in the commit
 cycle (``i_report.valid``), plus the sequencer's ``i_timeout_set`` and
-``i_track_set``. The result registers are written at ``i_result_req`` when
+``i_track_set``. The status fields, the counters and the interrupt causes
+sit in the submodule mth_regs_status, which returns the words of the read
+mux. The result registers are written at ``i_result_req`` when
 ``i_prev_est`` is high, from xcorr's block registers.
 
 mth_clk_gate

@@ -18,5 +18,6 @@ mth_trim.sv
 mth_guard_bank.sv
 mth_guard.sv
 mth_pwrseq.sv
+mth_regs_status.sv
 mth_regs.sv
 mth_top.sv

@@ -132,16 +132,6 @@ module mth_regs
   localparam int unsigned CONFIG_X2EN_BIT = 16;
   localparam int unsigned CONFIG_TLAT_LSB = 24;
   localparam int unsigned ALIGN_ROT_LSB = 0;
-  localparam int unsigned IRQ_W = 9;
-  localparam int unsigned IRQ_BLK_BIT = 0;
-  localparam int unsigned IRQ_CAPT_BIT = 1;
-  localparam int unsigned IRQ_ROLL_BIT = 2;
-  localparam int unsigned IRQ_DET_BIT = 3;
-  localparam int unsigned IRQ_END_BIT = 4;
-  localparam int unsigned IRQ_TOUT_BIT = 5;
-  localparam int unsigned IRQ_CLAMP_BIT = 6;
-  localparam int unsigned IRQ_TRACK_BIT = 7;
-  localparam int unsigned IRQ_DTSAT_BIT = 8;
   localparam int unsigned DLY_PER_WORD = DATA_W / DLY_W;
 
   // LOOP REGISTERS
@@ -178,24 +168,6 @@ module mth_regs
   localparam int unsigned TRIM_COUNT_LSB = 16;
   localparam int unsigned TRIM_HOFF_LSB = 24;
 
-  // STATUS REGISTER FIELDS
-  localparam int unsigned LOOPS = 3;
-  localparam int unsigned FREEZE_W = $bits(mth_freeze_t);
-  localparam int unsigned SEQ_PHASE_LSB = 0;
-  localparam int unsigned SEQ_SETTLED_LSB = 4;
-  localparam int unsigned SEQ_TIMEOUT_LSB = 8;
-  localparam int unsigned SEQ_HOLD_BIT = 12;
-  localparam int unsigned SEQ_EST_BIT = 13;
-  localparam int unsigned FREEZE_WHY_LSB = 0;
-  localparam int unsigned FREEZE_ADAPT_LSB = 8;
-  localparam int unsigned FREEZE_HITS_LSB = 16;
-  localparam int unsigned CLAMP_LSB = 0;
-  localparam int unsigned SAT_LSB = 16;
-  localparam int unsigned END_STOP_LSB = 0;
-  localparam int unsigned REVERSE_LSB = 16;
-  localparam int unsigned COUNT_W = 16;
-  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
-
   // RESET VALUES
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
   localparam logic X2EN_RESET = CFG_RESET.x2_en && DERIV2;
@@ -230,35 +202,6 @@ module mth_regs
       clamp_llog = LLOG_W'(LLOG_MAX);
     end else begin
       clamp_llog = value;
-    end
-  endfunction
-
-  // Freeze reasons in register order, quiet in bit 0. Clipping came last, so
-  // it sits above hold to keep the older bit positions.
-  function automatic logic [FREEZE_W-1:0] freeze_bits(input mth_freeze_t freeze);
-    return {
-      freeze.clipped,
-      freeze.hold,
-      freeze.frames,
-      freeze.rss_low,
-      freeze.ofs_implausible,
-      freeze.det_even,
-      freeze.det_odd,
-      freeze.quiet
-    };
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] count_add(input logic [COUNT_W-1:0] count,
-                                                   input logic [COUNT_W-1:0] increment);
-    logic [COUNT_W:0] sum;
-    sum = {1'b0, count} + {1'b0, increment};
-    return sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] ones(input logic [M-1:0] bits);
-    ones = '0;
-    for (int c = 0; c < M; c++) begin
-      ones = ones + COUNT_W'(bits[c]);
     end
   endfunction
 
@@ -354,40 +297,6 @@ module mth_regs
   logic [MAX_LANES-1:0][DLY_W-1:0] active_dly_r;
   mth_loop_cfg_t active_loop_r;
 
-  // COMMIT STATUS
-  logic [FREEZE_W-1:0] freeze_why_r;
-  logic [FREEZE_W-1:0] freeze_why_nxt;
-  logic [LOOPS-1:0] freeze_adapt_r;
-  logic [LOOPS-1:0] freeze_adapt_nxt;
-  logic [M-1:0] hits_r;
-  logic [M-1:0] hits_nxt;
-  logic [M-1:0] clamp_r;
-  logic [M-1:0] clamp_nxt;
-  logic [M-1:0] sat_r;
-  logic [M-1:0] sat_nxt;
-  logic [M-1:0] end_stop_r;
-  logic [M-1:0] end_stop_nxt;
-  logic [M-1:0] reverse_r;
-  logic [M-1:0] reverse_nxt;
-  logic [COUNT_W-1:0] freeze_count_r;
-  logic [COUNT_W-1:0] freeze_count_nxt;
-  logic [COUNT_W-1:0] clamp_count_r;
-  logic [COUNT_W-1:0] clamp_count_nxt;
-  logic [COUNT_W-1:0] rollback_count_r;
-  logic [COUNT_W-1:0] rollback_count_nxt;
-  logic [COUNT_W-1:0] move_count_r;
-  logic [COUNT_W-1:0] move_count_nxt;
-  logic commit;
-  logic est_commit;
-
-  // INTERRUPTS
-  logic [IRQ_W-1:0] irq_raw_r;
-  logic [IRQ_W-1:0] irq_raw_nxt;
-  logic [IRQ_W-1:0] irq_enable_r;
-  logic [IRQ_W-1:0] irq_enable_nxt;
-  logic [IRQ_W-1:0] irq_set;
-  logic [IRQ_W-1:0] irq_clear;
-
   // FACTORY AND CAPTURED SETS
   logic [M-1:0][OFS_W-1:0] fact_offset_r;
   logic [M-1:0][OFS_W-1:0] fact_offset_nxt;
@@ -458,9 +367,11 @@ module mth_regs
   logic [DATA_W-1:0] align_word;
   logic [DATA_W-1:0] dly0_word;
   logic [DATA_W-1:0] dly1_word;
+  loop_words_t loop_word;
+
+  // STATUS BLOCK WORDS
   logic [DATA_W-1:0] irq_raw_word;
   logic [DATA_W-1:0] irq_enable_word;
-  loop_words_t loop_word;
   logic [DATA_W-1:0] seq_status_word;
   logic [DATA_W-1:0] freeze_stat_word;
   logic [DATA_W-1:0] clamp_stat_word;
@@ -497,42 +408,9 @@ module mth_regs
 
     dly0_word = shadow_dly_r[DLY_PER_WORD-1:0];
     dly1_word = shadow_dly_r[MAX_LANES-1:DLY_PER_WORD];
-
-    irq_raw_word = '0;
-    irq_raw_word[IRQ_W-1:0] = irq_raw_r;
-
-    irq_enable_word = '0;
-    irq_enable_word[IRQ_W-1:0] = irq_enable_r;
   end
 
   assign loop_word = loop_pack(shadow_loop_r);
-
-  // STATUS WORDS
-  // SEQ_STATUS and its HOLD bit are live, the rest hold the last commit.
-  always_comb begin
-    seq_status_word = '0;
-    seq_status_word[SEQ_PHASE_LSB+:$bits(mth_phase_e)] = i_seq_status.phase;
-    seq_status_word[SEQ_SETTLED_LSB+:LOOPS] = i_seq_status.settled;
-    seq_status_word[SEQ_TIMEOUT_LSB+:LOOPS] = i_seq_status.timeout;
-    seq_status_word[SEQ_HOLD_BIT] = i_status.hold;
-    seq_status_word[SEQ_EST_BIT] = i_seq_status.est;
-
-    freeze_stat_word = '0;
-    freeze_stat_word[FREEZE_WHY_LSB+:FREEZE_W] = freeze_why_r;
-    freeze_stat_word[FREEZE_ADAPT_LSB+:LOOPS] = freeze_adapt_r;
-    freeze_stat_word[FREEZE_HITS_LSB+:M] = hits_r;
-
-    clamp_stat_word = '0;
-    clamp_stat_word[CLAMP_LSB+:M] = clamp_r;
-    clamp_stat_word[SAT_LSB+:M] = sat_r;
-
-    trim_stat_word = '0;
-    trim_stat_word[END_STOP_LSB+:M] = end_stop_r;
-    trim_stat_word[REVERSE_LSB+:M] = reverse_r;
-
-    count0_word = {clamp_count_r, freeze_count_r};
-    count1_word = {move_count_r, rollback_count_r};
-  end
 
   // ARRAY REGISTER WORDS
   logic [M-1:0][DATA_W-1:0] result_lo_word;
@@ -619,7 +497,7 @@ module mth_regs
   logic write_loop;
   logic [DATA_W-1:0] write_word;
   logic [CMD_W-1:0] cmd_bits;
-  logic [IRQ_W-1:0] irq_clear_write;
+  logic [DATA_W-1:0] strobed_data;
 
   assign write_ctrl = write && (word == ADDR_CTRL[ADDR_W-1:2]);
   assign write_cmd = write && (word == ADDR_CMD[ADDR_W-1:2]);
@@ -634,8 +512,8 @@ module mth_regs
   // Read-write registers merge the strobed bytes into their read value.
   // Command and clear bits are masked by the same strobes.
   assign write_word = merge_bytes(read_data, i_pwdata, i_pstrb);
-  assign cmd_bits = write_cmd ? CMD_W'(merge_bytes('0, i_pwdata, i_pstrb)) : '0;
-  assign irq_clear_write = write_irq_raw ? IRQ_W'(merge_bytes('0, i_pwdata, i_pstrb)) : '0;
+  assign strobed_data = merge_bytes('0, i_pwdata, i_pstrb);
+  assign cmd_bits = write_cmd ? CMD_W'(strobed_data) : '0;
 
   // MODE REQUEST
   // Only a write that strobes byte 0 requests a mode. Like the commands, a
@@ -738,72 +616,37 @@ module mth_regs
     end
   end
 
-  // COMMIT STATUS
-  // FREEZE_STAT, CLAMP_STAT.CLAMP and TRIM_STAT follow estimation commits
-  // only, CLAMP_STAT.SAT and the counters every commit.
-  logic clear_counts;
-
-  assign commit = i_report.valid;
-  assign est_commit = i_report.valid && i_report.est;
-  assign clear_counts = cmd_bits[CMD_CLR_BIT];
-
-  always_comb begin
-    freeze_why_nxt = freeze_why_r;
-    freeze_adapt_nxt = freeze_adapt_r;
-    hits_nxt = hits_r;
-    clamp_nxt = clamp_r;
-    end_stop_nxt = end_stop_r;
-    reverse_nxt = reverse_r;
-    sat_nxt = sat_r;
-    if (est_commit) begin
-      freeze_why_nxt = freeze_bits(i_report.freeze);
-      freeze_adapt_nxt = {i_report.adapted.skew, i_report.adapted.gain, i_report.adapted.offset};
-      hits_nxt = M'(i_status.hits);
-      clamp_nxt = M'(i_status.clamp);
-      end_stop_nxt = M'(i_status.end_stop);
-      reverse_nxt = M'(i_status.reverse);
-    end
-    if (commit) begin
-      sat_nxt = M'(i_status.sat);
-    end
-  end
-
-  // COUNTERS
-  // CMD.CLR clears before the increment of the same cycle is added.
-  always_comb begin
-    freeze_count_nxt = clear_counts ? '0 : freeze_count_r;
-    clamp_count_nxt = clear_counts ? '0 : clamp_count_r;
-    rollback_count_nxt = clear_counts ? '0 : rollback_count_r;
-    move_count_nxt = clear_counts ? '0 : move_count_r;
-    if (commit) begin
-      freeze_count_nxt = count_add(freeze_count_nxt, COUNT_W'(i_report.est && i_report.frozen));
-      clamp_count_nxt = count_add(clamp_count_nxt, COUNT_W'(i_report.clamp));
-      rollback_count_nxt = count_add(rollback_count_nxt, COUNT_W'(i_report.rollback));
-      move_count_nxt = count_add(move_count_nxt, ones(M'(i_status.moved)));
-    end
-  end
-
-  // INTERRUPTS
-  // DTSAT needs a skew update that leaves a loop state at its saturation,
-  // so a factory load of a saturated state raises no cause.
+  // STATUS AND INTERRUPTS
   assign result_store = i_result_req && i_prev_est;
   assign capture = i_set_valid && i_blk_cfg.capture;
 
-  always_comb begin
-    irq_set = '0;
-    irq_set[IRQ_BLK_BIT] = result_store;
-    irq_set[IRQ_CAPT_BIT] = capture;
-    irq_set[IRQ_ROLL_BIT] = commit && i_report.rollback;
-    irq_set[IRQ_DET_BIT] = est_commit && (|M'(i_status.hits));
-    irq_set[IRQ_END_BIT] = commit && (|M'(i_status.end_stop));
-    irq_set[IRQ_TOUT_BIT] = i_timeout_set;
-    irq_set[IRQ_CLAMP_BIT] = commit && i_report.clamp;
-    irq_set[IRQ_TRACK_BIT] = i_track_set;
-    irq_set[IRQ_DTSAT_BIT] = commit && i_report.adapted.skew && (|M'(i_status.sat));
-    irq_clear = irq_clear_write;
-    irq_raw_nxt = (irq_raw_r & ~irq_clear) | irq_set;
-    irq_enable_nxt = write_irq_enable ? write_word[IRQ_W-1:0] : irq_enable_r;
-  end
+  mth_regs_status #(
+      .M(M)
+  ) u_status (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear_counts(cmd_bits[CMD_CLR_BIT]),
+      .i_irq_raw_write(write_irq_raw),
+      .i_irq_enable_write(write_irq_enable),
+      .i_write_word(write_word),
+      .i_strobed_data(strobed_data),
+      .i_result_store(result_store),
+      .i_capture(capture),
+      .i_report(i_report),
+      .i_status(i_status),
+      .i_seq_status(i_seq_status),
+      .i_timeout_set(i_timeout_set),
+      .i_track_set(i_track_set),
+      .o_irq_raw_word(irq_raw_word),
+      .o_irq_enable_word(irq_enable_word),
+      .o_seq_status_word(seq_status_word),
+      .o_freeze_stat_word(freeze_stat_word),
+      .o_clamp_stat_word(clamp_stat_word),
+      .o_trim_stat_word(trim_stat_word),
+      .o_count0_word(count0_word),
+      .o_count1_word(count1_word),
+      .o_irq(o_irq)
+  );
 
   // FACTORY WRITES
   always_comb begin
@@ -832,8 +675,6 @@ module mth_regs
       load_pending_r <= 1'b0;
       capture_pending_r <= 1'b0;
       block_count_r <= '0;
-      irq_raw_r <= '0;
-      irq_enable_r <= '0;
     end else begin
       mode_r <= mode_nxt;
       mode_pending_r <= mode_pending_nxt;
@@ -841,8 +682,6 @@ module mth_regs
       load_pending_r <= load_pending_nxt;
       capture_pending_r <= capture_pending_nxt;
       block_count_r <= block_count_nxt;
-      irq_raw_r <= irq_raw_nxt;
-      irq_enable_r <= irq_enable_nxt;
     end
   end
 
@@ -908,35 +747,6 @@ module mth_regs
     end
   end
 
-  // STATUS REGISTERS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      freeze_why_r <= '0;
-      freeze_adapt_r <= '0;
-      hits_r <= '0;
-      clamp_r <= '0;
-      sat_r <= '0;
-      end_stop_r <= '0;
-      reverse_r <= '0;
-      freeze_count_r <= '0;
-      clamp_count_r <= '0;
-      rollback_count_r <= '0;
-      move_count_r <= '0;
-    end else begin
-      freeze_why_r <= freeze_why_nxt;
-      freeze_adapt_r <= freeze_adapt_nxt;
-      hits_r <= hits_nxt;
-      clamp_r <= clamp_nxt;
-      sat_r <= sat_nxt;
-      end_stop_r <= end_stop_nxt;
-      reverse_r <= reverse_nxt;
-      freeze_count_r <= freeze_count_nxt;
-      clamp_count_r <= clamp_count_nxt;
-      rollback_count_r <= rollback_count_nxt;
-      move_count_r <= move_count_nxt;
-    end
-  end
-
   // RESULT REGISTERS
   // Result 0 is R'ss, whose count is the last entry of the block counts.
   always_ff @(posedge i_clk) begin
@@ -962,27 +772,13 @@ module mth_regs
   assign o_pready = i_rst_n;
   assign o_pslverr = slave_error && i_rst_n;
   assign o_prdata = read_access ? read_data : '0;
-  assign o_irq = i_rst_n && |(irq_raw_r & irq_enable_r);
   assign o_mode_req = mode_pending_r;
 
   // UNUSED INPUTS
   // PPROT is ignored and the address is word aligned. Of the block
-  // configuration only the mode and the capture flag are read here, and the
-  // report fields that the sequencer reads stay unused.
+  // configuration only the mode and the capture flag are read here.
   logic unused;
-  assign unused = ^{
-    i_pprot,
-    i_paddr[1:0],
-    i_blk_cfg,
-    i_report.mode,
-    i_report.phase,
-    i_report.allowed,
-    i_report.load,
-    i_report.max_ofs_step,
-    i_report.max_gain_step,
-    i_report.max_skew_step,
-    i_status
-  };
+  assign unused = ^{i_pprot, i_paddr[1:0], i_blk_cfg};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -1018,42 +814,12 @@ module mth_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mode_pending_r && !i_blk_wrap |=> mode_pending_r);
 
-  a_status_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit |=> $stable(
-      {freeze_why_r, freeze_adapt_r, hits_r, clamp_r, sat_r, end_stop_r, reverse_r}
-  ));
-
-  a_counts_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit && !clear_counts |=> $stable(
-      {freeze_count_r, clamp_count_r, rollback_count_r, move_count_r}
-  ));
-
-  a_commit_causes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !commit |-> irq_set[IRQ_DTSAT_BIT:IRQ_ROLL_BIT] == '0 || i_timeout_set || i_track_set);
-
-  a_timeout_with_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout_set |-> commit);
-
   a_track_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_track_set |-> i_blk_wrap);
-
-  a_irq_causes_set_win :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_set != '0 |=> (irq_raw_r & $past(
-      irq_set
-  )) == $past(
-      irq_set
-  ));
 
   a_off_keeps_requests :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mode_r == MODE_OFF |-> !o_cfg_sw.load && !o_cfg_sw.capture);
-
-  a_irq_set_wins :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_store |=> irq_raw_r[IRQ_BLK_BIT]);
-
-  a_irq_capture_set_wins :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |=> irq_raw_r[IRQ_CAPT_BIT]);
 
   a_rot_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
