@@ -1,7 +1,8 @@
 Formal proofs
 =============
 
-We prove the block timing and the coefficient handoff of the M = 4 target
+We prove the block timing, the trim handoff, the commit rules of the guard
+and its state bank, and the duty cycle of the sequencer for the M = 4 target
 build (IN_W = 12, TAPS = 31, DERIV2 = 1) with SymbiYosys. Each proof runs on
 a small wrapper in dv/formal that instantiates the RTL units unchanged and
 adds the properties, a few reference registers and the induction
@@ -17,10 +18,15 @@ Running
 -------
 
 The formal target of the Makefile runs dv/formal/run_formal.sh. The script
-runs the four proofs and then the random simulation described below, and
-writes everything to build/formal. A proof passes only when its status is
-PASS. A failed base case, an undecided induction step, a timeout (30
-minutes per proof) or a crash fails the run, and so does a missing tool.
+runs the six proofs and then the random simulation described below. It
+writes everything to build/formal, or to the folder named by
+``MTH_FORMAL_BUILD``. ``MTH_FORMAL_PROOFS`` selects a subset of the proofs,
+and ``MTH_FORMAL_CYCLES`` and ``MTH_FORMAL_SEED`` set the length and seed of
+the simulation.
+
+A proof passes only when its status is PASS. A failed base case, an
+undecided induction step (status UNKNOWN), a timeout (30 minutes per proof)
+or a crash fails the run, and so does a missing tool.
 
 Wrappers
 --------
@@ -29,22 +35,35 @@ Wrappers
 Wrapper             Units                                           Induction depth
 ==================  ==============================================  ===============
 mth_formal_timer    mth_ingress                                     3
-mth_formal_handoff  mth_ingress, mth_guard_bank                     3
+mth_formal_handoff  mth_ingress, mth_guard with mth_guard_bank,     4
+                    mth_trim
 mth_formal_bank     mth_guard_bank                                  2
+mth_formal_guard    mth_guard with mth_guard_bank                   2
 mth_formal_commit   mth_ingress, mth_correct with its coefficient,  20
                     level and skew submodules
+mth_formal_duty     mth_pwrseq                                      8
 ==================  ==============================================  ===============
 
-The handoff wrapper connects ingress and the bank as the top does
-(``i_commit`` from ``o_commit_req``, ``i_load`` from the block's load flag,
-``i_adapt`` from the previous block's mode).
+The handoff wrapper connects ingress, guard and trim as the top does
+(``i_decide`` and ``i_commit`` from the timer's requests, the block's load
+flag, the ended block's configuration, and the trim moves, proposals and
+codes between guard and trim). The solver steps, the gain and offset steps,
+the freeze reasons, the detector hits and the factory set are free in every
+cycle, and so are their valid strobes. Guard and trim run on the ungated
+clock.
 
-Inputs are free except for two assumptions. Reset is low in the first
-cycle, and ``i_cfg_next.l_log2`` lies in 10 to 16, which the register file
-guarantees by clamping. Reset can return at any later cycle. The block
-configuration is free in every field, reserved mode codes included, and it
-is held for a whole block by the block timer itself. The trim latency is
-therefore any value from 0 to 127, fixed per block.
+In the guard, bank and duty wrappers every input is free in every cycle,
+the block events included. Their proofs therefore hold for any order of
+decisions, moves and commits, and for any block timer.
+
+Inputs of the timer, handoff and commit wrappers are free except for two
+assumptions. Reset is low in the first cycle, and ``i_cfg_next.l_log2``
+lies in 10 to 16, which the register file guarantees by clamping. Reset can
+return at any later cycle. The block configuration is free in every field,
+reserved mode codes included, and it is held for a whole block by the block
+timer itself. The trim latency is therefore any value from 0 to 127, fixed
+per block. The other wrappers assume only that reset is low in the first
+cycle.
 
 Cuts
 ~~~~
@@ -56,10 +75,11 @@ register, because they no longer drive anything the proof observes. The c2
 squarer (one 18 × 18 multiplier at M = 4) stays in the commit model, since
 it feeds the pending set.
 
-In the commit wrapper the state bank is replaced by free set values and a
-set-valid pulse one cycle after ``o_commit_req``. The bank proof shows that
-``o_set_valid`` of the bank is exactly that pulse. The set values are free
-in every cycle, which covers every set the bank can produce.
+In the commit wrapper the guard is replaced by free set values and a
+set-valid pulse one cycle after ``o_commit_req``. The handoff proof shows
+that ``o_set_valid`` of the guard is exactly that pulse, and that the set
+changes at no other time. The set values are free in every cycle, which
+covers every set the guard can produce.
 
 Properties
 ----------
@@ -68,6 +88,59 @@ Block cycles are counted by each wrapper from ``o_blk_wrap`` alone. An
 invariant ties this count to the timer's own counter. Block frame f is
 group f mod 2 of block cycle floor(f/2), and the commit frame is
 2·COMMIT_CYCLE + TRIM_LAT = 640 + TRIM_LAT.
+
+Handoff alignment
+~~~~~~~~~~~~~~~~~
+
+A channel's Δt reaches the skew stage exactly on the frame that arrives
+TRIM_LAT frames after its new code appears on ``o_trim_code``. We prove this
+in two parts. The handoff wrapper proves the guard side for factory loads,
+rollbacks and trim moves alike:
+
+* ``o_set_valid`` is ``o_commit_req`` of the previous cycle, and the code
+  and Δt of the current set change only in the cycle after
+  ``o_commit_req``.
+* ``o_trim_code`` is the current code of the previous cycle, so it shows the
+  committed code from block cycle COMMIT_CYCLE (320), and outside reset it
+  changes in no other block cycle.
+* ``o_side.commit_g0`` is high exactly when block frame 2a is the commit
+  frame and ``o_side.commit_g1`` exactly when block frame 2a + 1 is, for
+  every trim latency.
+* At a commit that applies a skew update (no load, no rollback), every
+  channel's loop state becomes sat_24(state_p + 65536·s'), where state_p is
+  the guard's proposed state and s' is the code change of that commit. The
+  Δt change by 1024·s' is therefore written together with the code change.
+
+The commit proof below shows that the skew stage takes the set of that
+set-valid pulse exactly on the commit frame. The aligned frame that leaves
+ingress in block cycle 320 is block frame 640, so the code change and the Δt
+change meet on the commit frame.
+
+Exact rollback
+~~~~~~~~~~~~~~
+
+The guard wrapper keeps its own copy of the snapshot. It copies offset,
+gain, loop state and code of every channel from the outputs in the cycle
+after each commit with a factory load or a snapshot take of the guard.
+
+* At a commit with ``o_report.rollback`` and no factory load, the current
+  set becomes exactly the copy held before that commit.
+
+The bank wrapper proves the same rule for the bank alone, with the copy
+taken at every commit with ``i_load`` or ``i_snap_take``.
+
+No adaptation while frozen
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At each ``i_decide`` the guard wrapper records whether any loop is left to
+adapt. It forms the allowed loops from the ended block's estimation
+attribute, mode and phase, and the frozen loops from the freeze reasons,
+with the hold reason taken from ``o_status.hold``.
+
+* At a commit whose last decision left no loop to adapt (every allowed
+  loop frozen, no estimation block, or hold), and without a factory load or
+  a rollback, offset, gain, loop state and code of every channel are
+  unchanged bit for bit.
 
 Commit only on the commit frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -93,26 +166,21 @@ sees it SIDE_WAIT = 15 cycles later.
   pending set, c2 included, is complete when the marker is at the skew
   stage.
 
-Handoff alignment
-~~~~~~~~~~~~~~~~~
-
-* Outside reset, ``o_trim_code`` changes only in block cycle COMMIT_CYCLE
-  (320).
-* ``o_side.commit_g0`` is high exactly when block frame 2a is the commit
-  frame and ``o_side.commit_g1`` exactly when block frame 2a + 1 is, for
-  every trim latency.
-
 State bank
 ~~~~~~~~~~
 
-Here the live set is the offset, gain, Δt, loop state and code of every
+Here the current set is the offset, gain, Δt, loop state and code of every
 channel.
 
-* Without ``i_commit`` the live set is unchanged in the next cycle.
-* At a commit with ``i_load`` the live set becomes the factory set of that
-  cycle, with the loop state Δt·64, whatever ``i_adapt`` and the solver do.
-* At a commit with both ``i_load`` and ``i_adapt`` low the live set is
-  unchanged bit for bit.
+* Without ``i_commit`` the current set is unchanged in the next cycle.
+* At a commit with ``i_load`` the current set becomes the factory set of
+  that cycle, with the loop state Δt·64, whatever the other controls are.
+* At a commit with ``i_rollback`` and without ``i_load`` the offset, gain,
+  loop state and code become the snapshot copy held before the commit.
+* At any other commit each loop takes its updated value when its
+  ``i_update`` bit is set and keeps its value otherwise. The skew bit moves
+  loop state and code together.
+* Δt is always floor((state + 32)/64), saturated to 18 bits.
 * ``o_set_valid`` is ``i_commit`` of the previous cycle.
 * ``o_trim_code`` is ``o_code`` of the previous cycle, and zero in every
   reset cycle.
@@ -123,6 +191,16 @@ Block timer progress
 * A boundary comes at most G + 2^16 = 66 048 cycles after the previous one,
   or after reset.
 * While the block mode is off, ``o_blk_wrap`` is high in every cycle.
+
+Duty-cycle progress
+~~~~~~~~~~~~~~~~~~~
+
+The duty wrapper counts the consecutive track blocks that do not estimate,
+taken from ``o_cfg_next`` at each boundary, and keeps the largest DUTY
+among them.
+
+* Such a block is at most block 2^n − 1 of its run, with n that largest
+  DUTY, so an estimation block follows within 2^n track blocks.
 
 Invariants
 ~~~~~~~~~~
@@ -137,58 +215,104 @@ The timer invariants are the same in every wrapper that holds ingress:
 * LLOG of the current block lies in 10 to 16,
 * ``o_commit_req`` is high exactly in block cycle COMMIT_CYCLE − 2.
 
-The handoff proof adds that the trim code register equals the live code in
-every block cycle except COMMIT_CYCLE − 1. The commit proof needs no
-invariant on the sideband delay line or the squarer control, because an
-induction depth of 20 covers the 15 cycles of the delay line and the set
-loading.
+The handoff proof adds:
+
+* ``o_decide_req`` is high exactly in block cycle DECIDE_CYCLE,
+* the trim code register equals the current code in every block cycle
+  except COMMIT_CYCLE − 1,
+* the guard's proposal stages are busy exactly in block cycles 301 to 303,
+  its proposals are valid in 304 to 318, and its moves are ready in 309 to
+  318,
+* the trim unit's stages are busy exactly in block cycles 305, 306, 307 and
+  308, its held proposal flag in 305 to 319, and its decision is ready in
+  308 to 318,
+* in block cycles 309 to 318 the guard's pending state and code already
+  meet, that is the pending state is sat_24(state_p + 65536·s') with s' the
+  pending code change.
+
+The guard and bank proofs add that the wrapper's snapshot copy equals the
+bank's snapshot registers. The guard proof also shows that a decision with
+no loop left to adapt leaves every run flag of the guard low. The duty
+proof shows that the low DUTY bits of the sequencer's track index are at
+least the length of the current run. The commit proof needs no invariant on
+the sideband delay line or the squarer control, because an induction depth
+of 20 covers the 15 cycles of the delay line and the set loading.
 
 Results
 -------
 
-The proofs were run with Yosys 0.69, SBY 0.68 and yices.
+The proofs were run with Yosys 0.69, SBY 0.68 and Yices 2.7.0 by
+dv/formal/run_formal.sh with its default settings. The whole run,
+simulation included, took 89 s of wall-clock time. The times are the SBY
+elapsed times.
 
 =============================  ==================  ===================  ==========
 Property                       Wrapper             Result               Time
 =============================  ==================  ===================  ==========
-commit only on commit frame    mth_formal_commit   proved, unbounded    about 30 s
-handoff alignment              mth_formal_handoff  proved, unbounded    about 1 s
-state bank                     mth_formal_bank     proved, unbounded    about 1 s
-block timer progress           mth_formal_timer    proved, unbounded    about 1 s
+handoff alignment              mth_formal_handoff  proved, unbounded    2 s
+exact rollback                 mth_formal_guard    proved, unbounded    2 s
+no adaptation while frozen     mth_formal_guard    proved, unbounded    2 s
+commit only on commit frame    mth_formal_commit   proved, unbounded    21 s
+duty-cycle progress            mth_formal_duty     proved, unbounded    below 1 s
+state bank                     mth_formal_bank     proved, unbounded    4 s
+block timer progress           mth_formal_timer    proved, unbounded    below 1 s
 =============================  ==================  ===================  ==========
 
-To check that the properties are not vacuous, we ran each proof once
-against a changed copy of the RTL in build/formal. None of the changes
-passed, and each was stopped by the property it targets:
+To check that the new properties are not vacuous, we ran the proofs once
+against changed copies of the RTL in the build folder. None of the changes
+passed. Each ended with an induction step that failed on the property or
+invariant listed, so the status was UNKNOWN:
 
 =====================================================  ========================
 Change                                                 Stopped by
 =====================================================  ========================
-lower lanes of the level stage switch on a group 1     level lane operands
-marker
-commit frame one cycle late                            group 1 marker frame
-adaptation at a commit with ``i_adapt`` low            frozen bank
-track block one cycle longer                           boundary gap
-skew active set also loaded on accumulated frames      skew active set
+pending state does not take the trim move              pending move invariant
+pending code moves the wrong way                       pending move invariant
+trim code register loaded in the commit cycle          trim code cycle, trim
+                                                       code follows code
+rollback keeps the current code                        guard exact rollback
+rollback keeps the current loop state                  bank exact rollback,
+                                                       Δt rounding
+frames reason does not freeze the skew loop            idle decision invariant
 =====================================================  ========================
 
-These runs are not part of the formal target, and the changed copies were
-not kept, so they cannot be repeated from the repository as it stands.
+These runs are not part of the formal target, and the changed copies are
+not in the repository, so they cannot be repeated from it as it stands.
 
 Random simulation
 -----------------
 
 Every wrapper also holds its properties as concurrent SVA (with ``|->``,
-``|=>``, ``$past`` and ``$stable``) under ``VERILATOR``. The testbench
-mth_formal_tb drives all four wrappers with random stimulus for 2 000 000
-cycles (seed 1) in Verilator with assertions on, so the units' own
-assertions run as well. It draws every mode, LLOG from 10 to 16, every
-trim latency, input gaps, loads and rare resets, and it keeps the solver
-steps out of the commit cycle and the reference channel's step at zero, as
-the bank expects. The run fails if any of the following never occurs: a
-marker at the level stage, a group 1 marker at the skew stage, a trim code
-change, a gap of exactly G + 2^16, a cycle in off, a bank load, a frozen
-commit and an adapting commit.
+``|=>``, ``$past`` and ``$stable``) under ``VERILATOR``, and the clocked
+assertions and invariants run there as well. The testbench mth_formal_tb
+drives all six wrappers with random stimulus in Verilator with assertions
+on, so the units' own assertions run too. Each wrapper gets the event order
+its units expect:
+
+* The timer, handoff and commit wrappers share a random block configuration
+  with every mode, LLOG from 10 to 16 and every trim latency, input gaps and
+  rare resets. The handoff results arrive once per block in block cycle
+  100, and a track entry never follows a track block.
+* The guard wrapper runs a 40-cycle round of results, decision, trim move
+  and commit, with moves inside the code range.
+* The bank wrapper gets free controls, with a rollback never together with
+  a load or a snapshot take.
+* The duty wrapper gets random boundaries and mode requests, with its block
+  configuration taken from the sequencer at each boundary. Its decide and
+  commit inputs stay low, because the sequencer's enable assertions expect
+  the block timer's spacing of those events.
+
+Reference channel steps and moves are zero throughout. The run fails if any
+of the following never occurs: a marker at the level stage, a group 1 marker
+at the skew stage, a trim code change, a committed trim move that changes a
+code, a gap of exactly G + 2^16, a cycle in off, a bank load, rollback and
+update, a guard rollback, a guard commit with no loop left to adapt, an
+adapting guard commit and a non-estimating track block.
+
+The run of 2 000 000 cycles with seed 1 passed with no assertion failure.
+It saw 453 level markers, 235 group 1 skew markers, 50 trim code changes,
+19 committed trim moves, 2 203 guard rollbacks, 26 819 commits with no loop
+left to adapt and 17 808 adapting commits.
 
 Verilator 5.052 gives every iteration of a generate loop the ``$past`` of
 the first iteration, so the lane properties are written once over the
@@ -199,9 +323,20 @@ Not proved
 
 * Builds other than M = 4. The wrappers take M as a parameter, but only the
   target build is run.
-* The arithmetic of the bank: the loop state sum with saturation, the
-  rounding to Δt and the use of a solver result only once. The proofs show
-  only when the live set may change, not the adapted value.
+* Handoff alignment in one model. It is composed from the handoff and
+  commit proofs, which meet at the set-valid pulse, and no wrapper holds
+  guard and skew stage together.
+* The clock gates. Guard and trim run on the ungated clock in the
+  proofs, so the proofs rely on the sequencer opening the guard clock from
+  DECIDE_CYCLE to past the commit, which is checked only by the
+  sequencer's own assertions in simulation.
+* When the snapshot is taken. The rollback proof takes the moment of the
+  copy from the guard's snapshot take, so it shows an exact restore but not
+  the window, clamp and track entry rules that decide the moment.
+* The arithmetic of the proposals: the step limit, the saturating sums of
+  loop state, offset and gain, the drift check and its limit, and the trim
+  decisions (jumps, counts, hold-off, reverse moves and end stops). The
+  handoff proof shows only how a move, once made, lands in state and code.
 * The c2 values and the rotation of the pending Δt set. The commit proof
   shows that the set is complete at the skew marker, not that its values
   are right.
@@ -209,6 +344,5 @@ Not proved
   file. They are covered by the simulation tests.
 * The wiring of mth_top. The wrappers connect the units as the top does, but
   they do not instantiate it.
-* The bank's environment rules, a solver result never in the commit cycle
-  and a zero step for channel 1. The proofs leave both free.
-* The guard, trim and power sequencing rules, which are not built yet.
+* The order of block-end results. The proofs leave the result strobes free,
+  and the guard's assertions that check their order run only in simulation.

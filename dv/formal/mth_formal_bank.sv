@@ -4,21 +4,29 @@ module mth_formal_bank
 #(
     parameter int unsigned M = 4
 ) (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input logic                         i_commit,
-    input logic                         i_load,
-    input logic                         i_adapt,
-    input logic                         i_step_valid,
-    input logic [M-1:0][DT_STATE_W-1:0] i_step,
-    input logic [M-1:0][     OFS_W-1:0] i_fact_offset,
-    input logic [M-1:0][    GAIN_W-1:0] i_fact_gain,
-    input logic [M-1:0][      DT_W-1:0] i_fact_dt,
-    input logic [M-1:0][    TRIM_W-1:0] i_fact_code
+    input logic                               i_clk,
+    input logic                               i_rst_n,
+    input logic                               i_commit,
+    input logic                               i_load,
+    input logic                               i_rollback,
+    input mth_adapt_t                         i_update,
+    input logic                               i_snap_take,
+    input logic                               i_ref_take,
+    input logic       [M-1:0][     OFS_W-1:0] i_upd_offset,
+    input logic       [M-1:0][    GAIN_W-1:0] i_upd_gain,
+    input logic       [M-1:0][DT_STATE_W-1:0] i_upd_state,
+    input logic       [M-1:0][    TRIM_W-1:0] i_upd_code,
+    input logic       [M-1:0][     OFS_W-1:0] i_fact_offset,
+    input logic       [M-1:0][    GAIN_W-1:0] i_fact_gain,
+    input logic       [M-1:0][      DT_W-1:0] i_fact_dt,
+    input logic       [M-1:0][    TRIM_W-1:0] i_fact_code
 );
 
-  // Live set as one vector: offset, gain, dt, loop state, code.
-  localparam int unsigned SET_W = M * (OFS_W + GAIN_W + DT_W + DT_STATE_W + TRIM_W);
+  // Snapshot as one vector: offset, gain, loop state, code.
+  localparam int unsigned SNAP_W = M * (OFS_W + GAIN_W + DT_STATE_W + TRIM_W);
+  localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
+
+  typedef logic [SNAP_W-1:0] snap_t;
 
   logic set_valid;
   logic [M-1:0][OFS_W-1:0] offset;
@@ -27,6 +35,8 @@ module mth_formal_bank
   logic [M-1:0][DT_STATE_W-1:0] dt_state;
   logic [M-1:0][TRIM_W-1:0] code;
   logic [M-1:0][TRIM_W-1:0] trim_code;
+  logic [M-1:0][STATIC_W-1:0] z_ref;
+  logic [M-1:0] sat;
 
   mth_guard_bank #(
       .M(M)
@@ -35,9 +45,14 @@ module mth_formal_bank
       .i_rst_n(i_rst_n),
       .i_commit(i_commit),
       .i_load(i_load),
-      .i_adapt(i_adapt),
-      .i_step_valid(i_step_valid),
-      .i_step(i_step),
+      .i_rollback(i_rollback),
+      .i_update(i_update),
+      .i_snap_take(i_snap_take),
+      .i_ref_take(i_ref_take),
+      .i_upd_offset(i_upd_offset),
+      .i_upd_gain(i_upd_gain),
+      .i_upd_state(i_upd_state),
+      .i_upd_code(i_upd_code),
       .i_fact_offset(i_fact_offset),
       .i_fact_gain(i_fact_gain),
       .i_fact_dt(i_fact_dt),
@@ -48,8 +63,30 @@ module mth_formal_bank
       .o_dt(dt),
       .o_dt_state(dt_state),
       .o_code(code),
-      .o_trim_code(trim_code)
+      .o_trim_code(trim_code),
+      .o_z_ref(z_ref),
+      .o_sat(sat)
   );
+
+  // REFERENCE ARITHMETIC
+  // Δt is floor((state + 32) / 64), saturated to 18 bits.
+  function automatic logic [DT_W-1:0] rounded_dt(input logic [DT_STATE_W-1:0] state);
+    logic signed [DT_STATE_W:0] biased;
+    logic signed [DT_STATE_W:0] scaled;
+    biased = $signed({state[DT_STATE_W-1], state}) + (DT_STATE_W + 1)'(32);
+    scaled = biased >>> DT_STATE_FRAC;
+    if (scaled > $signed((DT_STATE_W + 1)'((1 << (DT_W - 1)) - 1))) begin
+      rounded_dt = {1'b0, {(DT_W - 1) {1'b1}}};
+    end else begin
+      rounded_dt = scaled[DT_W-1:0];
+    end
+  endfunction
+
+  function automatic logic [M-1:0][DT_W-1:0] rounded_all(input logic [M-1:0][DT_STATE_W-1:0] state);
+    for (int c = 0; c < M; c++) begin
+      rounded_all[c] = rounded_dt(state[c]);
+    end
+  endfunction
 
   // FIRST CYCLE
   logic init_r = 1'b1;
@@ -59,16 +96,31 @@ module mth_formal_bank
   end
 
   // PREVIOUS CYCLE
-  logic [SET_W-1:0] live_set;
-  logic [SET_W-1:0] load_set;
+  snap_t snap_ref_r;
+  snap_t snap_ref;
+  snap_t live_set;
   logic [M-1:0][DT_STATE_W-1:0] load_state;
-  logic [SET_W-1:0] live_set_past_r;
-  logic [SET_W-1:0] load_set_past_r;
+  logic [M-1:0][OFS_W-1:0] offset_past_r;
+  logic [M-1:0][GAIN_W-1:0] gain_past_r;
+  logic [M-1:0][DT_W-1:0] dt_past_r;
+  logic [M-1:0][DT_STATE_W-1:0] state_past_r;
   logic [M-1:0][TRIM_W-1:0] code_past_r;
-  logic run_past_r = 1'b0;  // reset was high in the previous cycle
+  logic [M-1:0][OFS_W-1:0] upd_offset_past_r;
+  logic [M-1:0][GAIN_W-1:0] upd_gain_past_r;
+  logic [M-1:0][DT_STATE_W-1:0] upd_state_past_r;
+  logic [M-1:0][TRIM_W-1:0] upd_code_past_r;
+  logic [M-1:0][OFS_W-1:0] fact_offset_past_r;
+  logic [M-1:0][GAIN_W-1:0] fact_gain_past_r;
+  logic [M-1:0][DT_W-1:0] fact_dt_past_r;
+  logic [M-1:0][DT_STATE_W-1:0] load_state_past_r;
+  logic [M-1:0][TRIM_W-1:0] fact_code_past_r;
+  logic run_past_r = 1'b0;  // out of reset in the previous cycle
   logic commit_past_r;
   logic load_past_r;
-  logic adapt_past_r;
+  logic rollback_past_r;
+  mth_adapt_t update_past_r;
+  logic take_past_r;
+  snap_t snap_before_r;
 
   always_comb begin
     for (int c = 0; c < M; c++) begin
@@ -76,17 +128,43 @@ module mth_formal_bank
     end
   end
 
-  assign live_set = {offset, gain, dt, dt_state, code};
-  assign load_set = {i_fact_offset, i_fact_gain, i_fact_dt, load_state, i_fact_code};
-
   always_ff @(posedge i_clk) begin
-    live_set_past_r <= live_set;
-    load_set_past_r <= load_set;
+    offset_past_r <= offset;
+    gain_past_r <= gain;
+    dt_past_r <= dt;
+    state_past_r <= dt_state;
     code_past_r <= code;
+    upd_offset_past_r <= i_upd_offset;
+    upd_gain_past_r <= i_upd_gain;
+    upd_state_past_r <= i_upd_state;
+    upd_code_past_r <= i_upd_code;
+    fact_offset_past_r <= i_fact_offset;
+    fact_gain_past_r <= i_fact_gain;
+    fact_dt_past_r <= i_fact_dt;
+    load_state_past_r <= load_state;
+    fact_code_past_r <= i_fact_code;
     run_past_r <= i_rst_n && !init_r;
     commit_past_r <= i_commit;
     load_past_r <= i_load;
-    adapt_past_r <= i_adapt;
+    rollback_past_r <= i_rollback;
+    update_past_r <= i_update;
+    snap_before_r <= snap_ref;
+  end
+
+  // REFERENCE SNAPSHOT
+  // The snapshot is copied from the outputs in the cycle after each commit
+  // that takes one, so it shares no register with the bank.
+  assign live_set = {offset, gain, dt_state, code};
+  assign snap_ref = take_past_r ? live_set : snap_ref_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_ref_r  <= {{(M * OFS_W) {1'b0}}, {M{GAIN_ONE}}, {(M * (DT_STATE_W + TRIM_W)) {1'b0}}};
+      take_past_r <= 1'b0;
+    end else begin
+      snap_ref_r  <= snap_ref;
+      take_past_r <= i_commit && (i_load || i_snap_take);
+    end
   end
 
   // ENVIRONMENT
@@ -94,16 +172,46 @@ module mth_formal_bank
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
 
   // PROPERTIES
+  // Conditions refer to the previous cycle, in which the commit was seen.
+  logic commit_load;
+  logic commit_rollback;
+  logic commit_update;
+
+  assign commit_load = run_past_r && commit_past_r && load_past_r;
+  assign commit_rollback = run_past_r && commit_past_r && !load_past_r && rollback_past_r;
+  assign commit_update = run_past_r && commit_past_r && !load_past_r && !rollback_past_r;
+
   a_hold_without_commit :
-  assert property (@(posedge i_clk) !run_past_r || commit_past_r || (live_set == live_set_past_r));
-
-  a_load_first :
   assert property (@(posedge i_clk)
-      !run_past_r || !commit_past_r || !load_past_r || (live_set == load_set_past_r));
+      !run_past_r || commit_past_r
+      || ((offset == offset_past_r) && (gain == gain_past_r) && (dt == dt_past_r)
+          && (dt_state == state_past_r) && (code == code_past_r)));
 
-  a_frozen :
+  a_load :
   assert property (@(posedge i_clk)
-      !run_past_r || !commit_past_r || load_past_r || adapt_past_r || (live_set == live_set_past_r));
+      !commit_load
+      || ((offset == fact_offset_past_r) && (gain == fact_gain_past_r) && (dt == fact_dt_past_r)
+          && (dt_state == load_state_past_r) && (code == fact_code_past_r)));
+
+  a_rollback_exact :
+  assert property (@(posedge i_clk) !commit_rollback || (live_set == snap_before_r));
+
+  a_offset_update :
+  assert property (@(posedge i_clk)
+      !commit_update || (offset == (update_past_r.offset ? upd_offset_past_r : offset_past_r)));
+
+  a_gain_update :
+  assert property (@(posedge i_clk)
+      !commit_update || (gain == (update_past_r.gain ? upd_gain_past_r : gain_past_r)));
+
+  a_skew_update :
+  assert property (@(posedge i_clk)
+      !commit_update || (update_past_r.skew
+      ? ((dt_state == upd_state_past_r) && (code == upd_code_past_r))
+      : ((dt_state == state_past_r) && (code == code_past_r))));
+
+  a_dt_rounded :
+  assert property (@(posedge i_clk) init_r || (dt == rounded_all(dt_state)));
 
   a_set_valid :
   assert property (@(posedge i_clk) !run_past_r || (set_valid == commit_past_r));
@@ -114,22 +222,39 @@ module mth_formal_bank
   a_trim_reset :
   assert property (@(posedge i_clk) i_rst_n || (trim_code == '0));
 
+  // INDUCTION INVARIANTS
+  a_snapshot_matches :
+  assert property (@(posedge i_clk)
+      init_r || (snap_ref == {u_bank.snap_offset_r, u_bank.snap_gain_r, u_bank.snap_state_r,
+                              u_bank.snap_code_r}));
+
 `ifdef VERILATOR
   // CONCURRENT FORMS
   s_hold_without_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit |=> $stable(live_set));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit |=> $stable(
+      {offset, gain, dt, dt_state, code}
+  ));
 
-  s_load_first :
+  s_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_commit && i_load) |=> (live_set == $past(
-      load_set
+      (i_commit && i_load) |=> ({offset, gain, dt, dt_state, code} == $past(
+      {i_fact_offset, i_fact_gain, i_fact_dt, load_state, i_fact_code}
+  )));
+
+  s_rollback_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_commit && !i_load && i_rollback) |=> (live_set == $past(
+      snap_ref
   )));
 
   s_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_commit && !i_load && !i_adapt) |=> $stable(
-      live_set
+      (i_commit && !i_load && !i_rollback && (i_update == '0)) |=> $stable(
+      {offset, gain, dt, dt_state, code}
   ));
+
+  s_dt_rounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (dt == rounded_all(dt_state)));
 
   s_set_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |=> set_valid);

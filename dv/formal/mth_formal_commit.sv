@@ -26,6 +26,7 @@ module mth_formal_commit
 
   logic blk_wrap;
   logic result_req;
+  logic decide_req;
   logic commit_req;
   mth_cfg_t blk_cfg;
   mth_cfg_t prev_cfg;
@@ -59,6 +60,7 @@ module mth_formal_commit
       .i_cfg_next(i_cfg_next),
       .o_blk_wrap(blk_wrap),
       .o_result_req(result_req),
+      .o_decide_req(decide_req),
       .o_commit_req(commit_req),
       .o_blk_cfg(blk_cfg),
       .o_prev_cfg(prev_cfg),

@@ -17,6 +17,7 @@ module mth_formal_timer
 
   logic blk_wrap;
   logic result_req;
+  logic decide_req;
   logic commit_req;
   mth_cfg_t blk_cfg;
   mth_cfg_t prev_cfg;
@@ -37,6 +38,7 @@ module mth_formal_timer
       .i_cfg_next(i_cfg_next),
       .o_blk_wrap(blk_wrap),
       .o_result_req(result_req),
+      .o_decide_req(decide_req),
       .o_commit_req(commit_req),
       .o_blk_cfg(blk_cfg),
       .o_prev_cfg(prev_cfg),

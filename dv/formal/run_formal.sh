@@ -2,8 +2,8 @@
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
-build="$root/build/formal"
-proofs=(timer handoff bank commit)
+build="${MTH_FORMAL_BUILD:-$root/build/formal}"
+proofs=(${MTH_FORMAL_PROOFS:-timer handoff bank guard commit duty})
 sim_cycles="${MTH_FORMAL_CYCLES:-2000000}"
 sim_seed="${MTH_FORMAL_SEED:-1}"
 
@@ -36,15 +36,20 @@ for proof in "${proofs[@]}"; do
 done
 
 # RANDOM SIMULATION
-rtl=(mth_pkg mth_ingress mth_guard_bank mth_correct_coef mth_correct_level mth_correct_skew mth_correct)
-wrappers=(mth_formal_timer mth_formal_handoff mth_formal_bank mth_formal_commit mth_formal_tb)
+rtl=(mth_pkg mth_ingress mth_guard_bank mth_guard mth_trim mth_pwrseq mth_correct_coef mth_correct_level
+  mth_correct_skew mth_correct)
+wrappers=(mth_formal_timer mth_formal_handoff mth_formal_bank mth_formal_guard mth_formal_commit
+  mth_formal_duty mth_formal_tb)
 sources=()
 for unit in "${rtl[@]}"; do sources+=("$root/rtl/$unit.sv"); done
 for unit in "${wrappers[@]}"; do sources+=("$root/dv/formal/$unit.sv"); done
 
 # The wrappers leave unit outputs and package constants unread and keep
 # several modules per file, so those lint classes are off for this build only.
+# VARHIDDEN is off because Verilator reports the loop index of the bank's
+# assertion functions as hidden in this build, though the lint build is clean.
 if verilator --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-DECLFILENAME -Wno-PROCASSINIT \
+  -Wno-VARHIDDEN -j 4 \
   -Mdir "$build/sim" --top-module mth_formal_tb \
   -GCYCLES="$sim_cycles" -GSEED="$sim_seed" "${sources[@]}" >"$build/sim_build.log" 2>&1 &&
   "$build/sim/Vmth_formal_tb" >"$build/sim.log" 2>&1; then

@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS mth_pkg.sv mth_guard_bank.sv mth_guard.sv mth_formal_guard.sv --top mth_formal_guard
+prep -top mth_formal_guard
+
+[files]
+../../rtl/mth_pkg.sv
+../../rtl/mth_guard_bank.sv
+../../rtl/mth_guard.sv
+mth_formal_guard.sv

@@ -1,0 +1,219 @@
+// Formal wrapper for the rollback and freeze rules of the guard and its bank.
+module mth_formal_guard
+  import mth_pkg::*;
+#(
+    parameter int unsigned M = 4
+) (
+    input logic                                 i_clk,
+    input logic                                 i_rst_n,
+    input logic                                 i_decide,
+    input logic                                 i_commit,
+    input mth_cfg_t                             i_blk_cfg,
+    input mth_cfg_t                             i_prev_cfg,
+    input logic                                 i_step_valid,
+    input logic        [M-1:0][ DT_STATE_W-1:0] i_step,
+    input logic                                 i_stat_valid,
+    input logic        [M-1:0][      OFS_W-1:0] i_ofs_step,
+    input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
+    input logic                                 i_det_valid,
+    input mth_freeze_t                          i_freeze,
+    input logic        [M-1:0]                  i_hits,
+    input logic                                 i_move_valid,
+    input logic        [M-1:0][     MOVE_W-1:0] i_move,
+    input logic        [M-1:0]                  i_end_stop,
+    input logic        [M-1:0]                  i_reverse,
+    input logic        [M-1:0][      OFS_W-1:0] i_fact_offset,
+    input logic        [M-1:0][     GAIN_W-1:0] i_fact_gain,
+    input logic        [M-1:0][       DT_W-1:0] i_fact_dt,
+    input logic        [M-1:0][     TRIM_W-1:0] i_fact_code
+);
+
+  // Current set as one vector: offset, gain, loop state, code.
+  localparam int unsigned SET_W = M * (OFS_W + GAIN_W + DT_STATE_W + TRIM_W);
+  localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
+
+  typedef logic [SET_W-1:0] set_t;
+
+  logic prop_valid;
+  logic [M-1:0][DT_STATE_W-1:0] prop_state;
+  logic skew_adapt;
+  logic rollback;
+  logic set_valid;
+  logic [M-1:0][OFS_W-1:0] offset;
+  logic [M-1:0][GAIN_W-1:0] gain;
+  logic [M-1:0][DT_W-1:0] dt;
+  logic [M-1:0][DT_STATE_W-1:0] dt_state;
+  logic [M-1:0][TRIM_W-1:0] code;
+  logic [M-1:0][TRIM_W-1:0] trim_code;
+  mth_report_t report;
+  mth_guard_status_t status;
+
+  // Block events, proposals and moves are free in every cycle, so the proof
+  // holds for any order of them.
+  mth_guard #(
+      .M(M)
+  ) u_guard (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_decide(i_decide),
+      .i_commit(i_commit),
+      .i_blk_cfg(i_blk_cfg),
+      .i_prev_cfg(i_prev_cfg),
+      .i_step_valid(i_step_valid),
+      .i_step(i_step),
+      .i_stat_valid(i_stat_valid),
+      .i_ofs_step(i_ofs_step),
+      .i_gain_step(i_gain_step),
+      .i_det_valid(i_det_valid),
+      .i_freeze(i_freeze),
+      .i_hits(i_hits),
+      .i_move_valid(i_move_valid),
+      .i_move(i_move),
+      .i_end_stop(i_end_stop),
+      .i_reverse(i_reverse),
+      .i_fact_offset(i_fact_offset),
+      .i_fact_gain(i_fact_gain),
+      .i_fact_dt(i_fact_dt),
+      .i_fact_code(i_fact_code),
+      .o_prop_valid(prop_valid),
+      .o_prop_state(prop_state),
+      .o_skew_adapt(skew_adapt),
+      .o_rollback(rollback),
+      .o_set_valid(set_valid),
+      .o_offset(offset),
+      .o_gain(gain),
+      .o_dt(dt),
+      .o_dt_state(dt_state),
+      .o_code(code),
+      .o_trim_code(trim_code),
+      .o_report(report),
+      .o_status(status)
+  );
+
+  // FIRST CYCLE
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  // LOOPS THAT MAY ADAPT
+  // Taken from the tables of allowed and frozen loops, with the hold reason
+  // read from the status output.
+  mth_adapt_t allowed;
+  mth_adapt_t frozen;
+  logic idle;  // no allowed loop is left running
+  logic idle_r;
+
+  always_comb begin
+    allowed = '0;
+    if (i_prev_cfg.est && (i_prev_cfg.mode == MODE_TRACK)) begin
+      allowed = '{offset: 1'b1, gain: 1'b1, skew: 1'b1};
+    end else if (i_prev_cfg.est && (i_prev_cfg.mode == MODE_ACQUIRE)) begin
+      allowed.offset = (i_prev_cfg.phase == PHASE_OFFSET) || (i_prev_cfg.phase == PHASE_GAIN)
+          || (i_prev_cfg.phase == PHASE_SKEW);
+      allowed.gain = (i_prev_cfg.phase == PHASE_GAIN) || (i_prev_cfg.phase == PHASE_SKEW);
+      allowed.skew = i_prev_cfg.phase == PHASE_SKEW;
+    end
+  end
+
+  always_comb begin
+    logic all_loops;
+    all_loops = i_freeze.quiet || i_freeze.det_odd || status.hold;
+    frozen.offset = all_loops || i_freeze.clipped || (i_freeze.det_even && i_freeze.ofs_implausible);
+    frozen.gain = all_loops || i_freeze.clipped || i_freeze.det_even;
+    frozen.skew = all_loops || i_freeze.det_even || i_freeze.rss_low || i_freeze.frames;
+  end
+
+  assign idle = (allowed & ~frozen) == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b1;
+    end else if (i_decide) begin
+      idle_r <= idle;
+    end
+  end
+
+  // REFERENCE SNAPSHOT
+  // Copied from the outputs in the cycle after a commit that loads or takes
+  // a snapshot. Only the moment of the copy comes from the guard.
+  set_t live_set;
+  set_t snap_ref_r;
+  set_t snap_ref;
+  logic take_past_r;
+
+  assign live_set = {offset, gain, dt_state, code};
+  assign snap_ref = take_past_r ? live_set : snap_ref_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_ref_r  <= {{(M * OFS_W) {1'b0}}, {M{GAIN_ONE}}, {(M * (DT_STATE_W + TRIM_W)) {1'b0}}};
+      take_past_r <= 1'b0;
+    end else begin
+      snap_ref_r  <= snap_ref;
+      take_past_r <= i_commit && (i_blk_cfg.load || u_guard.snap_take);
+    end
+  end
+
+  // PREVIOUS CYCLE
+  set_t live_past_r;
+  set_t snap_past_r;
+  logic run_past_r = 1'b0;  // out of reset in the previous cycle
+  logic rollback_commit_past_r;
+  logic idle_commit_past_r;
+
+  always_ff @(posedge i_clk) begin
+    live_past_r <= live_set;
+    snap_past_r <= snap_ref;
+    run_past_r <= i_rst_n && !init_r;
+    rollback_commit_past_r <= i_commit && !i_blk_cfg.load && report.rollback;
+    idle_commit_past_r <= i_commit && !i_blk_cfg.load && !report.rollback && idle_r;
+  end
+
+  // ENVIRONMENT
+  a_reset_first :
+  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+
+  // PROPERTIES
+  a_rollback_exact :
+  assert property (@(posedge i_clk)
+      !run_past_r || !rollback_commit_past_r || (live_set == snap_past_r));
+
+  a_frozen_kept :
+  assert property (@(posedge i_clk)
+      !run_past_r || !idle_commit_past_r || (live_set == live_past_r));
+
+  // INDUCTION INVARIANTS
+  a_snapshot_matches :
+  assert property (@(posedge i_clk)
+      init_r || (snap_ref == {u_guard.u_bank.snap_offset_r, u_guard.u_bank.snap_gain_r,
+                              u_guard.u_bank.snap_state_r, u_guard.u_bank.snap_code_r}));
+
+  a_idle_decision :
+  assert property (@(posedge i_clk) init_r || !idle_r || (u_guard.run_r == '0));
+
+`ifdef VERILATOR
+  // CONCURRENT FORMS
+  s_rollback_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_commit && !i_blk_cfg.load && report.rollback) |=> (live_set == $past(
+      snap_ref
+  )));
+
+  s_frozen_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_commit && !i_blk_cfg.load && !report.rollback && idle_r) |=> $stable(
+      live_set
+  ));
+
+  s_snapshot_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (snap_ref == {
+      u_guard.u_bank.snap_offset_r,
+      u_guard.u_bank.snap_gain_r,
+      u_guard.u_bank.snap_state_r,
+      u_guard.u_bank.snap_code_r
+  }));
+`endif
+
+endmodule
