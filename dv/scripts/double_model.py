@@ -159,6 +159,8 @@ class Trim:
         for c in range(1, self.m):
             dt_p = self.dt(state_p[c])
             if mode == "acquire":
+                # An acquire commit forgets the last move and clears the count
+                self.last[c] = self.count[c] = self.sign[c] = 0
                 if self.adapted >= args.acq_wait:
                     whole = int(abs(dt_p) // TRIM_DT_LSB)
                     moves[c] = -whole if dt_p > 0 else whole
@@ -418,8 +420,6 @@ def run(args):
     half = len(coef)
     n = n_matrix(m)
     length = 1 << args.llog
-    window_cycles = length if args.mode == "track" else length // 2
-    block_samples = (SETTLE + window_cycles) * lanes
     reach = 2 * half + 1
 
     if args.five_tone:
@@ -436,11 +436,17 @@ def run(args):
     trim_double = Trim(m, args, exact=False)
     state = [0] * m
     state_double = [0.0] * m
+    block_start = 0
     rows = []
     worst = dict(d=0.0, r=0.0, step=0.0, d_ratio=0.0, r_ratio=0.0, step_ratio=0.0)
     for block in range(args.blocks):
-        window_first = block * block_samples + SETTLE * lanes
+        # Acquire blocks, then track from block track_after on when it is given
+        track_after = getattr(args, "track_after", None)
+        mode = "track" if track_after is not None and block >= track_after else args.mode
+        window_cycles = length if mode == "track" else length // 2
+        window_first = block_start + SETTLE * lanes
         window_last = window_first + window_cycles * lanes
+        block_start = window_last
         first = window_first - 1 - reach
         count = window_last - first + reach
         delays = plant_delays(skew, trim_bit.code, inl)
@@ -449,7 +455,7 @@ def run(args):
         # Frames accumulated in the window
         frames = window_cycles * 2
         frame_group = np.tile([0, 1], window_cycles)
-        if args.mode == "track":
+        if mode == "track":
             in_first_half = np.repeat(np.arange(window_cycles) < window_cycles // 2, 2)
             acc_mask = np.where(in_first_half, frame_group == 0, frame_group == 1)
         else:
@@ -498,8 +504,8 @@ def run(args):
         state = [sat_int(s + st, STATE_W) for s, st in zip(state, step_bit)]
         state_double = [s + st for s, st in zip(state_double, step_closed)]
         if args.trim:
-            state = trim_bit.update(state, args.mode)
-            state_double = trim_double.update(state_double, args.mode)
+            state = trim_bit.update(state, mode)
+            state_double = trim_double.update(state_double, mode)
         # Skew left for the digital correction, relative to channel 1
         target_bit = plant_delays(skew, trim_bit.code, inl)
         target_double = plant_delays(skew, trim_double.code, inl)
@@ -566,6 +572,7 @@ def main():
     parser.add_argument("--noise", type=float, default=0.0, help="RMS in input LSBs")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--coefficients", help="file with C_1..C_HALF, instead of the document")
+    parser.add_argument("--track-after", type=int, help="blocks of acquire before track, with --mode acquire")
     parser.add_argument("--trim", action="store_true", help="trim codes under the handoff rules")
     parser.add_argument("--acq-wait", type=int, default=8, help="ACQ_WAIT, acquire blocks before jumps")
     parser.add_argument("--trim-thr", type=int, default=512, help="TRIM_THR in Δt LSBs")

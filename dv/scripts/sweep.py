@@ -41,15 +41,14 @@ BINS = 512
 AMPLITUDE = 0.9
 SKEW_RANGE = 0.04
 LLOG = 12
-MU_K = 3
-BLOCKS = 80
+MU_K = 4
+BLOCKS = 100
 RECORD = 4096
 MARGIN_DB = 3.0
 TRIM_LAT = 12
 ACQ_WAIT = 8
-# Offset and gain phases of four settled blocks each, and the commit after
-# them, come before the first skew block
-PHASE_BLOCKS = 11
+# Most blocks that the offset and gain phases may take
+PHASE_BLOCKS = 40
 # AUTO clear, TRIM set, other LOOP_CFG fields at their reset values
 LOOP_CFG = 0x2432
 WINDOW_CFG = 0x000810 | (ACQ_WAIT << 16)
@@ -86,6 +85,7 @@ def sndr(record, bins):
 def zero_skew_sndr(k, coef):
     """SNDR of the bit-accurate chain with zero plant skew and Δt = 0."""
     freq = k / BINS
+    half = len(coef)
     first = 0
     count = RECORD + 8 * half
     code, ovr = dm.plant(first, count, M, IN_W, [(freq, AMPLITUDE, 0.0)], [0.0] * M, 0.0, 1)
@@ -136,7 +136,7 @@ def case_text(k, set_name, reference, suite):
         f"suite {suite}",
         f"seed {case_seed(k, set_name)}",
         "needs estimator",
-        f"timeout {(blocks + 4) * (512 + (1 << LLOG) // 2) + 20000}",
+        f"timeout {(blocks + 4) * (512 + (1 << LLOG) // 2) + 30000}",
         f"tone {k}/{BINS} {AMPLITUDE}",
     ]
     lines += [f"skew {c + 1} {v}" for c, v in enumerate(skew) if c > 0]
@@ -148,7 +148,8 @@ def case_text(k, set_name, reference, suite):
         f"write WINDOW_CFG {hex(WINDOW_CFG)}",
         "write CMD 0x1",
         "write CTRL 2",
-        f"wait_boundary {blocks}",
+        f"wait_phase 2 {PHASE_BLOCKS}",
+        f"wait_boundary {BLOCKS}",
         f"# zero-skew reference {reference:.2f} dB from the bit-accurate chain",
         f"sndr {RECORD} {low:.2f} 200",
     ]

@@ -212,6 +212,19 @@ class Harness {
     }
   }
 
+  // Runs to the first block whose acquire phase (SEQ_STATUS.PHASE) is the
+  // given one, reading the register after every boundary
+  void wait_phase(int phase, int limit) {
+    for (int i = 0; i <= limit; ++i) {
+      bool err = false;
+      const uint32_t v = apb(false, 0x05C, 0, 0, &err);
+      if (err) throw Failure("PSLVERR on a read of SEQ_STATUS");
+      if (static_cast<int>(v & 3) == phase) return;
+      wait_boundary(1);
+    }
+    throw Failure(fmt("acquire phase %d not reached within %d blocks", phase, limit));
+  }
+
   void random_apb(int n, bool with_estimator) {
     const int m = b_.m;
     for (int i = 0; i < n; ++i) {
@@ -804,6 +817,9 @@ int run_case(const std::string& path, const std::string& root, const std::string
       } else if (c == "wait_boundary") {
         need(2, 2);
         h.wait_boundary(static_cast<int>(parse_int(w[1])));
+      } else if (c == "wait_phase") {
+        need(3, 3);
+        h.wait_phase(static_cast<int>(parse_int(w[1])), static_cast<int>(parse_int(w[2])));
       } else if (c == "write") {
         need(3, 5);
         const uint32_t addr = parse_reg(w[1]);
@@ -878,9 +894,11 @@ int run_case(const std::string& path, const std::string& root, const std::string
         throw Failure("unknown command '" + c + "'");
       }
     } catch (const Miss& f) {
+      h.write_blocks(name);
       throw Miss(fmt("line %d (%s): %s", lines[i].number, c.c_str(), f.what()), f.check, f.figure,
                  f.low, f.high);
     } catch (const Failure& f) {
+      h.write_blocks(name);
       throw Failure(fmt("line %d (%s): %s", lines[i].number, c.c_str(), f.what()));
     } catch (const std::invalid_argument&) {
       throw Failure(fmt("line %d: cannot parse '%s'", lines[i].number, c.c_str()));
