@@ -319,8 +319,8 @@ hardware set and a write-one-to-clear in one cycle       the bit is set
 CTRL write while a change is pending                     the last value written applies
 CTRL write with byte 0 disabled                          no mode request
 factory load and a drift event at one commit             the load wins; no ROLL cause, no rollback
-                                                         count, the hold clears, and the report
-                                                         shows only the load
+                                                         count, the hold clears, and ADAPT reads
+                                                         zero while WHY keeps the block's reasons
 mode request and automatic track entry at one boundary   the request wins
 hardware increment and CMD.CLR in one cycle              the counter takes the increment
 shadow write of a loop register during a block           the block-end work uses the value
