@@ -151,6 +151,9 @@ write REG DATA [STRB] [err]      APB write, PSTRB 0xF when not given; ``err``
                                  expects PSLVERR, otherwise none is expected
 read REG [= V | ~ V TOL | err]   APB read with an optional expected value, a
                                  signed tolerance, or an expected PSLVERR
+read REG & MASK = V              APB read that compares only the masked bits
+wait_phase P N                   read SEQ_STATUS once a block until its PHASE
+                                 is P, failing after N blocks
 apb_random N                     N random accesses over the whole map and the
                                  reserved range, with random strobes, idle
                                  cycles and every mode value, bypass and the
@@ -181,11 +184,36 @@ sfdr N LOW HIGH              record N aggregate output samples, run
                              spectrum.py, require LOW <= SFDR <= HIGH
 sndr N LOW HIGH              the same for the SNDR
 expect_trim C V              ``o_trim_code`` of channel C must be V
+expect_irq V                 ``o_irq`` must be V in the present cycle
+check_reverse on|off         no track move may reverse the channel's previous
+                             move while on
 ===========================  =================================================
 
 The harness prints ``METRIC name value`` lines for measured figures and ends
 with ``PASS`` or ``FAIL: reason``. A test passes only when the harness prints
-``PASS`` and exits with status 0.
+``PASS`` and exits with status 0. A figure outside its limits (``sfdr``,
+``sndr`` or a read with a tolerance) also prints a ``MISS check figure`` line
+before the failure, which the runner uses for the known-failure list. At the
+end, and at any failure, the harness writes the model's per-commit records
+(mode, phase, d, R'ss, loop states, codes, offsets, gains, rollback and
+freeze flags) to build/dv/out/NAME.blocks.
+
+Trim handoff check
+~~~~~~~~~~~~~~~~~~
+
+Every code move that is not a factory load or a rollback is checked once the
+frame on which it lands has passed the skew stage. The total applied skew of
+the channel is the plant's skew, plus the plant's delay for the code in
+force (code/512 T plus the DAC model's INL for that code), less the digital
+Δt in effect on the frame, which the model gives per frame. Across the move
+this total may change by no more than ``|INL(new) − INL(old)|`` plus one Δt
+LSB.
+The same commit also applies the loop's own step, so the check compares the
+committed state less 65536·s' with the state before the commit. A case whose
+codes move must give the plant a DAC model (``trim TLAT SEED``), otherwise
+the test fails, because its handoffs cannot be checked. The counts are
+reported as ``METRIC handoffs`` and the worst margin as
+``METRIC handoff_worst_excess_T``.
 
 Samples near a trim change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -245,10 +273,16 @@ an RTL assertion, a watchdog or wall-clock timeout, a missing file and an
 output it cannot parse are failures. Harness logs, unit logs and records are
 kept in build/dv/out.
 
-dv/tests/known_failures.txt lists tests that fail for a reported RTL or
-specification fault, one per line as ``NAME reason``. They still run and are
-reported as ``known``, and they do not fail the suite. A known failure that
-passes is reported as ``FIXED`` so that the line can be removed.
+dv/tests/known_failures.txt lists tests that miss a stated figure, one per
+line as ``NAME CHECK FIGURE REASON``, where CHECK is ``sfdr``, ``sndr`` or a
+read with a tolerance. Such a test still runs and is reported as ``KNOWN``
+only when the harness ended on exactly that check's miss, with no RTL
+assertion in its log and a figure no more than 1 dB worse than the one
+listed. Every other failure of a listed test (a mismatch with the model, an
+RTL assertion, the watchdog, a crash, a build error) fails the suite. A
+listed test that passes is reported as ``FIXED`` so that the line can be
+removed, and a line with no case file or a check that cannot be listed
+fails the suite.
 
 Plant
 -----
@@ -282,12 +316,14 @@ model is easy to get wrong.
   floor(−c2·x2/4).
 * A LANE_DLY field stores min(written value, DMAX), with
   DMAX = min(3, 24 − LAT), and ALIGN stores the written ROT modulo LANES.
-* The reserved range 0x030 to 0x07C is mapped, reads zero and ignores
+* The reserved range 0x074 to 0x07C is mapped, reads zero and ignores
   writes. Read data of an access with PSLVERR is zero and is compared.
 * A CMD request written in the boundary cycle is served at the following
   boundary, even when the same request was pending and is served at this
   one.
-* The trim code changes only with a factory load.
+* Trim codes change at a factory load, a rollback and a trim move, each
+  through the same commit, and the model keeps the Δt of every frame for the
+  handoff check.
 
 Test plan
 ---------
