@@ -102,7 +102,7 @@ int32_t gain_step(int64_t sq_1, int64_t sq_c, int k_gain) {
 uint32_t Freeze::bits() const {
   return uint32_t(quiet) | uint32_t(det_odd) << 1 | uint32_t(det_even) << 2 |
          uint32_t(ofs_implausible) << 3 | uint32_t(rss_low) << 4 | uint32_t(frames) << 5 |
-         uint32_t(hold) << 6;
+         uint32_t(hold) << 6 | uint32_t(clipped) << 7;
 }
 
 int twiddle(int j) {
@@ -147,7 +147,7 @@ Checks freeze_checks(int m, const StatSums& s, const BlockSums& x, int llog,
   for (int c = 0; c < m; ++c) total += s.sq[c];
   out.power = static_cast<int64_t>(total >> llog);
   const __int128 limit = static_cast<__int128>(cfg.det_thr) * out.power
-                         << (8 + log2_of(m));
+                         << (log2_of(m) - 1);
   std::vector<int64_t> odd(m);
   std::vector<int64_t> even(m);
   for (int c = 0; c < m; ++c) {
@@ -155,7 +155,8 @@ Checks freeze_checks(int m, const StatSums& s, const BlockSums& x, int llog,
     even[c] = s.sum[c] >> llog;
   }
   for (int k = 1; k <= m; ++k) {
-    const __int128 e = detector_energy(m, k, k % 2 ? odd : even);
+    __int128 e = detector_energy(m, k, k % 2 ? odd : even);
+    if (k == m) e >>= 1;
     out.energy.push_back(e);
     if (cfg.det_thr != 0 && e > limit) {
       out.hits |= 1u << (k - 1);
@@ -167,20 +168,20 @@ Checks freeze_checks(int m, const StatSums& s, const BlockSums& x, int llog,
     }
   }
 
-  // Plausible offsets
-  if (cfg.ofs_plaus != 0) {
-    const __int128 bound = static_cast<__int128>(cfg.ofs_plaus) << llog;
-    for (int c = 1; c < m; ++c) {
-      if (abs128(static_cast<__int128>(s.sum[c]) - s.sum[0]) > bound) {
-        out.why.ofs_implausible = true;
-      }
-    }
+  // Plausible offsets, with no off value
+  const __int128 bound = static_cast<__int128>(cfg.ofs_plaus) << llog;
+  for (int c = 1; c < m; ++c) {
+    if (abs128(static_cast<__int128>(s.sum[c]) - s.sum[0]) > bound) out.why.ofs_implausible = true;
   }
 
   // Low R'ss and frame balance
   out.why.rss_low = cfg.rss_thr != 0 && (abs128(x.r) << 10) <
                                             static_cast<__int128>(cfg.rss_thr) * s.sq[0];
   out.why.frames = counts_unbalanced(x.cnt);
+
+  // Clipping, from the whole-frame count
+  const int64_t l = int64_t{1} << llog;
+  out.why.clipped = s.frames < l - l / 64;
   return out;
 }
 

@@ -21,11 +21,11 @@ struct LoopCfg {
   int timeout = 64;
   int settle_ofs = 1;
   int settle_gain = 256;
-  int settle_skew = 4096;
-  int32_t quiet_thr = 0;  // signed
-  int det_thr = 0;
+  int settle_skew = 65536;
+  int32_t quiet_thr = 256;  // signed
+  int det_thr = 0;           // LSB 2^-16
   int rss_thr = 0;
-  int ofs_plaus = 0xFFFF;
+  int ofs_plaus = 128;
   int step_lim = 0;
   int drift_lim = 0;
   int window = 16;
@@ -33,7 +33,7 @@ struct LoopCfg {
   int acq_wait = 8;
   int trim_thr = 512;
   int trim_count = 4;
-  int trim_holdoff = 255;
+  int trim_holdoff = 16;
 };
 
 // Loop indices of settle counters, flags and masks
@@ -81,15 +81,17 @@ struct Freeze {
   bool ofs_implausible = false;
   bool rss_low = false;
   bool frames = false;
+  bool clipped = false;
   bool hold = false;
 
+  // FREEZE_STAT.WHY, with clipped above hold in bit 7
   uint32_t bits() const;
 };
 
 struct Checks {
   Freeze why;
   uint32_t hits = 0;  // bit k-1 for k
-  std::vector<__int128> energy;  // E_k, entry k-1
+  std::vector<__int128> energy;  // E'_k, entry k-1
   int64_t power = 0;  // P'
   int64_t ac[2] = {0, 0};
 };

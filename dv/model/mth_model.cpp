@@ -627,7 +627,7 @@ void TopModel::write_loop_reg(uint32_t addr, uint32_t v) {
   switch (addr) {
     case kLoopCfg:
       l.k_off = v & 15;
-      l.k_gain = (v >> 4) & 15;
+      l.k_gain = std::max(2u, (v >> 4) & 15);
       l.duty = (v >> 8) & 7;
       l.auto_track = (v >> 12) & 1;
       l.trim_en = (v >> 13) & 1;
@@ -647,7 +647,7 @@ void TopModel::write_loop_reg(uint32_t addr, uint32_t v) {
       l.quiet_thr = static_cast<int32_t>(v);
       break;
     case kDetCfg:
-      l.det_thr = v & 0xFF;
+      l.det_thr = v & 0xFFFF;
       l.rss_thr = (v >> 16) & 0x3FF;
       break;
     case kOfsPlaus:
@@ -705,14 +705,12 @@ TopModel::Cfg TopModel::sequence(uint32_t* hw_set) {
   Cfg c = cfgp_ ? shadow_ : active_;
   int mode = blk_cfg_.mode;
   int phase = blk_cfg_.phase;
-  c.acq_entry = false;
   c.track_entry = false;
 
   if (modep_) {
     mode = ctrl_mode_;
     c.track_entry = mode == kTrack && blk_cfg_.mode != kTrack;
     if (mode == kAcquire) {
-      c.acq_entry = true;
       phase = kPhaseOffset;
       for (int i = 0; i < 3; ++i) {
         settle_count_[i] = 0;
@@ -785,8 +783,8 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     checks.why.hold = hold_count_ != 0;
     const Freeze& f = checks.why;
     const bool all = f.quiet || f.det_odd || f.hold;
-    frozen[kLoopOffset] = all || (f.det_even && f.ofs_implausible);
-    frozen[kLoopGain] = all || f.det_even;
+    frozen[kLoopOffset] = all || f.clipped || (f.det_even && f.ofs_implausible);
+    frozen[kLoopGain] = all || f.clipped || f.det_even;
     frozen[kLoopSkew] = all || f.det_even || f.rss_low || f.frames;
   }
   bool frozen_any = false;
@@ -801,7 +799,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   std::vector<int64_t> skew_step(m, 0);
   std::vector<int64_t> state_p(m);
   uint32_t clamp = 0;
-  bool clip = false;
+  bool clip = false;  // a 24-bit saturation in this commit's update
   for (int c = 0; c < m; ++c) state_p[c] = old[c].state;
   if (adapt[kLoopSkew]) {
     for (int c = 1; c < m; ++c) {
@@ -906,7 +904,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     }
     if (adapt[kLoopGain]) {
       const int64_t g = int64_t{old[c].gain} + gain_inc[c];
-      next[c].gain = static_cast<uint32_t>(std::min<int64_t>((1 << 24) - 1, std::max<int64_t>(0, g)));
+      next[c].gain = static_cast<uint32_t>(std::clamp<int64_t>(g, 0, (1 << 24) - 1));
     }
     if (adapt[kLoopSkew]) {
       bool limited = false;
@@ -914,9 +912,8 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
       if (limited) end_stop |= 1u << c;
       if (applied != 0) moved |= 1u << c;
       const int64_t shifted = state_p[c] + kTrimState * applied;
-      const int64_t kept = sat_bits(shifted, kDtStateW);
-      if (kept != shifted) clip = true;
-      next[c].state = static_cast<int32_t>(kept);
+      next[c].state = static_cast<int32_t>(sat_bits(shifted, kDtStateW));
+      if (next[c].state != shifted) clip = true;
       next[c].code = old[c].code + applied;
     }
   }
@@ -943,6 +940,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     hold_count_ = 0;
     restart_window();
   } else if (rollback) {
+    for (int c = 0; c < m; ++c) z_ref_[c] = static_skew(bank_[c]);
     hold_count_ = lc.hold;
     restart_window();
   } else {
@@ -970,20 +968,25 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     }
   }
 
-  // Settle counters and phase timeout
+  // Settle counters, on the largest step scaled by the inverse step size
   int64_t largest[3] = {0, 0, 0};
   for (int c = 1; c < m; ++c) {
     largest[kLoopOffset] = std::max<int64_t>(largest[kLoopOffset], std::abs(ofs_step[c]));
     largest[kLoopGain] = std::max<int64_t>(largest[kLoopGain], std::abs(gain_inc[c]));
     largest[kLoopSkew] = std::max<int64_t>(largest[kLoopSkew], std::llabs(skew_step[c]));
   }
+  largest[kLoopOffset] <<= lc.k_off;
+  largest[kLoopGain] <<= lc.k_gain;
+  largest[kLoopSkew] <<= ended.muk;
   const int64_t threshold[3] = {lc.settle_ofs, lc.settle_gain, lc.settle_skew};
-  largest[kLoopGain] = std::min<int64_t>(largest[kLoopGain], 0xFFFF);
   for (int i = 0; i < 3; ++i) {
     if (!adapt[i]) continue;
-    settle_count_[i] = largest[i] <= threshold[i] ? std::min(settle_count_[i] + 1, 255) : 0;
-    settled_[i] = settle_count_[i] >= lc.settle_k;
+    const bool small = largest[i] <= threshold[i] && !(i == kLoopSkew && clamp != 0);
+    settle_count_[i] = small ? std::min(settle_count_[i] + 1, 255) : 0;
+    settled_[i] = settle_count_[i] >= std::max(1, lc.settle_k);
   }
+
+  // Phase counter and timeout
   if (blk_cfg_.mode == kAcquire && blk_cfg_.phase != kPhaseNone && adapt[blk_cfg_.phase]) {
     const int p = blk_cfg_.phase;
     phase_count_ = std::min(phase_count_ + 1, 0xFFFF);

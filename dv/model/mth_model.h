@@ -133,7 +133,6 @@ class TopModel {
     int phase = kPhaseNone;
     bool est = false;
     bool track_entry = false;
-    bool acq_entry = false;
     LoopCfg loop;
     int llog = 13;
     int muk = 6;

@@ -223,15 +223,16 @@ void check_loop_arithmetic() {
   const __int128 e1 = mth::detector_energy(4, 1, {100, 0, -100, 0});
   check(e1 == static_cast<__int128>(2) * 25600 * 25600, "detector energy at k = 1");
 
-  // A tone at fs/4 on M = 4 puts (A, 0, -A, 0) on the channels. With L = 2^10
-  // frames, E_2 = (512 A)^2 and P' = 2 A^2, so the hit limit of DET_THR 128
-  // equals E_2 and the hit needs DET_THR 127 or less.
+  // A tone at fs/4 on M = 4 puts (A, 0, -A, 0) on the channels, and
+  // channels 2 and 4 carry three times that power in noise. With L = 2^10
+  // frames, E_2 = (512 A)^2 = 2^18 A^2 and P' = 8 A^2, so the hit limit
+  // DET_THR P' 2^(log2 M - 1) = 16 DET_THR A^2 reaches E_2 at DET_THR 2^14.
   const int64_t amp = 1000;
   const int64_t frames = 1024;
   mth::StatSums s;
   s.sum = {amp * frames, 0, -amp * frames, 0};
   s.alt = {0, 0, 0, 0};
-  s.sq = {amp * amp * frames, 0, amp * amp * frames, 0};
+  s.sq = {amp * amp * frames, 3 * amp * amp * frames, amp * amp * frames, 3 * amp * amp * frames};
   s.frames = frames;
   s.half_sum[0] = s.half_sum[1] = amp * frames / 2;
   s.half_sq[0] = s.half_sq[1] = amp * amp * frames / 2;
@@ -240,16 +241,35 @@ void check_loop_arithmetic() {
   x.r = 1 << 20;
   x.cnt = {1024, 1024, 1024, 1024};
   mth::LoopCfg cfg;
-  cfg.det_thr = 127;
+  cfg.quiet_thr = 0;
+  cfg.ofs_plaus = 0xFFFF;
+  cfg.det_thr = 16383;
   mth::Checks hit = mth::freeze_checks(4, s, x, 10, cfg);
-  check(hit.power == 2 * amp * amp, "detector power P'");
-  check(hit.energy[1] == static_cast<__int128>(512 * amp) * (512 * amp), "detector energy at k = 2");
+  check(hit.power == 8 * amp * amp, "detector power P'");
+  check(hit.energy[1] == static_cast<__int128>(512 * amp) * (512 * amp),
+        "detector energy at k = 2");
   check(hit.energy[0] == 0 && hit.energy[2] == 0, "no energy at odd k");
-  check(hit.hits == 2 && hit.why.det_even && !hit.why.det_odd, "hit at k = 2 with DET_THR 127");
-  cfg.det_thr = 128;
-  check(mth::freeze_checks(4, s, x, 10, cfg).hits == 0, "no hit at DET_THR 128");
+  check(hit.energy[3] == 0, "no energy at k = M");
+  check(hit.hits == 2 && hit.why.det_even && !hit.why.det_odd, "hit at k = 2 with DET_THR 16383");
+  cfg.det_thr = 16384;
+  check(mth::freeze_checks(4, s, x, 10, cfg).hits == 0, "no hit at DET_THR 16384");
   cfg.det_thr = 0;
   check(mth::freeze_checks(4, s, x, 10, cfg).hits == 0, "DET_THR 0 turns the detector off");
+
+  // At k = M the channel values alternate, (B, -B, B, -B) gives Re = 1024 B
+  // and Im = 0, and E'_M = E_M / 2 = 2^19 B^2
+  const __int128 e_m = mth::detector_energy(4, 4, {7, -7, 7, -7});
+  check(e_m == static_cast<__int128>(1024 * 7) * (1024 * 7), "detector energy at k = M");
+  mth::StatSums alternating = s;
+  alternating.sum = {7 * frames, -7 * frames, 7 * frames, -7 * frames};
+  check(mth::freeze_checks(4, alternating, x, 10, cfg).energy[3] == e_m / 2, "E'_M halves E_M");
+
+  // Clipping: N below L - L/64 = 1008 frames
+  s.frames = 1008;
+  check(!mth::freeze_checks(4, s, x, 10, cfg).why.clipped, "1008 whole frames of 1024");
+  s.frames = 1007;
+  check(mth::freeze_checks(4, s, x, 10, cfg).why.clipped, "1007 whole frames of 1024");
+  s.frames = frames;
 
   // Quiet input: each half has mean 1000 and mean square 10^6, so AC is zero
   check(hit.ac[0] == 0 && hit.ac[1] == 0, "AC power of a constant");
@@ -257,6 +277,8 @@ void check_loop_arithmetic() {
   check(mth::freeze_checks(4, s, x, 10, cfg).why.quiet, "quiet below a threshold of 1");
   cfg.quiet_thr = 0;
   check(!mth::freeze_checks(4, s, x, 10, cfg).why.quiet, "QUIET_THR 0 turns the check off");
+  cfg.quiet_thr = -1;
+  check(!mth::freeze_checks(4, s, x, 10, cfg).why.quiet, "QUIET_THR compares signed");
 
   // Plausible offsets, |S_c - S_1| > OFS_PLAUS 2^l with channel 3 at 2 A
   // from channel 1, and R'ss
@@ -264,6 +286,8 @@ void check_loop_arithmetic() {
   check(!mth::freeze_checks(4, s, x, 10, cfg).why.ofs_implausible, "difference equal to the limit");
   cfg.ofs_plaus = 1999;
   check(mth::freeze_checks(4, s, x, 10, cfg).why.ofs_implausible, "difference above the limit");
+  cfg.ofs_plaus = 0;
+  check(mth::freeze_checks(4, s, x, 10, cfg).why.ofs_implausible, "OFS_PLAUS 0 is a limit");
   cfg.rss_thr = 1;  // |R'ss| 2^10 = 2^30 against Q_1 = 1.024e9
   check(!mth::freeze_checks(4, s, x, 10, cfg).why.rss_low, "R'ss above its threshold");
   x.r = -(1 << 19);
@@ -298,15 +322,15 @@ void check_loop_arithmetic() {
 // it. Expected values come from the plant settings.
 class Bench {
  public:
-  Bench(const mth::Build& b, uint64_t seed) : b_(b), model_(b), plant_(b.m, b.in_w, seed) {
-    out_.trim.assign(b.m, 0);
-  }
+  Bench(const mth::Build& b, uint64_t seed) : b_(b), model_(b), plant_(b.m, b.in_w, seed) {}
 
   mth::Plant& plant() { return plant_; }
   const mth::TopModel& model() const { return model_; }
   int64_t now() const { return t_; }
 
+  // The DAC model sees o_trim_code of this cycle before the inputs are driven
   void step() {
+    out_ = model_.outputs(in_);
     if (!plant_.observe_trim(t_, out_.trim)) check(false, "trim latency too short for the plant");
     plant_.drive(t_, &in_.valid, &in_.data, &in_.ovr);
     out_ = model_.outputs(in_);
@@ -321,10 +345,10 @@ class Bench {
     in_.rst_n = true;
   }
 
-  uint32_t access(bool write, const std::string& reg, uint32_t data) {
+  uint32_t access(bool write, const std::string& reg, uint32_t data, int index = 0) {
     in_.psel = true;
     in_.pwrite = write;
-    in_.paddr = static_cast<uint32_t>(mth::reg_address(reg, 0));
+    in_.paddr = static_cast<uint32_t>(mth::reg_address(reg, index));
     in_.pwdata = data;
     in_.pstrb = 0xF;
     step();
@@ -337,7 +361,17 @@ class Bench {
     return o.prdata;
   }
 
-  void write(const std::string& reg, uint32_t data) { access(true, reg, data); }
+  void write(const std::string& reg, uint32_t data, int index = 0) {
+    access(true, reg, data, index);
+  }
+
+  // FACT_DT of channel c is 1000 c and FACT_CODE is -c
+  void load_channels(int m) {
+    for (int c = 0; c < m; ++c) {
+      write("FACT_DT", static_cast<uint32_t>(1000 * c), c);
+      write("FACT_CODE", static_cast<uint32_t>(-c), c);
+    }
+  }
   uint32_t read(const std::string& reg) { return access(false, reg, 0); }
 
   // Runs until n boundaries outside off have passed
@@ -417,7 +451,7 @@ void check_loops() {
   const size_t before = bench.model().blocks().size();
   const mth::BlockRecord snap = bench.model().blocks().back();
   p.set_skew(1, skew[1] + 0.003);
-  bench.blocks(6);
+  bench.blocks(10);
   const std::vector<mth::BlockRecord>& all = bench.model().blocks();
   size_t roll = 0;
   for (size_t i = before; i < all.size() && roll == 0; ++i) {
@@ -437,11 +471,54 @@ void check_loops() {
       check(std::llabs(zr - zs) <= 40000, "rolled-back set far from the last good set");
     }
     // With duty 1 every second commit follows an estimation block
-    std::printf("loops: rollback at record %zu of %zu\n", roll, all.size());
-    for (size_t i = roll; i < all.size(); ++i) std::printf("  rec %zu mode %d frozen %d rb %d st %d\n", i, all[i].mode, all[i].frozen, all[i].rollback, all[i].state[1]);
     check(roll + 2 < all.size() && (all[roll + 1].frozen || all[roll + 2].frozen),
           "no hold freeze after the rollback");
   }
+}
+
+// A factory load in hold lands Δt and the DAC code on the commit frame,
+// block frame 2 COMMIT_CYCLE + TRIM_LAT, with an odd TRIM_LAT.
+void check_commit_frame() {
+  const mth::Build b{8, 12, 23, 1};
+  Bench bench(b, 5);
+  mth::Plant& p = bench.plant();
+  p.add_tone({0.0611, 0.4, 0.0});
+  const int tlat = 9;
+  p.enable_trim(tlat, 77);
+  bench.reset();
+  bench.write("CONFIG", 0x0001060a | uint32_t(tlat) << 24);
+  bench.write("CMD", 1);
+  bench.write("CTRL", mth::kHold);
+  bench.blocks(1);
+  bench.load_channels(b.m);
+  bench.write("CMD", 2);
+  bench.blocks(1);
+  while (bench.model().block_cycle() != 0) bench.step();
+  const int64_t start = bench.now();
+  while (bench.now() < start + 400) bench.step();
+  const int64_t frame = 2 * start + 2 * mth::kCommitCycle + tlat;
+  for (int c = 0; c < b.m; ++c) {
+    const std::string ch = " of channel " + std::to_string(c + 1);
+    check(bench.model().applied_dt(c, frame - 1) == 0, "Δt before the commit frame" + ch);
+    check(bench.model().applied_dt(c, frame) == 1000 * c, "Δt on the commit frame" + ch);
+    check(p.trim_at(c, frame - 1) == 0, "DAC code before the commit frame" + ch);
+    check(p.trim_at(c, frame) == -c, "DAC code on the commit frame" + ch);
+    check(bench.model().code(c) == -c, "model code" + ch);
+  }
+
+  // INL table of the DAC model: fixed per code, within half a step
+  double largest = 0.0;
+  for (int code = -64; code < 64; ++code) {
+    check(std::fabs(p.inl(code)) <= 0.5, "INL beyond half a step");
+    largest = std::fmax(largest, std::fabs(p.inl(code)));
+  }
+  check(largest > 0.25, "INL table with a nonzero seed is nearly flat");
+  mth::Plant flat(b.m, b.in_w, 5);
+  flat.enable_trim(tlat, 0);
+  check(flat.inl(5) == 0.0 && flat.inl(-64) == 0.0, "seed 0 gives no INL");
+  mth::Plant again(b.m, b.in_w, 99);
+  again.enable_trim(tlat, 77);
+  check(again.inl(-3) == p.inl(-3) && again.inl(40) == p.inl(40), "INL depends on its seed only");
 }
 
 }  // namespace
@@ -449,6 +526,7 @@ void check_loops() {
 int main() {
   check_loop_arithmetic();
   check_loops();
+  check_commit_frame();
   const mth::Build builds[] = {{4, 12, 31, 1}, {8, 12, 23, 1}, {8, 14, 15, 0}, {16, 12, 31, 1}};
   for (const mth::Build& b : builds) {
     check_arithmetic(b);

@@ -63,20 +63,22 @@ void Plant::set_misalign(int rot, const std::vector<int>& dly) {
 void Plant::enable_trim(int tlat, uint64_t inl_seed) {
   trim_on_ = true;
   tlat_ = tlat;
-  // Fixed INL per code, up to half a trim step either way
+  // Fixed INL per code, up to half a trim step either way. The table depends
+  // on the INL seed alone, so a DAC keeps its INL across stimulus seeds.
   for (int c = 0; c < 128; ++c) {
-    inl_[c] = inl_seed == 0 ? 0.0 : (uniform(0x1A1Eull ^ inl_seed, c) - 0.5);
+    const uint64_t h = mix(0x1A1Eull ^ mix(inl_seed ^ mix(static_cast<uint64_t>(c))));
+    inl_[c] = inl_seed == 0 ? 0.0 : (static_cast<double>(h >> 11) + 0.5) / 9007199254740992.0 - 0.5;
   }
 }
 
 double Plant::inl(int code) const { return inl_[code & 127]; }
 
+// Changes are kept in the order of their frames, so the search runs from the newest
 int Plant::trim_at(int ch, int64_t frame) const {
-  int code = 0;
-  for (const TrimChange& c : trims_) {
-    if (c.frame <= frame) code = c.codes[ch];
+  for (auto it = trims_.rbegin(); it != trims_.rend(); ++it) {
+    if (it->frame <= frame) return it->codes[ch];
   }
-  return code;
+  return 0;
 }
 
 std::vector<int64_t> Plant::trim_frames() const {
