@@ -125,8 +125,9 @@ does not have read zero. The counters saturate at 0xFFFF. FREEZE_STAT,
 CLAMP_STAT.CLAMP and TRIM_STAT describe the last commit after an estimation
 block and hold at other commits. CLAMP_STAT.SAT follows the loop state at
 every commit: a channel's bit is set while its loop state is −2^23 or
-2^23 − 1, and the DTSAT cause is set by every commit that leaves any channel
-there. These fields, the counters and the causes ROLL, DET, END, TOUT,
+2^23 − 1. The DTSAT cause is set by a commit whose saturating 24-bit add
+clipped a channel's loop state, so a factory load that lands exactly on the
+limit does not set it. These fields, the counters and the causes ROLL, DET, END, TOUT,
 CLAMP and DTSAT change only at the end of block cycle 318, when the commit is
 written. TRACK is set at the boundary that enters track.
 SEQ_STATUS.PHASE and EST change at a boundary, the settled and timeout flags
