@@ -18,7 +18,7 @@ CASES = DV / "tests" / "cases"
 KNOWN = DV / "tests" / "known_failures.txt"
 UNIT_RUNNER = DV / "unit" / "run_unit.py"
 
-# Unit configurations of the ci suite: every xcorr_solve one and one deriv
+# Unit configurations of the ci suite: every xcorr_solve and guard one and one deriv
 # configuration per LANES, each matching the differentiator of a ci build.
 UNIT_CI_DERIV = ("deriv_l8_w18_s0_t31", "deriv_l16_w21_s3_t23", "deriv_l32_w18_s0_t31")
 
@@ -166,7 +166,7 @@ def unit_configs(suite):
         return None, f"cannot read the unit configurations: {e}"
     if suite == "full":
         return names, None
-    chosen = [n for n in names if n.startswith("xcorr_solve")]
+    chosen = [n for n in names if n.startswith(("xcorr_solve", "guard_"))]
     missing = [n for n in UNIT_CI_DERIV if n not in names]
     if missing or not chosen:
         return None, "unit configurations missing: " + " ".join(missing or ["xcorr_solve"])
