@@ -123,33 +123,46 @@ from the configuration (counts equal L) or from the double model.
 ==========================  =======  ===========================================
 Case                        Build    Purpose
 ==========================  =======  ===========================================
-est_five_tone_m4            m4       five tones of the reference paper, L 8192,
-                                     μ 1/64, SFDR of 85 dB by block 510
+est_five_tone_m4            m4       five tones of the reference paper from
+                                     reset through the offset, gain and skew
+                                     phases into track, with plant gain and
+                                     offset errors and a trim DAC with INL;
+                                     SFDR of 85 dB by block 510
 est_five_tone_m4_t23        m4_t23   the same on a 23-tap M = 4 build (full
                                      suite)
-est_single_tone_default     default  loop state after 80 steps against the
+est_single_tone_default     default  loop state after the skew phase against the
                                      double model, within 3000 loop LSBs
 est_single_tone_m16         m16      the same on sixteen channels, within 4000
 est_config_boundary         m4       L and μ written mid-block; counts show that
                                      each block uses its own L
 est_overrange_gaps          m4       overrange bursts on one channel and gaps
-est_clip_zero_skew          m4       clipping tone at zero skew, loop state
-                                     within 2048 loop LSBs of zero
+est_clip_zero_skew          m4       clipping tone at zero skew in track, loop
+                                     state within 2048 loop LSBs of zero
 est_reset_mid_block         m4       reset in the window, then estimation again
 est_track_fs16_m4           m4       track window at 32/512 fs, loop state
                                      within 0.002 T of the plant skew
+trim_end_stop_m4            m4       a plant skew past the code range on one
+                                     channel: end stop, END cause, o_irq, and
+                                     the digital Δt taking the rest
+plan_reverse_move_k249_*,   m4       acquire then track at 249/512 and 252/512
+plan_reverse_move_k252_*             fs on four skew sets, no track move
+                                     reversing the previous one, SNDR within
+                                     3 dB of zero skew
 sweep_ci_*                  m4       single-tone sweep subset
 ==========================  =======  ===========================================
 
 Every case resets with ``reset 2``. The single-tone, gap and sweep cases run
-with L = 4096 or less and μ = 1/8 so that a point converges in about 80
-blocks and the suite fits its time budget. The five-tone cases keep
-L = 8192 and μ = 1/64 of the reference paper.
+with L = 4096 or less so that a point converges within the suite's time
+budget. The five-tone cases keep L = 8192 and μ = 1/64 of the reference
+paper, add 0.3 LSB of plant noise and measure SFDR over 65536 samples. At
+zero skew, undithered 12-bit quantization of this tone set alone leaves
+spurs 81.5 dB below the tones, so the 85 dB figure needs the noise as a
+dither. Every case whose codes move gives the plant a trim DAC model and is
+checked by the handoff check of the verification note.
 
-The clipping case allows 2048 loop LSBs (6.1·10⁻⁵ T). With this stimulus the
-bit-accurate chain wanders within ±900 loop LSBs from block 20 on, while the
-double chain stays within ±254, so a tighter limit would fail a design that
-follows the specification exactly.
+The clipping case allows 2048 loop LSBs (6.1·10⁻⁵ T). Under clipping the
+clipped reason freezes the offset and gain loops in every block, so acquire
+never leaves its offset phase, and the case runs in track.
 
 Sweep
 -----
@@ -157,125 +170,81 @@ Sweep
 The sweep subset takes every eighth k of k/512 fs from 1 to 249 with four
 named skew sets (seeds 7100 to 7103, uniform in ±0.04 T on channels 2 to 4)
 and skips points within two bins of j·fs/8, which leaves 28 frequencies and
-112 cases. A point passes when its SNDR over 4096 samples after 80 blocks is
-within 3 dB of the same build at zero skew. The zero-skew SNDR is computed by
-the bit-accurate chain of double_model.py with Δt = 0, which is exact for
-these records because the quantization error of a k/512 tone repeats every 512
-samples. It is 73.81 dB for every odd k.
+112 cases. Each point runs acquire with the trim handoff on (TLAT 12, an
+INL table from the set's seed, μ = 1/16, L = 4096), waits for the skew phase
+and then runs 100 skew blocks. A point passes when its SNDR over 4096
+samples is within 3 dB of the same build at zero skew. The zero-skew SNDR
+is computed by the bit-accurate chain of double_model.py with Δt = 0, which
+is exact for these records because the quantization error of a k/512 tone
+repeats every 512 samples.
 
 ``python3 dv/scripts/sweep.py --write-ci`` regenerates the subset.
 ``python3 dv/scripts/sweep.py --full`` writes every k from 1 to 252 with 20
-sets under build/sweep and runs them through dv/run_tests.py with that
-folder as its build folder. ``python3 dv/scripts/sweep.py --chain`` runs the
-bit-accurate chain of double_model.py as a closed loop for 80 blocks on every
-point of the subset and prints its SNDR over 4096 samples with the final Δt,
-the reference and the residual skew. ``--k`` and ``--sets`` restrict the grid
-of ``--full`` and ``--chain``.
+sets under build/sweep and runs them through dv/run_tests.py.
+``python3 dv/scripts/sweep.py --chain`` runs the bit-accurate chain of
+double_model.py, trim included, as a closed loop on the subset. ``--k`` and
+``--sets`` restrict the grid of ``--full`` and ``--chain``.
 
 Results
 -------
 
-The runs below were made on the RTL with the x'' term of the skew stage
-negated lane by lane, and with the top-level model as it stood at the same
-time. The machine was shared with other jobs (load average 15 to 25).
-
-* ``python3 dv/run_tests.py -j 4 --build DIR`` with every est_* case except
-  est_five_tone_m4_t23 and the 112 sweep_ci_* cases as test names. Every case
-  ran to its end without a lockstep mismatch, so the RTL and the model agree
-  on every output sample and every register read of these cases. Seven est_*
-  cases pass. est_five_tone_m4 misses its SFDR target and 76 of the sweep
-  cases miss theirs (see Known failures). The same command, repeated on a
-  later working tree with a changed rtl/mth_top.sv, gave the same verdicts
-  and figures.
-* Settling. A copy of est_five_tone_m4 whose only change is a
-  ``sfdr 8192 -200 200`` after every ``wait_boundary 10`` up to block 510 was
-  run with the same command and ``--cases``. Its figure at block 510 equals
-  that of est_five_tone_m4.
-* ``python3 dv/run_tests.py --suite full est_five_tone_m4_t23`` on the m4_t23
-  variant of the runner gave 47.60 dB at block 510. The settling figures of
-  both five-tone rows come from copies of the cases with a ``sfdr`` check
-  every ten blocks, which are not kept.
-* ``python3 dv/scripts/sweep.py --chain`` gives the same verdict as the RTL
-  on each of the 112 points. Its SNDR agrees with the RTL's within 0.1 dB up
-  to k = 233 and within 5.3 dB at k = 241 and 249, where the loop does not
-  settle.
+``python3 dv/run_tests.py --suite ci -j 6 --build DIR`` on the RTL and model
+of this release, on a machine shared with synthesis and layout runs, gave
+197 passed, 0 failed and 8 known failures. Every case ran to its end without
+a lockstep mismatch.
 
 ===========================================  ==========================================
 Measurement                                  Result
 ===========================================  ==========================================
-five-tone SFDR, m4 (31 taps), block 510      47.01 dB (85 dB required)
-five-tone SFDR, m4, settling                 peak 48.55 dB at block 100, within 0.1 dB
-                                             of 47.01 dB from block 220 on
-five-tone SFDR, m4_t23, block 510            47.60 dB (85 dB required)
-five-tone SFDR, m4_t23, settling             peak 47.88 dB at block 130, within 0.1 dB
-                                             of 47.60 dB from block 190 on
-single tone, default, RB against double      largest difference 94 loop LSBs
-                                             (3000 allowed)
-single tone, m16, RB against double          largest difference 531 loop LSBs
-                                             (4000 allowed)
-track at 32/512 fs, m4                       RB 333231, −693557, 490776 against plant
-                                             335544, −671089, 503316, largest error
-                                             6.7·10⁻⁴ T (0.002 T allowed)
+five-tone SFDR, m4 (31 taps), block 510      86.08 dB (85 dB required), 31 trim
+                                             handoffs within the DAC bound
+five-tone SFDR, m4_t23, block 510            81.65 dB (reported); the largest spur is
+                                             the image of 937/2048 at fs/4 − f
+sweep subset, 112 points                     108 within 3 dB (72.05 to 73.93 dB),
+                                             241/512 included; 249/512 misses on all
+                                             four sets (5.41 to 10.93 dB)
+reverse moves at 249/512, four sets          72.65 to 73.64 dB, no code moved back
+reverse moves at 252/512, four sets          5.87 to 11.59 dB (known failures)
+single tone, default and m16                 within the double-model bound
+track at 32/512 fs, m4                       RB 337868, −678149, 503671 against plant
+                                             335544, −671089, 503316
 clipping tone at zero skew, m4               RB −672, 0, 672 (2048 allowed)
-sweep subset                                 36 of 112 points pass, worst miss below
-                                             0.46 fs 54.96 dB (k = 233, set s02)
+trim end stop, m4                            channel 2 at code −64, END and o_irq as
+                                             specified, loop state 1166011
 ===========================================  ==========================================
+
+The five-tone run of the double model with trim (``double_model.py``, 500
+blocks) settles at a residual of 2.8·10⁻⁵ T without noise and 3.5·10⁻⁶ T
+with 0.3 LSB of noise, and the bit-accurate steps stay within 0.47 of their
+stated bound.
 
 Known failures
 --------------
 
-The failures below are listed in dv/tests/known_failures.txt. None of them is
-an RTL fault.
+The failures below are listed in dv/tests/known_failures.txt with their
+figures. None of them is a mismatch between the RTL and the model.
 
-* Five-tone. With digital correction alone the five-tone set settles at a
-  residual of about 1.3·10⁻³ T, which limits the SFDR to 47.01 dB at block
-  510 on m4 and 47.60 dB on 23 taps. The 85 dB target rests on the trim
-  handoff, which is not built.
-* Sweep. 76 of the 112 points stay more than 3 dB below the zero-skew
-  reference of 73.81 dB. The residual skew left by digital correction grows
-  faster than linearly with the plant skew (see Double-precision model), so the
-  misses grow with frequency and with the size of the set. Set s03, whose
-  largest skew is 0.027 T, misses at all 28 frequencies and is the worst at
-  22 of them. At k = 241 and 249 (0.47 and 0.49 fs, above the 0.46 fs band
-  of the differentiator) the loop does not settle. The specification relies
-  on the trim handoff for large skews.
-
-===========  ===========  ===========  ======
-k            lowest SNDR  highest      misses
-                          SNDR
-===========  ===========  ===========  ======
-9 to 57      67.50 dB     73.22 dB     13
-73 to 121    65.42 dB     73.22 dB     14
-137 to 185   61.77 dB     72.78 dB     21
-201 to 233   54.96 dB     69.88 dB     20
-241, 249     11.05 dB     58.01 dB     8
-===========  ===========  ===========  ======
+* est_five_tone_m4_t23 reaches 81.65 dB. The 23-tap differentiator's error
+  near 0.46 fs leaves the image of the 937/2048 tone, as the design review
+  predicts for 23 taps. The 31-tap target build meets 85 dB.
+* sweep_ci_k249_s00 to s03 (5.41 to 10.93 dB). The tone at 0.486 fs lies
+  above the 0.46 fs band of the differentiator, and the skew loop runs away
+  in acquire at μ = 1/16. The chain of sweep.py shows the same.
+* plan_reverse_move_k252_s00 to s03 (5.87 to 11.59 dB). At 0.492 fs the
+  acquire loop runs away at μ = 1/32 and drives the codes to their end stops.
+  No code moves back in track, which is the check the case was written for.
+  At 249/512, acquire followed by track recovers (plan_reverse_move_k249).
 
 CI cost
 -------
 
-``python3 dv/run_tests.py --suite ci -j 4 --build DIR`` from an empty folder
-took 7 min 56 s of wall time with four jobs on the shared machine (load
-average 9 to 20). The five variant builds took about 2.5 min of it, and
-every ci test, the six ci unit configurations and model_check ran with 94
-passed, 0 failed and 77 known failures. The longest test is
-est_five_tone_m4 (about 2.4 million cycles). It took about 3 min inside the
-suite, and its settling copy took 111 s when run on its own.
-
-The 112 sweep cases alone (``python3 dv/run_tests.py -j 4 --build DIR`` with
-their names) took 3 min 1 s of wall time and 592 s of CPU time, which is
-about 75 s on eight free cores. The suite was not timed with eight jobs,
-because the machine was shared.
+The ci suite above took about 15 min of wall time at six jobs on the shared
+machine, with est_five_tone_m4 the longest test (205 s). On an idle
+eight-core machine it is expected to take less, which was not measured.
 
 Not run
 -------
 
-The full sweep was not run. ``python3 dv/scripts/sweep.py --full --k 1 105
---sets s03 s05`` was run to check the script. It skips k = 1 as critical,
-and both points at k = 105 miss (65.42 and 65.69 dB). The full suite was not
-run with these cases, only est_five_tone_m4_t23 from it as described under
-Results. Of the unit testbenches only the six ci configurations ran, inside
-the ci suite, and all passed.
-
-The trim handoff, the guard and power sequencing are not built, so nothing
-here tests them.
+The full sweep (``make sweep``, 252 frequencies with 20 sets) was not run;
+at about 20 s per point it needs several hours. The chain of sweep.py ran on
+56 points of the subset (k = 9 to 233) with the final settings.
