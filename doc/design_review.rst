@@ -6,8 +6,8 @@ by working concrete cases through it and keeping only the faults that a case
 could show. A second review added six cases, and the changes to the
 architecture made while the correction path and the skew loop were built went
 through the same kind of review. Every finding is listed here with the fix and
-what covers it. "Not yet run" means the covering test is in the test plan but
-the part it needs is not built.
+what covers it. Every covering test named here is in the ci suite unless
+the row says otherwise.
 
 Severity is high when the case corrupts data, stops calibration or misses a
 stated target, medium when it breaks a stated behaviour in a corner, and low
@@ -29,32 +29,32 @@ First review
      - high
      - Drift is checked on the static skew Δt − 1024·code, which a move leaves
        unchanged.
-     - Not yet run (trim and guard not built): plan_drift_static_skew in the
-       test plan.
+     - plan_drift_static_skew and the guard unit testbench.
    * - An offset step of −(mean_m − mean_1)·2^−k_off grows a +2 LSB offset by
        12.5 % per block, because the level stage subtracts the offset.
      - high
      - The offset moves by +(mean_m − mean_1)·2^−k_off.
-     - Not yet run (gain and offset loops not built): plan_offset_convergence.
+     - plan_offset_convergence.
    * - Even-k critical-frequency detectors read channel means, so an offset
        pattern [0, +6, 0, −6] freezes every block and nothing adapts.
      - high
      - In the offset phase the even-k detectors do not freeze the offset loop.
        The plausibility rule of case 4 of the second review extends this.
-     - Not yet run (guard not built): plan_offset_convergence.
+     - plan_offset_convergence.
    * - A factory load changed only the current set, so the next drift window
        rolled the bank back to zero forever.
      - high
      - A factory load and every entry into track write current, snapshot and
        window reference together.
-     - Not yet run (guard not built): plan_factory_load_track. The load
-       itself is checked by the hold_factory cases against the model.
+     - plan_factory_load_track and the hold_factory cases against the
+       model.
    * - Above about 0.47 fs the differentiator gain falls, the loop settles at
        residual/G and the trim rule toggles a code forever.
      - high
      - A move that reverses the previous move is blocked until a hold-off,
        acquire, load or rollback.
-     - Not yet run (trim not built): plan_reverse_move.
+     - plan_reverse_move_k249_s00 to s03 pass. At 252/512 the acquire loop
+       runs away before track (known failures plan_reverse_move_k252_*).
    * - An 18-bit integrator rounds a five-tone step to zero below a 16 LSB
        residual, which caps SFDR near 84 dB.
      - high
@@ -96,7 +96,7 @@ First review
    * - A gain residual δ biases the skew estimate by about δ·cot(ω)/ω.
      - medium
      - The gain carries 22 fractional bits.
-     - Not yet run (gain loop not built): plan_gain_coupling.
+     - plan_gain_coupling.
    * - N = M·Γ⁻¹ applied without the 1/M makes the M = 16 loop diverge.
      - low
      - The full scaling, −(N·d)·2^(20 − k − log2 M)/R in Δt LSBs, is
@@ -123,8 +123,7 @@ Second review
      - The track window accumulates group 0 in its first half and group 1 in
        its second half. The two halves are a quarter period apart at every
        odd multiple of fs/(4M), so the constant terms cancel.
-     - est_track_fs16_m4 (skew loop). The gain part is not yet run:
-       plan_gain_track_fs16.
+     - est_track_fs16_m4 (skew loop) and plan_gain_track_fs16 (gain loop).
    * - Whole-frame exclusion on overrange removes the phases where y(3) or
        y(4) peak but not their mirror images, so a clipping tone at zero skew
        biases d_1 and d_3 and the loop walks to a −53 dBc spur.
@@ -140,21 +139,21 @@ Second review
      - Only unfrozen blocks count towards settling and timeout. A timeout
        raises its flag and interrupt and stays in the phase. Track is entered
        only after all three loops have settled.
-     - Not yet run (power sequencing not built): plan_quiet_start.
+     - plan_quiet_start.
    * - An offset pattern that appears after a long hold freezes every loop,
        offset included, through the even-k detectors, and nothing clears it.
      - high
      - In every phase the offset loop keeps running under an even-k detection
        while every channel-mean difference is below a programmed largest
        plausible offset error. Above it the offset loop freezes too.
-     - Not yet run (guard not built): plan_offset_plausible.
+     - plan_offset_plausible.
    * - After a rollback, a window that is half hold and half adaptation stays
        under the drift limit and becomes the snapshot, so the snapshot walks
        away one step per pair of windows.
      - high
      - The drift window restarts when a hold ends and counts only blocks that
        adapt. The snapshot is updated only after a full window of them.
-     - Not yet run (guard not built): plan_snapshot_after_hold.
+     - plan_snapshot_after_hold.
    * - A synchronous reset does not reach registers behind a closed clock
        gate, so o_trim_code and the bank can keep old values after reset.
      - high
@@ -219,7 +218,7 @@ Review of the changed architecture
      - medium
      - A positive code delays sampling, a move of s codes changes Δt by
        +1024·s, and the static skew Δt − 1024·code is invariant.
-     - Not yet run (trim not built): plan_drift_static_skew.
+     - plan_drift_static_skew and make formal (handoff with trim moves).
    * - Off was not carried per aligned cycle, so o_valid around a change into
        or out of off was undefined.
      - low
@@ -277,7 +276,7 @@ interface documents.
        of −13 %.
      - high
      - A clipped reason freezes offset and gain when N < L − L/64.
-     - guard_overrange_burst.
+     - guard_overrange_burst (clipped reason in FREEZE_STAT).
    * - On M = 8 and 16 a −6 dBFS tone at 0.125 fs is an even-k detection
        with mean differences up to 32,768 output LSBs, inside the old
        OFS_PLAUS default of 0xFFFF, so the offset loop learned the tone and
@@ -330,17 +329,18 @@ interface documents.
        reversal left 3072 Δt LSBs in the digital Δt for ever.
      - medium
      - TRIM_HOLDOFF resets to 16 adapting blocks.
-     - plan_reverse_move.
+     - plan_reverse_move_k249_s00 to s03.
    * - A factory load meeting a drift event, and CMD.CLR meeting a counter
        increment, had no stated outcome.
      - medium
      - Both are rows of the collision table of the interface specification.
-     - regs_counters_clear and guard unit testbench (load with drift).
+     - regs_count_clear_m4 for CMD.CLR. No directed test meets a load with a
+       drift event; the guard unit testbench's random blocks may, uncounted.
    * - KGAIN of 0 or 1 gives a gain loop gain of up to 4 or 2, which
        diverges or never shrinks.
      - low
      - A KGAIN write below 2 stores 2.
-     - regs_loop_reset.
+     - regs_loop_pstrb_default.
    * - Round half up gives the offset loop an asymmetric dead band of −2 to
        +1 output LSBs.
      - low
