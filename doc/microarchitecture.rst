@@ -15,10 +15,18 @@ Data flow
   i_data ─► ingress ─► correct: level ─► deriv (x') ─► deriv (x'') ─┐
               │ block timer     │                 │                 │
               │                 └─────── correct: skew ◄────────────┘
-              │                                   │ tap ──► xcorr ──► solve
-              ▼                                   ▼                      │
-            regs ◄───────────── bank ◄────────────────────────────────────┘
-                                 │ o_trim_code, coefficient sets ──► correct
+              │                                   │ tap ─┬─► xcorr ──► solve ──────┐
+              │                                   │      ├─► gainoff ──────────────┤
+              │                                   │      └─► (gainoff sums) ─► guard_det
+              ▼                                   ▼                                ▼
+          pwrseq ◄─ regs ◄──── report ────── guard + bank ◄──── moves ───── trim
+       (cfg_next, clock                          │ o_trim_code, coefficient sets
+        enables)                                 ▼
+                                              correct
+
+xcorr, solve, gainoff and guard_det run on the estimator clock
+(``o_est_en``), and guard and trim on the control clock (``o_ctl_en``), each
+behind mth_clk_gate.
 
 Units
 -----
