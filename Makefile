@@ -62,6 +62,13 @@ sweep:
 	@$(call need,$(PYTHON) verilator)
 	$(PYTHON) dv/scripts/sweep.py --full
 
+# COVERAGE
+# Line and branch coverage of rtl/ over the ci cases, 90 % of each.
+.PHONY: coverage
+coverage:
+	@$(call need,$(PYTHON) verilator verilator_coverage)
+	$(PYTHON) dv/coverage.py -j 4 --build $(BUILD_DIR)/coverage
+
 # SYNTHESIS
 # Stock flow synthesis of the whole block, then a timing and cell count summary.
 synth:
@@ -94,6 +101,17 @@ gls:
 	@$(call need,iverilog vvp)
 	@$(need_flow)
 	GLS_NETLIST="$(GLS_NETLIST)" dv/gls/run_gls.sh
+
+# POWER
+# OpenSTA on the netlist of make synth MTH_BUILD=m4, with register activity
+# from the five-tone case in track. POWER_DIR and POWER_SYN_DIR override the
+# output and synthesis folders.
+.PHONY: power
+power:
+	@$(call need,$(PYTHON) verilator sta)
+	@$(need_flow)
+	POWER_LIBS="$$($(FLOW_MAKE) MTH_BUILD=m4 print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  dv/power/run_power.sh
 
 # MUTATION TESTING
 # MUTANT_UNITS=ci runs the units listed in dv/mutants/ci_units.txt.

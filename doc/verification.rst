@@ -579,3 +579,117 @@ samples skipped next to the trim change.
 Not run: acquire and track through this note's cases (they are in the
 estimator verification note), lint of the harness sources, any stimulus
 with TRIM_LAT below 4, and BLOCK_COUNT past its wrap.
+
+Coverage
+--------
+
+``make coverage`` runs ``dv/coverage.py``. It builds the five ci variants
+with ``--coverage-line`` and ``--coverage-user`` through the build function
+of ``dv/run_tests.py``, runs every ci case on them with at most four jobs,
+and merges the data with verilator_coverage into build/coverage (merged.dat
+and an annotated copy of each source). The unit testbenches and model_check
+are not run, so the figures are those of the top-level cases alone.
+
+The target fails when line or branch coverage over rtl/ is below 90 %, when
+a case leaves no data file or one that cannot be read, when a cover point is
+never hit, or when an exclusion no longer matches the source. A case that
+fails its own checks still adds its coverage, because ``make test`` is where
+it fails.
+
+The harness does not write the coverage data, and its Verilator context
+never sees the command line, so ``+verilator+coverage+file+`` has no effect.
+The script therefore compiles a small hook into its own build of the harness.
+It writes the data of a case to data/NAME.dat while the harness deletes the
+model. A crash or a timeout leaves no file and fails the target.
+
+We count coverage as follows:
+
+* A line is a source line inside the range of a Verilator line point. It is
+  hit when every point that covers it was hit in some instance of some build.
+* A branch is one arm of an ``if``, a conditional operator or a ``case``
+  item, merged over instances and builds.
+
+Exclusions
+~~~~~~~~~~
+
+The script holds the list below, each entry with its reason. mth_pkg.sv is
+not excluded and has no coverage point. The harness is C++ and is not
+instrumented.
+
+===========================  ==================================================
+Excluded                     Reason
+===========================  ==================================================
+mth_deriv_coef_pkg.sv        generated constant table, read only at elaboration
+mth_solve_tab_pkg.sv         generated constant table, read only at elaboration
+assertion sections           the ``ifndef SYNTHESIS`` section of every module,
+                             which synthesis never sees. The helper functions
+                             of its assertions take their failing arm only
+                             when an assertion fires.
+constant functions           nine in mth_deriv_lane, ten in mth_solve and
+                             built_lanes in mth_regs, which run only at
+                             elaboration for localparams and generate
+                             conditions
+mth_guard else arms          the else arm of the conditional operator in
+                             group_short and group_state, reached only when M
+                             is not a multiple of 4 (every build has M = 4, 8
+                             or 16)
+===========================  ==================================================
+
+Results
+~~~~~~~
+
+One run of ``make coverage`` on the current RTL, with the build folder moved
+to a private one, built the variants in 214 s and ran the 198 ci cases in
+another 330 s: 190 passed and 8 were known failures. It took 9 min 10 s of
+wall time and 29 min of user time, with a load average of 14 to 20 from
+other jobs.
+
+=======================  ===================  ===================
+File                     Lines                Branches
+=======================  ===================  ===================
+mth_clk_gate.sv          1 / 1                2 / 2
+mth_correct.sv           22 / 22              10 / 10
+mth_correct_coef.sv      22 / 22              8 / 8
+mth_correct_level.sv     36 / 36              2 / 2
+mth_correct_skew.sv      54 / 54              6 / 6
+mth_deriv.sv             4 / 4                0 / 0
+mth_deriv_lane.sv        5 / 5                0 / 0
+mth_gainoff.sv           93 / 93              68 / 70
+mth_guard.sv             187 / 187            96 / 97
+mth_guard_bank.sv        47 / 47              22 / 22
+mth_guard_det.sv         102 / 102            118 / 118
+mth_guard_det_scale.sv   15 / 15              16 / 16
+mth_ingress.sv           36 / 36              16 / 16
+mth_pwrseq.sv            57 / 57              34 / 35
+mth_regs.sv              169 / 169            86 / 86
+mth_regs_status.sv       69 / 69              21 / 22
+mth_solve.sv             66 / 66              80 / 80
+mth_trim.sv              119 / 119            35 / 36
+mth_xcorr.sv             51 / 51              28 / 32
+total                    1155 / 1155 (100 %)  648 / 658 (98.5 %)
+=======================  ===================  ===================
+
+Without any exclusion the same data gives 1204 of 1307 lines (92.1 %) and
+677 of 726 branches (93.3 %). The misses are then almost all in the
+constant functions.
+
+No ci case reaches the ten arms below. They are saturation and
+zero-register arms, and each needs a directed case.
+
+====================  ====  ===========================================
+File                  Line  Arm not hit
+====================  ====  ===========================================
+mth_xcorr.sv          227   48-bit accumulator saturation (three arms)
+mth_xcorr.sv          230   pair count saturation
+mth_gainoff.sv        60    offset step rounding saturation
+mth_gainoff.sv        69    gain step rounding saturation
+mth_regs_status.sv    93    status counter stuck at COUNT_MAX
+mth_pwrseq.sv         164   SETTLE_K of 0 read as 1
+mth_trim.sv           223   TRIM_COUNT of 0 read as 1
+mth_guard.sv          503   WINDOW of 0 read as 1
+====================  ====  ===========================================
+
+The RTL has no cover property and the test plan names no cover points, so
+the cover-point part of the requirement has nothing to count yet. Because
+``--coverage-user`` is on, a cover property added later is reported, and
+the target fails until it is hit.

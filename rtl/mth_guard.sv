@@ -766,6 +766,16 @@ module mth_guard
 
   a_rollback_sets_hold :
   assert property (i_commit && drift_r && !load |=> hold_r == $past(i_prev_cfg.loop.hold));
+
+  // COVER POINTS
+  c_rollback :
+  cover property (i_commit && o_report.rollback);
+
+  c_clamp :
+  cover property (i_commit && o_report.clamp);
+
+  c_hold_end :
+  cover property ($fell(o_status.hold));
 `endif
 
 endmodule

@@ -930,6 +930,28 @@ module mth_guard_det
   ));
   a_hold_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freeze.hold == 1'b0);
+
+  // COVER POINTS
+  c_quiet :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_done && o_freeze.quiet);
+
+  c_det_odd :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_done && o_freeze.det_odd);
+
+  c_det_even :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_done && o_freeze.det_even);
+
+  c_implausible :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_done && o_freeze.ofs_implausible);
+
+  c_rss_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_done && o_freeze.rss_low);
+
+  c_frames :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_done && o_freeze.frames);
+
+  c_clipped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_done && o_freeze.clipped);
 `endif
 
 endmodule

@@ -376,6 +376,13 @@ module mth_pwrseq
 
   a_off_gated :
   assert property ((i_blk_cfg.mode == MODE_OFF) && !i_prev_cfg.est |-> !o_est_en && !o_ctl_en);
+
+  // COVER POINTS
+  c_track_entry :
+  cover property (o_track_set);
+
+  c_timeout :
+  cover property (o_timeout_set);
 `endif
 
 endmodule

@@ -501,6 +501,21 @@ module mth_trim
   ) && $stable(
       acquire_blocks_r
   ));
+
+  // COVER POINTS
+  c_acquire_jump :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit && (i_prev_cfg.mode == MODE_ACQUIRE) && (o_move != '0));
+
+  c_track_move :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit && (i_prev_cfg.mode == MODE_TRACK) && (o_move != '0));
+
+  c_end_stop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && (|o_end_stop));
+
+  c_reverse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && (|o_reverse));
 `endif
 
 endmodule
