@@ -45,6 +45,25 @@ for m in (4, 8, 16):
         )
     )
 
+for m in (4, 8, 16):
+    CONFIGS.append(
+        dict(
+            name=f"guard_det_m{m}",
+            bench="guard_det",
+            top="mth_guard_det_tb",
+            packages=["mth_pkg.sv"],
+            params={"M": m},
+            defines={"TB_M": m},
+            sources=[
+                RTL / "mth_gainoff.sv",
+                RTL / "mth_guard_det_scale.sv",
+                RTL / "mth_guard_det.sv",
+                UNIT / "guard_det" / "mth_guard_det_tb.sv",
+            ],
+            cpp=[UNIT / "guard_det" / "tb_guard_det.cpp"],
+        )
+    )
+
 # First stage on level samples, second stage on rounded x'
 DERIV_BUILDS = [
     (8, 18, 0, 31),
