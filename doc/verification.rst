@@ -693,3 +693,88 @@ The RTL has no cover property and the test plan names no cover points, so
 the cover-point part of the requirement has nothing to count yet. Because
 ``--coverage-user`` is on, a cover property added later is reported, and
 the target fails until it is hit.
+
+Power
+-----
+
+The power target is a share: in track at DUTY = 4, the estimator, solver,
+guard and trim logic may draw at most 10 % of the block's power. Until the
+block is routed we take the figure on the synthesized M = 4 netlist with
+OpenSTA ``report_power``, at the WC corner of the flow's ASAP7 NLDM libraries
+and with the clock of syn/constraints.sdc. ``make power`` runs it on the
+output of ``make synth MTH_BUILD=m4``.
+
+=========================  ====================================================
+Part                       Contents
+=========================  ====================================================
+dv/power/power_tb.cpp      driver of mth_top with the plant and APB, no model,
+                           writes the trace of the recorded window
+dv/power/saif_activity.py  toggles per cycle and duty of every simulated bit
+dv/power/run_power.sh      builds, activity run, table and OpenSTA run
+syn/power.tcl              annotation, report_power and the group sums
+=========================  ====================================================
+
+Activity
+~~~~~~~~
+
+The driver takes the plant settings and register writes of
+est_five_tone_m4.case (five tones, L = 8192, DUTY = 4, auto track, trim on)
+and lets acquire enter track by itself. Four track blocks later it reads
+SEQ_STATUS.EST every 256 cycles, and from the start of the next estimation
+block it records 2^DUTY track blocks (139,264 cycles) of SAIF. The window
+therefore holds one estimation block with its commit, and the run fails
+unless the duty period after it again shows exactly one.
+
+OpenSTA's read_saif and read_vcd annotate leaf pins only, so an RTL trace
+matches nothing inside a synthesized netlist apart from the ports. We
+annotate by name instead:
+
+* every flop output takes the activity of its register bit, found by
+  stripping the cell type suffix from the flop name
+  (``state_r[3]$_SDFF_PN0_``),
+* every data input port and every net that kept an RTL name takes the
+  activity of that bit,
+* the clock keeps its SDC waveform.
+
+Verilator's SAIF counts vector bits from zero, while the netlist uses the
+declared index (``above_r[3:1]``), so a one-cycle VCD of the same build
+supplies the ranges. OpenSTA propagates the annotated activity through the
+combinational cells and the clock gates. It treats the inputs of every cell
+as independent, so combinational activity is an estimate, and the clock
+gates take their enable duty from the simulated registers.
+
+Result
+~~~~~~
+
+The run of the RTL as it stood when this note was written annotated 21,295
+of 21,409 flops, all 161 input bits and 3,517 named nets. The 114 flops left
+over, among them the counters of mth_regs_status, which synthesis flattened
+into u_regs without its instance name, were propagated. In all, 2.4 % of the
+netlist's pins are annotated and the rest are propagated. The estimator
+group is u_xcorr, u_gainoff and u_guard_det, and the guard group includes
+its state bank.
+
+==============================  ===========  =========  =============
+Power (W)                       All cells    Share      Flops only
+==============================  ===========  =========  =============
+Estimator                       1.47e-3      0.25 %     1.77e-4
+Solver                          3.31e-5      0.01 %     1.83e-5
+Guard                           6.83e-5      0.01 %     4.45e-5
+Trim                            1.16e-5      < 0.01 %   7.99e-6
+All four                        1.58e-3      0.27 %     2.47e-4 (1.45 %)
+Block                           5.88e-1                 1.71e-2
+==============================  ===========  =========  =============
+
+The all-cell figure is not yet a credible measure of the target. Of the
+block's 588 mW, the two differentiators draw 565 mW, nearly all of it in
+combinational cells, and 77 % of their cell outputs carry more than one
+toggle per cycle, which a zero-delay simulation never shows (u_correct 16 %,
+u_xcorr 3.5 %). The independence assumption compounds through the
+carry-save trees and inflates the denominator. The flop-only column rests on
+simulated activity alone and gives 1.45 %, with the estimator clock gate
+open in 6.5 % of the cycles. Both figures are far below 10 %, but only a
+gate-level activity run can settle the combinational part.
+
+Not measured: the routed netlist (clock tree, wire parasitics and placement
+buffers are absent), gate-level glitches, the BC corner, and any case other
+than the five-tone track window.
