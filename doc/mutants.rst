@@ -73,6 +73,13 @@ mth_correct, mth_deriv, mth_guard_bank, mth_ingress, mth_regs, mth_solve and
 mth_xcorr. Rows m15 and m19 left when their lines in mth_solve were
 rewritten, and a second draw (``--per-class 1``) added m31 and m32.
 
+A third draw (``--seed 20261220 --per-class 12 --units mth_trim,mth_guard,
+mth_guard_det,mth_gainoff,mth_pwrseq,mth_guard_bank``) added m33 to m56,
+two control and two data rows for each of the new units and for the
+reworked state bank. ``--units`` restricts the pool of a draw to the named
+units. Rows m07 and m14 left the table because the rework of mth_guard_bank
+removed their lines.
+
 Running
 -------
 
@@ -116,35 +123,55 @@ reach the RTL. The line numbers in the table file are those of the draw, and
 the old text is found again when a line has moved.
 
 Every row of ``dv/mutants/mutants.tsv`` is such a bug, with its old and new
-text and its test. The last run killed every row except m07 and m28, which
-are waived below.
+text and its test.
 
-Waivers
--------
+Waivers and proofs
+------------------
 
 We waive two rows that we believe are equivalent at the ports of the block.
 
-* m07 inverts the step-valid condition of the step accumulation in
-  mth_guard_bank. The mutant recomputes the adapted state as live state plus
-  step in every cycle without a step, and holds it in the step cycle. In
-  mth_top the step input is the solver's step register, which holds its value
-  from the done pulse until the next solver start, and the solver starts once
-  per estimation block. The done pulse comes DONE_LATENCY cycles after the
-  start (237 cycles at M = 16), which is well before the coefficient write in
-  block cycle 318, and the live state cannot change in between. The adapted
-  state seen at the commit is therefore the same as in the unchanged RTL. A
-  unit-level proof would need these timing rules as assumptions, and we have
-  not written one.
 * m28 changes the rounding add of the x'' stage input (IN_SHIFT = 3) into a
   subtraction. floor((x − 4)/8) is exactly floor((x + 4)/8) − 1 for every x,
   and neither value leaves the XW-bit range, so every history sample drops by
   exactly 1. Each lane forms the pair differences x[n+i] − x[n−i] before any
   other arithmetic, so the offset cancels and o_xd does not change. An
-  equivalence check of the whole unit with SymbiYosys (smtbmc with yices,
-  LANES 8, IN_W 21, IN_SHIFT 3, TAPS 15 and 31) was tried and stopped after
-  about two minutes each, before it reached any depth worth stating, so the
-  argument above is not proved. No testbench can catch the mutant, because
-  the outputs do not change.
+  equivalence check of the whole unit with SymbiYosys was tried and stopped
+  after about two minutes each, before it reached any depth worth stating,
+  so the argument is not proved.
+* m46 loads the half sums of squares of mth_gainoff in cycles with no frame
+  as well. In those cycles the register is rewritten with the value it
+  already holds, so nothing changes. Yosys equiv_make, equiv_simple -seq 5
+  and equiv_induct proved the mutated unit equal to the unchanged one at
+  M = 4, 8 and 16, run by hand outside the mutation script, which has no
+  runner for that flow. A SymbiYosys miter with abc pdr did not finish in
+  six minutes.
+
+Three rows are proved equivalent by the script's proof runner, each with a
+miter in dv/mutants/proofs that instantiates the unchanged and the mutated
+module at M = 4 with free inputs, reset low in the first cycle, and asserts
+every output equal from the second cycle on. These are deliberate test bugs
+like the others, and the proofs show that no test can catch them.
+
+* m39 (reset value of the acquire-jump enable of mth_trim, which is loaded
+  at every decision before it is read): abc pdr, no assumption beyond the
+  reset, about 90 s.
+* m44 (reset value of the snapshot state of mth_guard_bank): abc pdr, about
+  100 s. The miter runs one mth_guard with free inputs and the unchanged
+  bank beside the mutated one, and assumes that no commit follows a track
+  block before a commit with a track entry or a factory load, which the
+  sequencer provides (the mode leaves reset outside track, and the first
+  track block after another mode is a track entry). That the top level
+  guarantees this order is not proved. Without the assumption the miter
+  differs at step 10.
+* m37 (the count operand register of mth_guard_det also loads outside its
+  pass): abc scorr and pdr, about 47 s, with registers that have no reset
+  starting at zero in both copies (setundef -zero -init). The proof without
+  that start state did not finish in 25 minutes, so the row is proved only
+  for a zero power-up state of those registers.
+
+Each proof file was also run on a copy with a real fault in place of the
+mutant (m37 with another pass count, m39 with m50's fault, m44 with m51's
+fault), and each of those differed, so the miters are not vacuous.
 
 m04 (the clock gate output tied to the clock) does not change the outputs,
 because the gate only stops the x'' stage while its enable is off and the
@@ -156,24 +183,19 @@ disabled, so the assertion fires in that test.
 Status
 ------
 
-Both runs used the RTL as it stands with this table, on 8 cores shared with
-other jobs.
+The runs below used the RTL as it stands with this table, on 8 cores shared
+with other jobs.
 
-* ``make mutants MUTANT_UNITS=all``: every baseline test passed, 27 rows were
-  killed, 2 waived and 1 survived (m04). Wall time 10 min 46 s. m04 was then
-  run alone (``python3 scripts/mutants.py run --only m04``) after the
-  a_x2_gated assertion was added, and was killed.
-* ``make mutants MUTANT_UNITS=ci`` over the seven units listed then: 25 killed
-  and 2 waived, with a wall time of 5 min 16 s. mth_clk_gate has joined the
-  list since. With it, the CI share inside ``bash .ci/run`` in a fresh
-  clone ran all 30 rows: 28 killed and 2 waived, in 261 s of wall time.
-
-Compared with a run before the last RTL fixes, m14 and m20 now use a test that reaches the
-mutated line (est_track_fs16_m4 adapts the loop state, and
-bypass_hold_boundary_default loads a non-unity gain and an offset next to
-bypass blocks), and the seven rows whose baseline failed then now pass their
-baseline and are killed.
+* ``python3 scripts/mutants.py run --units mth_trim,mth_guard,mth_guard_det,
+  mth_gainoff,mth_pwrseq,mth_guard_bank -j 4`` over the 24 new rows: every
+  baseline test passed, 19 rows were killed and 5 survived (m37, m39, m44,
+  m46 and m53), in 295 s. m53 was then killed by the new unit testbench
+  unit:guard_det_m4 (``--only m46 m53``), m37, m39 and m44 were proved
+  (``--only m37 m39 m44``), and m46 is waived.
+* The earlier rows were last run as a whole before this release's RTL
+  changes: 28 killed and 2 waived inside ``bash .ci/run``. Every unit is in
+  dv/mutants/ci_units.txt now, so CI runs all 52 rows.
 
 Not run: mutants of the top level, the packages and the generated tables,
 the unit-test configurations other than the ones named in the table, and a
-completed formal proof of m07 or m28.
+completed formal proof of m28 or m46.

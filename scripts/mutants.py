@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import os
 import re
 import shutil
 import subprocess
@@ -328,7 +329,9 @@ def run_test(test, copy):
         return "no-test", f"no runner for '{test}'"
     log = copy / ("test_" + re.sub(r"\W", "_", test) + ".log")
     try:
-        result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
+        # Yosys abc hangs on a long TMPDIR, which the proof rows run into.
+        env = dict(os.environ, TMPDIR="/tmp")
+        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=env,
                                 timeout=TIMEOUT_S + 600)
     except subprocess.TimeoutExpired:
         return "timeout", f"over {TIMEOUT_S} s"
