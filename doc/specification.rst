@@ -433,7 +433,7 @@ reason hold, and its commit decrements the counter. The commit that brings
 it to zero sets z_ref to the current static skews and restarts the window,
 so a window never spans a hold. A factory load writes current set, snapshot
 and z_ref together, clears the hold and restarts the window, and so does
-the first commit of every track entry (after its normal update). The drift
+the commit in the first block of every track entry (after its normal update). The drift
 check runs in track only.
 
 Trim handoff

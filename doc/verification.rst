@@ -689,10 +689,20 @@ mth_trim.sv           223   TRIM_COUNT of 0 read as 1
 mth_guard.sv          503   WINDOW of 0 read as 1
 ====================  ====  ===========================================
 
-The RTL has no cover property and the test plan names no cover points, so
-the cover-point part of the requirement has nothing to count yet. Because
-``--coverage-user`` is on, a cover property added later is reported, and
-the target fails until it is hit.
+The test plan's cover points are cover properties at the end of four units,
+and the target fails when one is never hit. A second run with them in place
+(``make coverage``, 473 s on the shared machine) gave the same line and
+branch figures and hit all 16.
+
+==================  ===================================================
+Unit                Cover points
+==================  ===================================================
+mth_guard_det       quiet, det_odd, det_even, ofs_implausible, rss_low,
+                    frames, clipped (each in a block's result)
+mth_guard           rollback, clamp, end of a post-rollback hold
+mth_trim            acquire jump, track move, end stop, blocked reverse
+mth_pwrseq          automatic track entry, phase timeout
+==================  ===================================================
 
 Power
 -----
