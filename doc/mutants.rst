@@ -78,7 +78,8 @@ mth_guard_det,mth_gainoff,mth_pwrseq,mth_guard_bank``) added m33 to m56,
 two control and two data rows for each of the new units and for the
 reworked state bank. ``--units`` restricts the pool of a draw to the named
 units. Rows m07 and m14 left the table because the rework of mth_guard_bank
-removed their lines.
+removed their lines, and m09 because the estimation attribute in
+mth_ingress now comes from the block configuration instead of the mode.
 
 Running
 -------
@@ -192,9 +193,9 @@ with other jobs.
   m46 and m53), in 295 s. m53 was then killed by the new unit testbench
   unit:guard_det_m4 (``--only m46 m53``), m37, m39 and m44 were proved
   (``--only m37 m39 m44``), and m46 is waived.
-* The earlier rows were last run as a whole before this release's RTL
-  changes: 28 killed and 2 waived inside ``bash .ci/run``. Every unit is in
-  dv/mutants/ci_units.txt now, so CI runs all 52 rows.
+* ``bash .ci/run`` in a fresh clone ran every row (every unit is in
+  dv/mutants/ci_units.txt): 46 killed, 3 proved, 2 waived, and m09 gone, in
+  567 s of wall time. m09 then left the table, which now has 51 rows.
 
 Not run: mutants of the top level, the packages and the generated tables,
 the unit-test configurations other than the ones named in the table, and a

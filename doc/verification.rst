@@ -558,27 +558,19 @@ Open points
 Status
 ------
 
-Both suites were run with ``python3 dv/run_tests.py`` on the RTL as it stood
-when this note was written, on 8 cores shared with other jobs.
+The ci suite was run with ``python3 dv/run_tests.py --suite ci -j 6`` on the
+RTL, model and cases of this release, on 8 cores shared with synthesis and
+layout runs: 197 passed, 0 failed and 8 known failures, in about 15 min of
+wall time. The guard_det unit configurations joined the ci suite after that
+run and were run on their own (3 passed). The full suite was not run.
 
-* ``--suite ci --build build/dv/clean`` from an empty folder, so every ci
-  variant and the six ci unit configurations were built: 94 passed, 0
-  failed, in 8 min 22 s of wall time and 22.4 min of user time, with a load
-  average of 15 to 21 over the run. The wall time was not measured on an
-  idle machine.
-* ``--suite full`` in build/dv: 106 passed, 0 failed, every unit
-  configuration included.
+Every case of this note passed. The known failures that ran are the
+estimation and sweep cases of the estimator verification note above the
+differentiator's band. model_check passed, and the bypass five-tone case
+measured 26.43 dB.
 
-Every case of this note and every unit configuration passed in both runs,
-and dv/tests/known_failures.txt holds none of them. The known failures that
-ran are estimation and sweep cases of the estimator verification note.
-model_check passed, the five-tone case measured an SFDR of 26.43 dB, and the
-commit cases stayed within 113 to 137 LSB of the ideal samples, with 44 to 60
-samples skipped next to the trim change.
-
-Not run: acquire and track through this note's cases (they are in the
-estimator verification note), lint of the harness sources, any stimulus
-with TRIM_LAT below 4, and BLOCK_COUNT past its wrap.
+Not run: lint of the harness sources, any stimulus with TRIM_LAT below 4,
+and BLOCK_COUNT past its wrap.
 
 Coverage
 --------

@@ -86,7 +86,8 @@ are for the slow (WC) and fast (BC) ASAP7 corners at 320 MHz.
 | Trim handoff, total applied skew | change within the DAC nonlinearity | within the bound at every handoff of every test that moves a code | `make test` (handoff check) |
 | Cells, M = 4 target build | none stated | 309,682 (correct 80,201, x' 55,462, x'' 58,010, gainoff 28,608, xcorr 23,475, guard_det 22,163, guard 13,686, regs 10,633, solve 7,709, ingress 5,581, trim 2,305, pwrseq 1,840) | `make synth MTH_BUILD=m4` |
 | Worst setup slack before placement, M = 4 | ≥ 0 | +358.0 ps (APB read path) | `make synth MTH_BUILD=m4` |
-| Cells and slack, default build | ≥ 0 slack | not remeasured for this release | `make synth` |
+| Cells, default build (M = 8, 23 taps) | none stated | 507,063 (correct 157,869, x'' 83,772, x' 71,222, gainoff 51,702, xcorr 45,573, guard_det 27,834, guard 27,563, regs 16,205, solve 10,178, ingress 7,888, trim 5,269, pwrseq 1,979) | `make synth` |
+| Worst setup slack before placement, default | ≥ 0 | +367.5 ps (APB read path) | `make synth` |
 | Layout of mth_correct_skew, M = 4 (49,114 cells) | routed, no DRC, no negative slack | 0 DRC, setup +1188.5 ps WC and +1555.4 ps BC, hold +66.8 ps WC and +7.3 ps BC | `make pnr MTH_UNIT=mth_correct_skew` |
 | Layout of mth_gainoff, M = 4 (28,743 cells) | routed, no DRC, no negative slack | 0 DRC, setup +1350.2 ps WC and +1574.8 ps BC, hold +68.8 ps WC and +7.5 ps BC | `make pnr MTH_UNIT=mth_gainoff` |
 | Layout of mth_guard with its bank, M = 4 (14,363 cells) | routed, no DRC, no negative slack | 0 DRC, setup +290.0 ps WC and +602.5 ps BC, hold +67.5 ps WC and +7.6 ps BC | `make pnr MTH_UNIT=mth_guard` |
@@ -94,8 +95,8 @@ are for the slow (WC) and fast (BC) ASAP7 corners at 320 MHz.
 | Gate level, M = 4 netlist from X | control outputs known after reset, one test | pass (reset, 48 bypass cycles, ID and BUILD reads), compile 46 s, simulation 149 s | `make gls` |
 | Formal, M = 4 | proofs complete | 6 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback and frozen blocks, duty cycle), 2,000,000-cycle twin simulation clean | `make formal` |
 | Coverage of the RTL by the ci cases | 90 % of lines and branches | 100 % of lines (1155), 98.5 % of branches (648 of 658), 16 of 16 cover points | `make coverage` |
-| Mutants | every one killed, at most two waived | 52 rows: 19 of the 24 new ones killed by their tests, m53 by the new guard_det unit testbench, m37, m39 and m44 proved equivalent, m28 and m46 waived; the 28 older rows run in CI | `python3 scripts/mutants.py run`, `make mutants MUTANT_UNITS=ci` |
-| CI (`.ci/run`) | about 30 minutes | not yet timed for this release | `bash .ci/run` |
+| Mutants | every one killed, at most two waived | 51 rows: 46 killed, 3 proved equivalent (m37, m39, m44), 2 waived (m28, m46) | `make mutants MUTANT_UNITS=ci` (every unit is listed) |
+| CI (`.ci/run`) | about 30 minutes | 23 min 54 s in a fresh clone with an empty HOME, on 8 cores shared with a synthesis run: 203 passed, 0 failed, 8 known failures; coverage and 6 proofs pass; the mutant step failed only on m09, whose line is gone, and the row was then removed | `bash .ci/run` |
 | Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | 0.27 % of all-cell power (1.58 mW of 588 mW) and 1.45 % of flop power, first figure on the synthesized M = 4 netlist, not the routed one | `make power` |
 
 ## Known issues
