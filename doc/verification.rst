@@ -561,8 +561,9 @@ Status
 The ci suite was run with ``python3 dv/run_tests.py --suite ci -j 6`` on the
 RTL, model and cases of this release, on 8 cores shared with synthesis and
 layout runs: 197 passed, 0 failed and 8 known failures, in about 15 min of
-wall time. The guard_det unit configurations joined the ci suite after that
-run and were run on their own (3 passed). The full suite was not run.
+wall time. ``bash .ci/run`` in a fresh clone then ran the ci suite with the
+guard_det unit configurations added: 203 passed, 0 failed and 8 known
+failures. The full suite was not run.
 
 Every case of this note passed. The known failures that ran are the
 estimation and sweep cases of the estimator verification note above the
