@@ -177,6 +177,7 @@ figure only.
   arithmetic and the order of block-end results are not proved.
 - Mutants m28 and m46 are waived as equivalent, m28 by written argument and
   m46 by a Yosys equivalence proof run by hand outside the mutation script.
-  m37 is proved only for a zero power-up state of registers without reset,
-  and m44 only under the sequencer's block order, which is assumed, not
-  proved.
+  m37, m39 and m44 are proved equivalent with SymbiYosys miters (abc pdr),
+  not with eqy or mcy. m37 is proved only for a zero power-up state of
+  registers without reset, and m44 only under the sequencer's block order,
+  which is assumed, not proved.
