@@ -195,7 +195,9 @@ with other jobs.
   (``--only m37 m39 m44``), and m46 is waived.
 * ``bash .ci/run`` in a fresh clone ran every row (every unit is in
   dv/mutants/ci_units.txt): 46 killed, 3 proved, 2 waived, and m09 gone, in
-  567 s of wall time. m09 then left the table, which now has 51 rows.
+  567 s of wall time. m09 then left the table, which now has 51 rows, and a
+  second ``bash .ci/run`` passed all 51 (46 killed, 3 proved, 2 waived) in
+  644 s.
 
 Not run: mutants of the top level, the packages and the generated tables,
 the unit-test configurations other than the ones named in the table, and a

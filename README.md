@@ -96,7 +96,7 @@ are for the slow (WC) and fast (BC) ASAP7 corners at 320 MHz.
 | Formal, M = 4 | proofs complete | 6 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback and frozen blocks, duty cycle), 2,000,000-cycle twin simulation clean | `make formal` |
 | Coverage of the RTL by the ci cases | 90 % of lines and branches | 100 % of lines (1155), 98.5 % of branches (648 of 658), 16 of 16 cover points | `make coverage` |
 | Mutants | every one killed, at most two waived | 51 rows: 46 killed, 3 proved equivalent (m37, m39, m44), 2 waived (m28, m46) | `make mutants MUTANT_UNITS=ci` (every unit is listed) |
-| CI (`.ci/run`) | about 30 minutes | 23 min 54 s in a fresh clone with an empty HOME, on 8 cores shared with a synthesis run: 203 passed, 0 failed, 8 known failures; coverage and 6 proofs pass; the mutant step failed only on m09, whose line is gone, and the row was then removed | `bash .ci/run` |
+| CI (`.ci/run`) | about 30 minutes | 25 min 59 s in a fresh clone with an empty HOME on 8 cores: 203 passed, 0 failed, 8 known failures; coverage and 6 proofs pass; 51 mutants pass (46 killed, 3 proved, 2 waived) | `bash .ci/run` |
 | Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | 0.27 % of all-cell power (1.58 mW of 588 mW) and 1.45 % of flop power, first figure on the synthesized M = 4 netlist, not the routed one | `make power` |
 
 ## Known issues
