@@ -187,7 +187,7 @@ LOOP_CFG     12       AUTO    enter track when all loops settle             0
 LOOP_CFG     13       TRIM    trim moves enabled                            0
 SETTLE_CFG   7:0      K       settled blocks in a row, SETTLE_K             4
 SETTLE_CFG   31:16    TOUT    phase timeout in blocks, TIMEOUT              64
-SETTLE_THR   15:0     OFS     offset settle threshold, output LSBs          1
+SETTLE_THR   15:0     OFS     offset settle threshold, offset LSBs          16
 SETTLE_THR   31:16    GAIN    gain settle threshold, gain LSBs              256
 SETTLE_SKEW  23:0     SKEW    skew settle threshold, loop-state LSBs        65536
 QUIET_THR    31:0     THR     AC power threshold, output LSB², 0 off        256
@@ -229,7 +229,7 @@ COUNT0       15:0     FRZ     estimation commits with any allowed loop      0
 COUNT0       31:16    CLMP    commits with a clamp                          0
 COUNT1       15:0     ROLL    rollbacks                                     0
 COUNT1       31:16    MOVE    channel moves of the trim codes               0
-FACT_OFFSET  15:0             signed offset, output LSBs                    0
+FACT_OFFSET  19:0             signed offset, LSB 2^−4 output LSB            0
 FACT_GAIN    23:0             unsigned gain, 1.0 = 0x40_0000                0x40_0000
 FACT_DT      17:0             signed Δt, LSB 2^−19 T                        0
 FACT_CODE    6:0              signed trim code                              0

@@ -53,7 +53,7 @@ Trim code                       7-bit signed, nominal LSB T/512 (1024 Δt LSBs)
 Level-stage sample (lvl)        18-bit signed, output LSB
 Differentiator output (xd, x2)  21-bit signed
 Gain                            24-bit unsigned, 1.0 = 2^22
-Offset                          16-bit signed, output LSBs
+Offset                          20-bit signed, LSB 2^−4 output LSB
 Corrected sample (y)            16-bit signed
 Correlator and R'ss sums        48-bit signed, saturating
 μ, L                            2^−k with k 0 to 15, 2^l with l 10 to 16
@@ -84,7 +84,14 @@ Per lane, with the offset and gain of the lane's channel, or with offset 0
 and gain 1.0 in a bypass cycle::
 
     xs  = x · 2^(16 − IN_W)
-    lvl = sat_18( floor( ((xs − offset) · gain + 2^21) / 2^22 ) )
+    lvl = sat_18( floor( ((xs · 2^4 − offset) · gain + 2^25) / 2^26 ) )
+
+The offset carries four fractional bits because its resolution sets the
+spurs at k·fs/M. The level stage rounds to whole output LSBs, but the input
+noise and the signal dither that rounding, so the fraction survives in every
+channel's mean. Channel 1 is the reference, and each other channel keeps an
+offset error of up to half an offset LSB after the loop settles (the offset
+resolution calculation below gives the worst spur).
 
 Differentiator
 ~~~~~~~~~~~~~~
@@ -324,12 +331,12 @@ cover the same frames. For channel c and block frame parity g (0 for group
     S_c = Σ y_c            A_c = Σ (−1)^g · y_c          Q_c = Σ y_c²
     N   = number of whole frames
 
-Channel 1 also has half sums S1_h and Q1_h, where h is 0 in the first half
-of the accumulation window and 1 in the second (block cycles G to
-G + WIN/2 − 1, then the rest). The sums are exact (S and A 33-bit, Q 48-bit).
+Every channel also has half sums S_c,h and Q_c,h, where h is 0 in the first
+half of the accumulation window and 1 in the second (block cycles G to
+G + WIN/2 − 1, then the rest), so S_c = S_c,0 + S_c,1 and Q_c = Q_c,0 + Q_c,1. The sums are exact (S and A 33-bit, Q 48-bit).
 With l = log2 L of the block that ended, the proposals are::
 
-    step_ofs_c  = sat_16( floor( (S_c − S_1 + 2^(sh−1)) / 2^sh ) ),   sh = l + k_off
+    step_ofs_c  = sat_20( floor( (S_c − S_1 + 2^(sh−1)) / 2^sh ) ),   sh = l + k_off − 4
     e           = position of the leading one of Q_1
     g_c         = Q_1 − Q_c
     step_gain_c = sat_25( floor( (g_c + 2^(s−1)) / 2^s ) )   when s = e + k_gain − 22 > 0
@@ -338,7 +345,7 @@ With l = log2 L of the block that ended, the proposals are::
 step_gain_c is zero when Q_1 is zero, and both steps of channel 1 are zero.
 The level stage subtracts the offset, so a positive step_ofs moves a channel
 whose mean is above channel 1's down. The offset becomes
-sat_16(offset + step_ofs) and the gain clamp(gain + step_gain, 0, 2^24 − 1).
+sat_20(offset + step_ofs) and the gain clamp(gain + step_gain, 0, 2^24 − 1).
 Because Q_1/2^e lies in [1, 2), the gain loop gain per block lies between
 2^(1 − k_gain) and 2^(2 − k_gain). Note that the divisor of the offset step is
 L, not N, so excluded frames lower the loop gain a little.
@@ -349,14 +356,19 @@ Freeze checks
 The guard reads the same statistics, the correlators' R'ss and counts, and
 the block's configuration. A threshold of zero turns its check off.
 
-* Quiet input. AC_h = floor(Q1_h / 2^(l−1)) − floor(S1_h / 2^(l−1))² for each
-  half. The block is quiet when min(AC_0, AC_1), a signed value, is below
-  QUIET_THR. Input
-  that falls to zero or to a constant in either half makes that half's AC
-  power zero. In track each half holds one group only, so channel 1 is
-  sampled every 2M samples there, and a tone that channel 1 sees as constant
-  at that rate (fs/(2M) and its multiples, all critical frequencies) also
-  reads as quiet.
+* Quiet input. For each half h the mean AC power per channel is::
+
+      AC_h = floor( Σ_{c=1}^{M} ( floor(Q_c,h / 2^(l−1)) − floor(S_c,h / 2^(l−1))² ) / M )
+
+  The block is quiet when min(AC_0, AC_1), a signed value, is below
+  QUIET_THR. Input that falls to zero or to a constant in either half makes
+  that half's AC power zero, up to rounding. Every channel counts, so a tone
+  that one channel happens to sample at its zero crossings is not quiet (a
+  tone at fs/16 on M = 4 in track, which channel 1 can see as zero, is the
+  case that a check of channel 1 alone gets wrong). In track each half holds
+  one group only, so every channel is sampled every 2M samples there, and a
+  tone at any critical frequency reads as quiet. In acquire so does a tone at
+  an even k.
 * Critical frequencies. For k = 1 to M let V_c = A_c for odd k and S_c for
   even k, and V'_c = floor(V_c / 2^l). With the twiddle table
   TW[j] = round(256·cos(πj/16)), j = 0 to 31, and J = 16/M::
@@ -506,14 +518,28 @@ it repeats the present mode. At a boundary, in this order:
    in a track block when its index since the track entry is a multiple of
    2^DUTY. Other modes never estimate.
 
-At each commit after an estimation block, every loop that adapted counts a
-settled block when its largest applied step over the channels, multiplied
-by the inverse of its step size (2^k_off, 2^k_gain and 2^k of μ, all of the
-block that ended), is at or below its SETTLE threshold, and otherwise clears
-its count. The product estimates the loop's residual, so the thresholds do
-not depend on the step sizes. The skew step is taken after the clamp and
-before any trim move, and a clamped skew step clears the skew count. A loop
-is settled while its count is at least SETTLE_K (zero acts as one). The
+Settling is judged over windows of K = max(SETTLE_K, 1) commits in which
+the loop adapted. At each commit after an estimation block, every loop that
+adapted multiplies each channel's applied step by the inverse of its step
+size (2^k_off, 2^k_gain and 2^k of μ, all of the block that ended), adds
+the scaled step to the channel's window sum, and counts the block. The
+scaled step estimates the loop's residual, so the thresholds do not depend
+on the step sizes. The skew step is taken after the clamp and before any
+trim move. When the count reaches K, the loop's settled flag is set if
+
+* every channel's window sum has a magnitude at or below K·THR, that is the
+  mean scaled step is at or below the loop's SETTLE threshold THR,
+* no scaled step of the window has a magnitude above 16·THR, and
+* for the skew loop, no step of the window was clamped,
+
+and cleared otherwise. The count, the sums and the marks then clear and the
+next window starts. The sums are exact (the model keeps them in 64 bits).
+The mean is used because a loop with a sign-data or a coarsely quantized
+error settles into a limit cycle about its optimum. The gain loop on a
+coherent single tone at 96/512 fs steps by up to ±35 gain LSBs per block,
+which at k_gain = 3 is a scaled step of 280 against the gain threshold of
+256, while its mean stays near zero. The peak bound keeps a loop that
+swings widely from reading as settled. The
 scaled step also carries the estimation noise divided by the step size, so
 the skew threshold resets to 65536 loop-state LSBs (one trim LSB): a 0.5 FS
 tone with half an LSB of noise moves the loop state by about 1,700 LSBs per
@@ -525,8 +551,8 @@ counter stops at 0xFFFF). The phase continues. Frozen blocks and idle
 blocks count towards neither. Only commits of blocks in the present mode and
 phase count, so the commit in the first block after an acquire entry, which
 reports on the block before the entry, leaves the cleared counters as they
-are. A settled flag is re-evaluated only at commits in which its loop
-adapted.
+are. A settled flag changes only at the end of one of its loop's windows
+and at an acquire entry, which also clears the window counts and sums.
 
 In off every unit is gated. In bypass and hold the correlators, gain and
 offset statistics, solver and detectors are gated. Their clock runs from the
