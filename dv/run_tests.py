@@ -211,7 +211,9 @@ def read_case_header(path):
 # Checks whose miss is a figure outside its limits, the only failures that a
 # known-failure line can excuse, and how far a figure may fall below its
 # listed value before the miss counts as new.
-FIGURE_CHECKS = {"sfdr": 1.0, "sndr": 1.0, "read": None}
+FIGURE_CHECKS = {"sfdr": 1.0, "sndr": 1.0, "read": None, "bypass": 1.0}
+# Directive of a check whose name is not its own
+CHECK_DIRECTIVE = {"bypass": "sndr"}
 MISS_LINE = re.compile(r"^MISS (\S+) (\S+) (\S+) (\S+)$")
 FAIL_LINE = re.compile(r"^FAIL: line (\d+) \((\S+)\): ")
 # Text that Verilator prints for an assertion or $stop
@@ -219,7 +221,7 @@ RTL_ERROR = re.compile(r"%Error|%Fatal|Assertion failed|\$stop")
 
 
 def read_known(case_dir):
-    """Known failures by name as (check, figure, reason), and the lines that are not valid."""
+    """Known failures by name and check as (figure, reason), and the lines that are not valid."""
     known = {}
     errors = []
     if not KNOWN.exists():
@@ -242,52 +244,63 @@ def read_known(case_dir):
         except ValueError:
             errors.append(f"{where}: figure '{figure}' is not a number")
             continue
-        if name in known:
-            errors.append(f"{where}: {name} is listed twice")
+        if check in known.get(name, {}):
+            errors.append(f"{where}: {name} is listed twice for {check}")
             continue
         if case_dir == CASES and not (CASES / f"{name}.case").exists():
             errors.append(f"{where}: {name} has no case file")
             continue
-        known[name] = (check, value, reason)
+        known.setdefault(name, {})[check] = (value, reason)
     return known, errors
 
 
 def miss_of(stdout, text, rc):
-    """The figure check that a failed run missed, as (check, figure, low, high), or None.
+    """The figure checks that a failed run missed, as a list of (check, figure, low, high), or None.
 
     A run counts as a miss only when the harness ended on the failure of one
-    figure check, announced by its MISS line, and nothing else went wrong.
+    figure directive, announced by a MISS line for each of its checks that
+    missed, and nothing else went wrong.
     """
     lines = [l for l in stdout.splitlines() if l.strip()]
     if rc != 1 or len(lines) < 2 or RTL_ERROR.search(text):
         return None
-    miss = MISS_LINE.match(lines[-2])
     fail = FAIL_LINE.match(lines[-1])
-    if not miss or not fail or miss.group(1) != fail.group(2):
+    if not fail:
         return None
-    try:
-        return miss.group(1), float(miss.group(2)), float(miss.group(3)), float(miss.group(4))
-    except ValueError:
-        return None
+    misses = []
+    for line in reversed(lines[:-1]):
+        miss = MISS_LINE.match(line)
+        if not miss:
+            break
+        if CHECK_DIRECTIVE.get(miss.group(1), miss.group(1)) != fail.group(2):
+            return None
+        try:
+            misses.insert(0, (miss.group(1), float(miss.group(2)), float(miss.group(3)),
+                              float(miss.group(4))))
+        except ValueError:
+            return None
+    return misses or None
 
 
 def excuse(name, result, known):
     """Why a failed test is excused by its known-failure line, or None when it is not."""
-    ok, detail, metrics, miss = result
-    if ok or name not in known:
+    ok, detail, metrics, misses = result
+    if ok or name not in known or not misses:
         return None
-    check, listed, reason = known[name]
-    if miss is None or miss[0] != check:
-        return None
-    figure, low, high = miss[1:]
-    margin = FIGURE_CHECKS[check]
-    # A figure further outside its limits than listed is a new failure
-    if margin is not None:
-        if figure < low and figure < listed - margin:
+    why = []
+    for check, figure, low, high in misses:
+        if check not in known[name]:
             return None
-        if figure > high and figure > listed + margin:
-            return None
-    return f"{check} {figure:g}, listed {listed:g}: {reason}"
+        listed, reason = known[name][check]
+        margin = FIGURE_CHECKS[check]
+        # A figure further outside its limits than listed is a new failure
+        if margin is not None:
+            if figure < low and figure < listed - margin:
+                return None
+            if figure > high and figure > listed + margin:
+                return None
+        why.append(f"{check} {figure:g}, listed {listed:g}: {reason}")
+    return "; ".join(why)
 
 
 def run_case(name, path, binary, wall_limit):

@@ -32,15 +32,21 @@ struct Failure : std::runtime_error {
   explicit Failure(const std::string& s) : std::runtime_error(s) {}
 };
 
-// A measured figure outside its limits. The runner can excuse this failure,
-// and only this one, for a test on the known-failure list.
-struct Miss : Failure {
-  Miss(const std::string& s, const std::string& check, double figure, double low, double high)
-      : Failure(s), check(check), figure(figure), low(low), high(high) {}
+struct Figure {
   std::string check;
   double figure;
   double low;
   double high;
+};
+
+// Measured figures outside their limits, one or more from the same record.
+// The runner can excuse this failure, and only this one, for a test whose
+// known-failure lines name every check that missed.
+struct Miss : Failure {
+  Miss(const std::string& s, const std::string& check, double figure, double low, double high)
+      : Failure(s), figures{{check, figure, low, high}} {}
+  Miss(const std::string& s, const std::vector<Figure>& figures) : Failure(s), figures(figures) {}
+  std::vector<Figure> figures;
 };
 
 std::string fmt(const char* f, ...) __attribute__((format(printf, 1, 2)));
@@ -215,14 +221,17 @@ class Harness {
   // Runs to the first block whose acquire phase (SEQ_STATUS.PHASE) is the
   // given one, reading the register after every boundary
   void wait_phase(int phase, int limit) {
+    int seen = -1;
     for (int i = 0; i <= limit; ++i) {
       bool err = false;
       const uint32_t v = apb(false, 0x05C, 0, 0, &err);
       if (err) throw Failure("PSLVERR on a read of SEQ_STATUS");
-      if (static_cast<int>(v & 3) == phase) return;
+      seen = static_cast<int>(v & 3);
+      if (seen == phase) return;
       wait_boundary(1);
     }
-    throw Failure(fmt("acquire phase %d not reached within %d blocks", phase, limit));
+    throw Failure(fmt("acquire phase %d not reached within %d blocks, phase %d at the last read",
+                      phase, limit, seen));
   }
 
   void random_apb(int n, bool with_estimator) {
@@ -347,8 +356,7 @@ class Harness {
   }
 
   // SFDR or SNDR of a recorded stretch of output, as spectrum.py measures it
-  void spectrum(const std::string& figure, int n, double low, double high,
-                const std::string& name) {
+  double measure(const std::string& figure, int n, const std::string& name) {
     record_.clear();
     recording_ = true;
     while (static_cast<int>(record_.size()) < n) cycle();
@@ -377,11 +385,65 @@ class Harness {
     }
     const int rc = pclose(p);
     if (rc != 0 || std::isnan(value)) throw Failure("spectrum.py failed");
+    return value;
+  }
+
+  // With above_bypass the SNDR must also be no lower than the bypass SNDR
+  // measured earlier in the run, and both misses are reported together.
+  void spectrum(const std::string& figure, int n, double low, double high,
+                const std::string& name, bool above_bypass) {
+    if (above_bypass && std::isnan(bypass_sndr_)) {
+      throw Failure("no bypass SNDR was measured before this check");
+    }
+    const double value = measure(figure, n, name);
     std::printf("METRIC %s_db %.2f\n", figure.c_str(), value);
+    std::vector<Figure> misses;
+    std::string text;
     if (value < low || value > high) {
-      throw Miss(fmt("%s %.2f dB outside %.2f to %.2f dB", figure == "sfdr" ? "SFDR" : "SNDR",
-                     value, low, high),
-                 figure, std::round(value * 100.0) / 100.0, low, high);
+      text = fmt("%s %.2f dB outside %.2f to %.2f dB", figure == "sfdr" ? "SFDR" : "SNDR", value,
+                 low, high);
+      misses.push_back({figure, std::round(value * 100.0) / 100.0, low, high});
+    }
+    if (above_bypass) {
+      const double over = std::round((value - bypass_sndr_) * 100.0) / 100.0;
+      std::printf("METRIC sndr_over_bypass_db %.2f\n", over);
+      if (over < 0.0) {
+        text += fmt("%sSNDR %.2f dB below the bypass SNDR %.2f dB", text.empty() ? "" : ", ",
+                    value, bypass_sndr_);
+        misses.push_back({"bypass", over, 0.0, 200.0});
+      }
+    }
+    if (!misses.empty()) throw Miss(text, misses);
+  }
+
+  // SNDR of the uncorrected output. Every sample of the record is compared
+  // with the plant as well as with the model, and the figure must agree with
+  // the case's own computation of it.
+  void bypass_spectrum(int n, double low, double high, const std::string& name) {
+    if (model_.block_mode() != mth::kBypass) throw Failure("the block is not in bypass");
+    // The DAC model takes the codes seen before reset clears them, so the
+    // record starts after the last code change has landed.
+    auto last_change = [this] {
+      const std::vector<int64_t> frames = plant_.trim_frames();
+      return frames.empty() ? int64_t{0} : frames.back() * b_.m;
+    };
+    auto output_sample = [this] { return int64_t{b_.lanes()} * (t_ - (b_.latency() - 2)); };
+    const bool was = chk_bypass_;
+    chk_bypass_ = true;
+    const int64_t start = t_;
+    while (!seen_valid_ || output_sample() < last_change()) {
+      cycle();
+      if (t_ - start > 400) throw Failure("no valid output clear of trim changes within 400 cycles");
+    }
+    const int64_t first = output_sample();
+    bypass_sndr_ = measure("sndr", n, name + ".bypass");
+    chk_bypass_ = was;
+    // A block is longer than the record, so one mode in both ends is one mode throughout
+    if (model_.block_mode() != mth::kBypass) throw Failure("the block left bypass in the record");
+    if (last_change() > first) throw Failure("a trim code changed in the bypass record");
+    std::printf("METRIC bypass_sndr_db %.2f\n", bypass_sndr_);
+    if (bypass_sndr_ < low || bypass_sndr_ > high) {
+      throw Failure(fmt("bypass SNDR %.2f dB outside %.2f to %.2f dB", bypass_sndr_, low, high));
     }
   }
 
@@ -667,6 +729,7 @@ class Harness {
   double ideal_max_ = 0.0;
   int64_t ideal_skipped_ = 0;
   bool recording_ = false;
+  double bypass_sndr_ = NAN;
   std::vector<int32_t> record_;
   std::string hint_;
   std::vector<int> last_codes_ = std::vector<int>(MTH_M, 0);
@@ -878,9 +941,15 @@ int run_case(const std::string& path, const std::string& root, const std::string
       } else if (c == "check_latency") {
         h.check_latency();
       } else if (c == "sfdr" || c == "sndr") {
-        need(4, 4);
+        need(4, 5);
+        const bool above_bypass = n == 5 && c == "sndr" && w[4] == "above_bypass";
+        if (n == 5 && !above_bypass) throw Failure("unknown option '" + w[4] + "'");
         h.spectrum(c, static_cast<int>(parse_int(w[1])), parse_real(w[2]), parse_real(w[3]),
-                   name);
+                   name, above_bypass);
+      } else if (c == "bypass_sndr") {
+        need(4, 4);
+        h.bypass_spectrum(static_cast<int>(parse_int(w[1])), parse_real(w[2]), parse_real(w[3]),
+                          name);
       } else if (c == "expect_trim") {
         need(3, 3);
         h.expect_trim(ch(w[1]) + 1, static_cast<int>(parse_int(w[2])));
@@ -895,8 +964,7 @@ int run_case(const std::string& path, const std::string& root, const std::string
       }
     } catch (const Miss& f) {
       h.write_blocks(name);
-      throw Miss(fmt("line %d (%s): %s", lines[i].number, c.c_str(), f.what()), f.check, f.figure,
-                 f.low, f.high);
+      throw Miss(fmt("line %d (%s): %s", lines[i].number, c.c_str(), f.what()), f.figures);
     } catch (const Failure& f) {
       h.write_blocks(name);
       throw Failure(fmt("line %d (%s): %s", lines[i].number, c.c_str(), f.what()));
@@ -927,7 +995,9 @@ int main(int argc, char** argv) {
     if (path.empty()) throw Failure("no case file");
     run_case(path, root, out);
   } catch (const Miss& e) {
-    std::printf("MISS %s %.10g %.10g %.10g\n", e.check.c_str(), e.figure, e.low, e.high);
+    for (const Figure& f : e.figures) {
+      std::printf("MISS %s %.10g %.10g %.10g\n", f.check.c_str(), f.figure, f.low, f.high);
+    }
     std::printf("FAIL: %s\n", e.what());
     std::fflush(stdout);
     return 1;
