@@ -58,9 +58,14 @@ test:
 	@$(call need,$(PYTHON) verilator)
 	$(PYTHON) dv/run_tests.py --suite ci
 
+# SWEEP
+# The full single-tone grid, MTH_JOBS points at a time. MTH_SETS picks the skew
+# sets of this run, and build/sweep/results.txt gathers every set run so far.
+MTH_JOBS ?= $(shell nproc)
+MTH_SETS ?=
 sweep:
-	@$(call need,$(PYTHON) verilator)
-	$(PYTHON) dv/scripts/sweep.py --full
+	@$(call need,$(PYTHON) verilator nproc)
+	$(PYTHON) dv/scripts/sweep.py --full -j $(MTH_JOBS) --build $(BUILD_DIR)/sweep $(if $(strip $(MTH_SETS)),--sets $(MTH_SETS))
 
 # COVERAGE
 # Line and branch coverage of rtl/ over the ci cases, 90 % of each.

@@ -183,6 +183,12 @@ check_ideal TOL on|off       every valid output sample must be within TOL
 sfdr N LOW HIGH              record N aggregate output samples, run
                              spectrum.py, require LOW <= SFDR <= HIGH
 sndr N LOW HIGH              the same for the SNDR
+sndr ... above_bypass        also require that the SNDR is not below the
+                             bypass SNDR measured earlier in the run
+bypass_sndr N LOW HIGH       in bypass, record N aggregate output samples once
+                             the trim codes seen during reset have left the
+                             DAC model, with every sample checked as under
+                             ``check_bypass``, and require LOW <= SNDR <= HIGH
 expect_trim C V              ``o_trim_code`` of channel C must be V
 expect_irq V                 ``o_irq`` must be V in the present cycle
 check_reverse on|off         no track move may reverse the channel's previous
@@ -193,7 +199,12 @@ The harness prints ``METRIC name value`` lines for measured figures and ends
 with ``PASS`` or ``FAIL: reason``. A test passes only when the harness prints
 ``PASS`` and exits with status 0. A figure outside its limits (``sfdr``,
 ``sndr`` or a read with a tolerance) also prints a ``MISS check figure`` line
-before the failure, which the runner uses for the known-failure list. At the
+before the failure, which the runner uses for the known-failure list. An
+``sndr ... above_bypass`` line that misses both limits prints two lines, one
+for ``sndr`` and one for ``bypass``, whose figure is the calibrated SNDR less
+the bypass SNDR in dB. A ``bypass_sndr`` figure outside its limits is a plain
+failure, because its limits come from the plant formula and a miss means the
+plant, the record or the bypass path is wrong. At the
 end, and at any failure, the harness writes the model's per-commit records
 (mode, phase, d, R'ss, loop states, codes, offsets, gains, rollback and
 freeze flags) to build/dv/out/NAME.blocks.
@@ -273,12 +284,12 @@ an RTL assertion, a watchdog or wall-clock timeout, a missing file and an
 output it cannot parse are failures. Harness logs, unit logs and records are
 kept in build/dv/out.
 
-dv/tests/known_failures.txt lists tests that miss a stated figure, one per
-line as ``NAME CHECK FIGURE REASON``, where CHECK is ``sfdr``, ``sndr`` or a
-read with a tolerance. Such a test still runs and is reported as ``KNOWN``
-only when the harness ended on exactly that check's miss, with no RTL
-assertion in its log and a figure no more than 1 dB worse than the one
-listed. Every other failure of a listed test (a mismatch with the model, an
+dv/tests/known_failures.txt lists tests that miss a stated figure, one line
+per test and check as ``NAME CHECK FIGURE REASON``, where CHECK is ``sfdr``,
+``sndr``, ``bypass`` or a read with a tolerance. Such a test still runs and is
+reported as ``KNOWN`` only when the harness ended on a figure directive whose
+every missed check is listed for the test, with no RTL assertion in its log
+and each figure no more than 1 dB worse than the one listed. Every other failure of a listed test (a mismatch with the model, an
 RTL assertion, the watchdog, a crash, a build error) fails the suite. A
 listed test that passes is reported as ``FIXED`` so that the line can be
 removed, and a line with no case file or a check that cannot be listed

@@ -178,12 +178,52 @@ is computed by the bit-accurate chain of double_model.py with Δt = 0, which
 is exact for these records because the quantization error of a k/512 tone
 repeats every 512 samples.
 
+A calibrator that leaves the output worse than no calibration fails, so
+every sweep and reverse-move case also measures its bypass SNDR. Right after
+reset, still in bypass, the harness records 4096 output samples, checks each
+one against the plant and the model, and measures their SNDR. The record
+starts once the codes that ``o_trim_code`` showed during reset have left the
+DAC model. The figure must be within 0.05 dB of the SNDR that sweep.py
+computes from the plant formula with the set's skews, its INL table and
+every code at zero. The final ``sndr`` line carries ``above_bypass``, so the
+calibrated SNDR must also be no lower than the measured bypass SNDR.
+
 ``python3 dv/scripts/sweep.py --write-ci`` regenerates the subset.
-``python3 dv/scripts/sweep.py --full`` writes every k from 1 to 252 with 20
-sets under build/sweep and runs them through dv/run_tests.py.
 ``python3 dv/scripts/sweep.py --chain`` runs the bit-accurate chain of
-double_model.py, trim included, as a closed loop on the subset. ``--k`` and
-``--sets`` restrict the grid of ``--full`` and ``--chain``.
+double_model.py, trim included, as a closed loop on the subset.
+
+Full grid
+~~~~~~~~~
+
+``make sweep`` runs ``python3 dv/scripts/sweep.py --full``, which writes
+every k from 1 to 252 with the 20 sets as cases under build/sweep/cases,
+builds m4 under build/sweep/top and runs MTH_JOBS points at a time (the
+number of cores unless given). ``--k`` and ``--sets`` restrict the grid, and
+``make sweep MTH_SETS="s00 s01"`` runs some sets only, so the grid can be run
+over several sessions. Every run merges its points into one table per set in
+build/sweep/results and rewrites build/sweep/results.txt from every set run
+so far. That file names the sets run and not run, counts the points of each
+set with the source revision they ran on, lists the misses and gives one row
+per point:
+
+==========  ==========================================================
+Column      Content
+==========  ==========================================================
+k, f/fs     tone frequency
+set         skew set
+SNDR        calibrated SNDR over 4096 samples
+ref         zero-skew SNDR of the bit-accurate chain
+bypass      bypass SNDR measured at the start of the run
+result      within, miss, or excluded (within two bins of k·fs/8)
+reason      why a point missed
+==========  ==========================================================
+
+A point that fails for any reason is a miss with its reason, never a skip.
+The reasons are an SNDR below the 3 dB limit, an SNDR below bypass, a phase
+that never reached skew (with the phase acquire was left in after the
+case's 40 blocks) and any other failure of the run, such as a mismatch with
+the model, a crash or a time-out, with the runner's text. The script exits
+non-zero when a point of the run missed.
 
 Results
 -------
@@ -229,11 +269,13 @@ figures. None of them is a mismatch between the RTL and the model.
   predicts for 23 taps. The 31-tap target build meets 85 dB.
 * sweep_ci_k249_s00 to s03 (5.41 to 10.93 dB). The tone at 0.486 fs lies
   above the 0.46 fs band of the differentiator, and the skew loop runs away
-  in acquire at μ = 1/16. The chain of sweep.py shows the same.
+  in acquire at μ = 1/16. The chain of sweep.py shows the same. These cases
+  also end 14.13 to 28.63 dB below their bypass SNDR.
 * plan_reverse_move_k252_s00 to s03 (5.87 to 11.59 dB). At 0.492 fs the
   acquire loop runs away at μ = 1/32 and drives the codes to their end stops.
   No code moves back in track, which is the check the case was written for.
   At 249/512, acquire followed by track recovers (plan_reverse_move_k249).
+  These cases also end 19.08 to 27.68 dB below their bypass SNDR.
 
 CI cost
 -------
@@ -248,3 +290,10 @@ Not run
 The full sweep (``make sweep``, 252 frequencies with 20 sets) was not run;
 at about 20 s per point it needs several hours. The chain of sweep.py ran on
 56 points of the subset (k = 9 to 233) with the final settings.
+
+The bypass check was added after the ci run above. With it, sweep_ci_k009_s00,
+sweep_ci_k121_s00, sweep_ci_k249_s00 to s03 and the eight plan_reverse_move
+cases were run. The other sweep cases were regenerated but not run again.
+Their calibrated SNDR in that run (72.05 dB or more) is well above the
+bypass SNDR that sweep.py computes for them (at most 62.22 dB, at 9/512 on
+s00).

@@ -67,7 +67,10 @@ make lint elab test formal coverage
 `.ci/run` installs what it needs and runs this command, then the mutants of
 the units listed in `dv/mutants/ci_units.txt` (every unit). `make gls`,
 `make sweep`, `make power`, `make synth MTH_BUILD=<build>` and
-`make pnr MTH_UNIT=<unit>` run outside CI.
+`make pnr MTH_UNIT=<unit>` run outside CI. `make sweep` runs `MTH_JOBS`
+points at a time (every core by default), and `MTH_SETS="s00 s01"` limits a
+run to some skew sets, so the grid can be run over several sessions. Each
+run is merged into `build/sweep/results.txt`, which names the sets run.
 
 ## Measured results
 
@@ -113,7 +116,10 @@ figure only.
   tried (μ = 1/16 in the sweep, 1/32 in the reverse-move cases, after 1/8
   was unstable at 241/512). At 249/512 acquire followed by track recovers to
   72.65 to 73.64 dB (plan_reverse_move_k249), which is the best figure; at
-  252/512 nothing tried recovered. These are listed as missed.
+  252/512 nothing tried recovered. These are listed as missed. In the same
+  cases the calibrated SNDR is also below the bypass SNDR of the run, which
+  every sweep and reverse-move case now checks, and they are listed for that
+  check too.
 - The full sweep grid (`make sweep`, 252 frequencies with 20 sets) was not
   run, because at about 20 s per point it needs several hours on this
   machine. One set over the full frequency grid was run instead (see the
