@@ -208,7 +208,7 @@ def write_cases(folder, ks, sets, suite, coef, prefix):
 PHASE_NAMES = {0: "offset", 1: "gain", 2: "skew", 3: "no"}
 COLUMNS = ["k", "set", "sndr", "reference", "bypass", "result", "reason", "revision"]
 GRID = range(1, BINS // 2 - 3)
-PHASE_MISS = re.compile(r"acquire phase 2 not reached within (\d+) blocks, phase (\d) at the last read")
+PHASE_MISS = re.compile(r"acquire phase 2 not reached within (\d+) blocks, phase (\d) at the last")
 
 
 def revision():
@@ -298,14 +298,15 @@ def run_grid(build, ks, sets, coef, jobs, wall_limit):
     for k in ks:
         if critical(k):
             for name in sets:
-                new[name][k] = {"k": str(k), "set": name, "sndr": "-", "reference": "-", "bypass": "-",
-                                "result": "excluded", "reason": "within two bins of a critical frequency",
-                                "revision": rev}
+                new[name][k] = {"k": str(k), "set": name, "sndr": "-", "reference": "-",
+                                "bypass": "-", "result": "excluded",
+                                "reason": "within two bins of a critical frequency", "revision": rev}
     for case, (k, name, reference) in cases.items():
         values = metric_values(results[case][2])
         result, reason = verdict(results[case])
         new[name][k] = {"k": str(k), "set": name, "sndr": values.get("sndr_db", "-"),
-                        "reference": f"{reference:.2f}", "bypass": values.get("bypass_sndr_db", "-"),
+                        "reference": f"{reference:.2f}",
+                        "bypass": values.get("bypass_sndr_db", "-"),
                         "result": result, "reason": reason, "revision": rev}
     for name in sets:
         path = tables / f"{name}.tsv"
@@ -324,8 +325,8 @@ def summary(build):
     grid_points = sum(1 for k in GRID if not critical(k))
     out = [
         f"Single-tone sweep, M = 4 target build, k/{BINS} fs for k = {GRID[0]} to {GRID[-1]}",
-        f"A point is within when its SNDR is within {MARGIN_DB:g} dB of the zero-skew reference and "
-        "not below the bypass SNDR of the same run.",
+        f"A point is within when its SNDR is within {MARGIN_DB:g} dB of the zero-skew "
+        "reference and not below the bypass SNDR of the same run.",
         "",
         "Sets run: " + (" ".join(run) if run else "none"),
         "Sets not run: " + (" ".join(n for n in SET_SEEDS if n not in run) or "none"),
@@ -346,7 +347,8 @@ def summary(build):
         total["miss"] += len(counted) - within
     out.append(f"{'all':4}  {total['run']:>10}  {total['within']:>6}  {total['miss']:>4}")
 
-    header = f"{'k':>3}  {'f/fs':>6}  {'set':4}  {'SNDR':>6}  {'ref':>6}  {'bypass':>6}  {'result':8}  reason"
+    header = (f"{'k':>3}  {'f/fs':>6}  {'set':4}  {'SNDR':>6}  {'ref':>6}  {'bypass':>6}  "
+              f"{'result':8}  reason")
 
     def line(r):
         k = int(r["k"])
@@ -393,7 +395,8 @@ def main():
         ks = args.k or list(GRID)
         outside = [k for k in ks if k not in GRID]
         if outside:
-            parser.error(f"frequencies outside {GRID[0]} to {GRID[-1]}: {' '.join(map(str, outside))}")
+            parser.error(f"frequencies outside {GRID[0]} to {GRID[-1]}: "
+                         f"{' '.join(map(str, outside))}")
         if all(critical(k) for k in ks):
             print("FAIL: every requested point is next to a critical frequency")
             return 1

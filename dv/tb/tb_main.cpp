@@ -433,7 +433,7 @@ class Harness {
     const int64_t start = t_;
     while (!seen_valid_ || output_sample() < last_change()) {
       cycle();
-      if (t_ - start > 400) throw Failure("no valid output clear of trim changes within 400 cycles");
+      if (t_ - start > 400) throw Failure("no output clear of trim changes within 400 cycles");
     }
     const int64_t first = output_sample();
     bypass_sndr_ = measure("sndr", n, name + ".bypass");
