@@ -178,8 +178,8 @@ is computed by the bit-accurate chain of double_model.py with Δt = 0, which
 is exact for these records because the quantization error of a k/512 tone
 repeats every 512 samples.
 
-A calibrator that leaves the output worse than no calibration fails, so
-every sweep and reverse-move case also measures its bypass SNDR. Right after
+An output made worse by calibration is a defect, so every sweep and
+reverse-move case also measures its bypass SNDR. Right after
 reset, still in bypass, the harness records 4096 output samples, checks each
 one against the plant and the model, and measures their SNDR. The record
 starts once the codes that ``o_trim_code`` showed during reset have left the
