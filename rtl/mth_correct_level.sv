@@ -26,11 +26,11 @@ module mth_correct_level
 
   localparam int unsigned LANES = 2 * M;
   localparam int unsigned XS_SHIFT = OUT_W - IN_W;
-  localparam int unsigned DIFF_W = OUT_W + 1;  // xs minus offset
+  localparam int unsigned DIFF_W = OUT_W + OFS_FRAC + 1;  // xs * 2^4 minus offset
   localparam int unsigned GAIN_SPLIT = GAIN_W / 2;  // gain bits in the low partial product
   localparam int unsigned PART_W = DIFF_W + GAIN_SPLIT;
   localparam int unsigned SUM_W = PART_W + 1;
-  localparam int unsigned SCALE_SHIFT = GAIN_FRAC - GAIN_SPLIT;
+  localparam int unsigned SCALE_SHIFT = GAIN_FRAC + OFS_FRAC - GAIN_SPLIT;
   localparam int unsigned SCALED_W = SUM_W - SCALE_SHIFT;
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (SCALE_SHIFT - 1);
@@ -96,7 +96,7 @@ module mth_correct_level
         offset   = active_offset_r[CHANNEL];
         gain_nxt = active_gain_r[CHANNEL];
       end
-      diff_nxt = DIFF_W'(xs) - DIFF_W'(offset);
+      diff_nxt = DIFF_W'($signed({xs, OFS_FRAC'(0)})) - DIFF_W'(offset);
     end
 
     // PARTIAL PRODUCTS

@@ -39,7 +39,7 @@ module mth_gainoff
   localparam int unsigned GDIFF_W = STAT_SQ_W + 1;  // Q_1 - Q_c
   localparam int unsigned GDIFF_HI_W = GDIFF_W - SQ_LO_W;
   localparam int unsigned LEAD_W = $clog2(STAT_SQ_W);
-  localparam int unsigned OFS_SHIFT_W = LLOG_W;  // l + k_off - 1, at most 30
+  localparam int unsigned OFS_SHIFT_W = LLOG_W;  // l + k_off - 5, at most 26
   localparam int unsigned GAIN_SHIFT_W = LEAD_W + 1;  // e + k_gain, at most 62
   localparam int unsigned GAIN_PRE = GAIN_FRAC + 1;  // g is scaled up so one right shift covers s <= 0
   localparam int unsigned GAIN_WIDE_W = GDIFF_W + GAIN_PRE;
@@ -406,7 +406,7 @@ module mth_gainoff
       q1_zero_r <= blk_sq_r[0] == '0;
     end
     if (prep_r) begin
-      ofs_shift_r  <= OFS_SHIFT_W'(l_log2_r) + OFS_SHIFT_W'(k_off_r) - OFS_SHIFT_W'(1);
+      ofs_shift_r  <= OFS_SHIFT_W'(l_log2_r) + OFS_SHIFT_W'(k_off_r) - OFS_SHIFT_W'(OFS_FRAC + 1);
       gain_shift_r <= GAIN_SHIFT_W'(lead_r) + GAIN_SHIFT_W'(k_gain_r);
     end
   end

@@ -66,7 +66,7 @@ module mth_guard
   localparam int unsigned DIFF_W = STATIC_W + 2;
   localparam int unsigned HI_W = DT_STATE_W - CODE_SHIFT;  // state bits a trim move touches
   localparam int unsigned WIN_W = BLOCKS_W + 1;
-  localparam logic [OFS_W-1:0] STEP16_MAX = '1;
+  localparam logic [STEP_MAG_W-1:0] STEP_MAG_MAX = '1;
 
   // SATURATING ARITHMETIC
   function automatic logic [DT_STATE_W-1:0] add_state(input logic [DT_STATE_W-1:0] state,
@@ -136,21 +136,23 @@ module mth_guard
     magnitude_state = value[DT_STATE_W-1] ? DT_STATE_W'(-value) : value;
   endfunction
 
-  function automatic logic [OFS_W-1:0] magnitude_offset(input logic [OFS_W-1:0] value);
-    magnitude_offset = value[OFS_W-1] ? OFS_W'(-value) : value;
+  // Offset and gain steps are reported in 16 bits, saturated.
+  function automatic logic [STEP_MAG_W-1:0] magnitude_offset(input logic [OFS_W-1:0] value);
+    logic [OFS_W-1:0] size;
+    size = value[OFS_W-1] ? OFS_W'(-value) : value;
+    magnitude_offset = (size[OFS_W-1:STEP_MAG_W] != '0) ? STEP_MAG_MAX : size[STEP_MAG_W-1:0];
   endfunction
 
-  // Gain steps are reported in 16 bits, saturated.
-  function automatic logic [OFS_W-1:0] magnitude_gain(input logic [GAIN_STEP_W-1:0] value);
+  function automatic logic [STEP_MAG_W-1:0] magnitude_gain(input logic [GAIN_STEP_W-1:0] value);
     logic [GAIN_STEP_W-1:0] size;
     size = value[GAIN_STEP_W-1] ? GAIN_STEP_W'(-value) : value;
-    magnitude_gain = (size[GAIN_STEP_W-1:OFS_W] != '0) ? STEP16_MAX : size[OFS_W-1:0];
+    magnitude_gain = (size[GAIN_STEP_W-1:STEP_MAG_W] != '0) ? STEP_MAG_MAX : size[STEP_MAG_W-1:0];
   endfunction
 
   // MAX TREES
-  function automatic logic [OFS_W-1:0] max4_short(input logic [3:0][OFS_W-1:0] value);
-    logic [OFS_W-1:0] low;
-    logic [OFS_W-1:0] high;
+  function automatic logic [STEP_MAG_W-1:0] max4_short(input logic [3:0][STEP_MAG_W-1:0] value);
+    logic [STEP_MAG_W-1:0] low;
+    logic [STEP_MAG_W-1:0] high;
     low = (value[0] > value[1]) ? value[0] : value[1];
     high = (value[2] > value[3]) ? value[2] : value[3];
     max4_short = (low > high) ? low : high;
@@ -165,8 +167,8 @@ module mth_guard
   endfunction
 
   // Channels 4g to 4g+3, zero past the last channel
-  function automatic logic [3:0][OFS_W-1:0] group_short(input logic [M-1:0][OFS_W-1:0] value,
-                                                        input int g);
+  function automatic logic [3:0][STEP_MAG_W-1:0] group_short(
+      input logic [M-1:0][STEP_MAG_W-1:0] value, input int g);
     for (int k = 0; k < 4; k++) begin
       group_short[k] = (4 * g + k < M) ? value[(4*g+k)%M] : '0;
     end
@@ -200,8 +202,8 @@ module mth_guard
   logic [M-1:0][DT_STATE_W-1:0] step_clamped;
   logic [M-1:0] clamp;
   logic [M-1:0][ZC_W-1:0] zc;
-  logic [M-1:0][OFS_W-1:0] ofs_size;
-  logic [M-1:0][OFS_W-1:0] gain_size;
+  logic [M-1:0][STEP_MAG_W-1:0] ofs_size;
+  logic [M-1:0][STEP_MAG_W-1:0] gain_size;
 
   mth_adapt_t allowed_r;
   mth_adapt_t frozen_r;
@@ -212,8 +214,8 @@ module mth_guard
   logic [M-1:0] hits_r;
   logic [M-1:0][DT_STATE_W-1:0] step_r;
   logic [M-1:0][ZC_W-1:0] zc_r;
-  logic [M-1:0][OFS_W-1:0] ofs_size_r;
-  logic [M-1:0][OFS_W-1:0] gain_size_r;
+  logic [M-1:0][STEP_MAG_W-1:0] ofs_size_r;
+  logic [M-1:0][STEP_MAG_W-1:0] gain_size_r;
 
   // PROPOSAL PIPELINE
   logic [PROP_LAT-2:0] stage_r;
@@ -221,10 +223,10 @@ module mth_guard
   logic [M-1:0][DT_STATE_W-1:0] skew_size_r;
   logic [M-1:0][DIFF_W-1:0] diff_r;
   logic [GROUPS-1:0][DT_STATE_W-1:0] skew_part_r;
-  logic [GROUPS-1:0][OFS_W-1:0] ofs_part_r;
-  logic [GROUPS-1:0][OFS_W-1:0] gain_part_r;
-  logic [OFS_W-1:0] ofs_max_r;
-  logic [OFS_W-1:0] gain_max_r;
+  logic [GROUPS-1:0][STEP_MAG_W-1:0] ofs_part_r;
+  logic [GROUPS-1:0][STEP_MAG_W-1:0] gain_part_r;
+  logic [STEP_MAG_W-1:0] ofs_max_r;
+  logic [STEP_MAG_W-1:0] gain_max_r;
   logic [DT_STATE_W-1:0] skew_max_r;
   logic drift;
   logic drift_r;
@@ -423,8 +425,8 @@ module mth_guard
       for (int g = 0; g < GROUPS; g++) begin
         skew_part_r[g] <= max4_state(group_state(skew_size_r, g));
       end
-      ofs_max_r  <= max4_short((4 * OFS_W)'(ofs_part_r));
-      gain_max_r <= max4_short((4 * OFS_W)'(gain_part_r));
+      ofs_max_r  <= max4_short((4 * STEP_MAG_W)'(ofs_part_r));
+      gain_max_r <= max4_short((4 * STEP_MAG_W)'(gain_part_r));
     end
   end
 

@@ -50,7 +50,7 @@ module mth_guard_det
 
   // OFFSET CHECK WIDTHS
   localparam int unsigned DIFF_W = STAT_SUM_W + 1;
-  localparam int unsigned LIMIT_W = OFS_W + LLOG_MAX;
+  localparam int unsigned LIMIT_W = THR16_W + LLOG_MAX;
   localparam int unsigned CLIP_LOG2 = 6;  // at most L/64 frames may be lost
 
   // DETECTOR WIDTHS
@@ -152,7 +152,7 @@ module mth_guard_det
   logic        [     QUIET_W-1:0]                quiet_thr_r;
   logic        [   DET_THR_W-1:0]                det_thr_r;
   logic        [   RSS_THR_W-1:0]                rss_thr_r;
-  logic        [       OFS_W-1:0]                ofs_plaus_r;
+  logic        [     THR16_W-1:0]                ofs_plaus_r;
   logic                                          quiet_on;
   logic                                          det_on;
   logic                                          rss_on;

@@ -15,7 +15,10 @@ package mth_pkg;
   localparam int unsigned C2_SHIFT = 15;  // c2 = round(dt² / 2^C2_SHIFT)
   localparam int unsigned GAIN_W = 24;  // unsigned, 1.0 = 2^GAIN_FRAC
   localparam int unsigned GAIN_FRAC = 22;
-  localparam int unsigned OFS_W = 16;  // output LSBs
+  localparam int unsigned OFS_W = 20;  // signed, LSB 2^-OFS_FRAC output LSB
+  localparam int unsigned OFS_FRAC = 4;
+  localparam int unsigned THR16_W = 16;  // offset and gain settle thresholds, OFS_PLAUS
+  localparam int unsigned STEP_MAG_W = 16;  // reported step magnitudes, saturated
   localparam int unsigned TRIM_W = 7;  // trim DAC code
   localparam int unsigned TRIM_DT_LSB = 1024;  // Δt LSBs per nominal trim step
   localparam int unsigned ACC_W = 48;  // correlator and R'ss accumulators
@@ -127,13 +130,13 @@ package mth_pkg;
     logic trim_en;
     logic [BLOCKS_W-1:0] settle_k;
     logic [TIMEOUT_W-1:0] timeout;
-    logic [OFS_W-1:0] settle_ofs;
-    logic [OFS_W-1:0] settle_gain;
+    logic [THR16_W-1:0] settle_ofs;  // offset LSBs
+    logic [THR16_W-1:0] settle_gain;
     logic [DT_STATE_W-1:0] settle_skew;
     logic [QUIET_W-1:0] quiet_thr;
     logic [DET_THR_W-1:0] det_thr;
     logic [RSS_THR_W-1:0] rss_thr;
-    logic [OFS_W-1:0] ofs_plaus;
+    logic [THR16_W-1:0] ofs_plaus;  // output LSBs
     logic [DT_STATE_W-1:0] step_lim;
     logic [DT_STATE_W-1:0] drift_lim;
     logic [BLOCKS_W-1:0] window;
@@ -152,13 +155,13 @@ package mth_pkg;
       trim_en: 1'b0,
       settle_k: BLOCKS_W'(4),
       timeout: TIMEOUT_W'(64),
-      settle_ofs: OFS_W'(1),
-      settle_gain: OFS_W'(256),
+      settle_ofs: THR16_W'(16),
+      settle_gain: THR16_W'(256),
       settle_skew: DT_STATE_W'(65536),
       quiet_thr: QUIET_W'(256),
       det_thr: '0,
       rss_thr: '0,
-      ofs_plaus: OFS_W'(128),
+      ofs_plaus: THR16_W'(128),
       step_lim: '0,
       drift_lim: '0,
       window: BLOCKS_W'(16),
@@ -225,7 +228,7 @@ package mth_pkg;
   // BLOCK-END INTERFACES
   // Freeze reasons of one block, decided from its statistics.
   typedef struct packed {
-    logic quiet;  // AC power of channel 1 below QUIET_THR in a window half
+    logic quiet;  // mean AC power of the channels below QUIET_THR in a window half
     logic det_odd;  // odd-k critical-frequency hit
     logic det_even;  // even-k critical-frequency hit
     logic ofs_implausible;  // a channel-mean difference above OFS_PLAUS
@@ -239,7 +242,7 @@ package mth_pkg;
   typedef struct packed {
     logic offset;
     logic gain;
-    logic skew;  // skew loop state and trim codes
+    logic skew;    // skew loop state and trim codes
   } mth_adapt_t;
 
   // Outcome of one commit, for sequencing, status and interrupts.
@@ -255,8 +258,8 @@ package mth_pkg;
     logic load;
     logic rollback;
     logic clamp;  // a skew step was clamped
-    logic [OFS_W-1:0] max_ofs_step;  // largest |offset step| applied
-    logic [OFS_W-1:0] max_gain_step;  // largest |gain step| applied, saturated
+    logic [STEP_MAG_W-1:0] max_ofs_step;  // largest |offset step| applied, saturated
+    logic [STEP_MAG_W-1:0] max_gain_step;  // largest |gain step| applied, saturated
     logic [DT_STATE_W-1:0] max_skew_step;  // largest |skew step| applied, after clamp
   } mth_report_t;
 

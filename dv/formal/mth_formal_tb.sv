@@ -332,11 +332,11 @@ module mth_formal_tb
       // A track entry follows a block of another mode, as the sequencer makes it.
       cfg_next = random_cfg();
       cfg_next.track_entry &= u_handoff.blk_cfg.mode != MODE_TRACK;
-      set_offset = {$urandom, $urandom};
+      set_offset = (M * OFS_W)'({$urandom, $urandom, $urandom});
       set_gain = {$urandom, $urandom, $urandom};
       set_dt = (M * DT_W)'({$urandom, $urandom, $urandom});
       if ($urandom_range(7) == 0) begin
-        fact_offset = {$urandom, $urandom};
+        fact_offset = (M * OFS_W)'({$urandom, $urandom, $urandom});
         fact_gain = {$urandom, $urandom, $urandom};
         fact_dt = (M * DT_W)'({$urandom, $urandom, $urandom});
         fact_code = (M * TRIM_W)'($urandom);
@@ -350,7 +350,7 @@ module mth_formal_tb
       snap_take = ($urandom_range(3) == 0) && !bank_rollback;
       load = load && !bank_rollback;
       ref_take = $urandom_range(1) == 0;
-      upd_offset = {$urandom, $urandom};
+      upd_offset = (M * OFS_W)'({$urandom, $urandom, $urandom});
       upd_gain = {$urandom, $urandom, $urandom};
       upd_state = {$urandom, $urandom, $urandom};
       upd_code = (M * TRIM_W)'($urandom);
@@ -392,7 +392,7 @@ module mth_formal_tb
       for (int unit = 0; unit < 2; unit++) begin
         if ((unit == 0) ? handoff_result : guard_result) begin
           step[unit] = random_step();
-          ofs_step[unit] = {$urandom, $urandom};
+          ofs_step[unit] = (M * OFS_W)'({$urandom, $urandom, $urandom});
           ofs_step[unit][0] = '0;
           gain_step[unit] = (M * GAIN_STEP_W)'({$urandom, $urandom, $urandom, $urandom});
           gain_step[unit][0] = '0;

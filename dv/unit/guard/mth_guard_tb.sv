@@ -69,8 +69,8 @@ module mth_guard_tb
     output logic o_rep_load,
     output logic o_rep_rollback,
     output logic o_rep_clamp,
-    output logic [OFS_W-1:0] o_rep_max_ofs,
-    output logic [OFS_W-1:0] o_rep_max_gain,
+    output logic [STEP_MAG_W-1:0] o_rep_max_ofs,
+    output logic [STEP_MAG_W-1:0] o_rep_max_gain,
     output logic [DT_STATE_W-1:0] o_rep_max_skew,
 
     // STATUS

@@ -21,7 +21,7 @@ namespace {
 
 constexpr int M = TB_M;
 constexpr int STATE_W = 24;
-constexpr int OFS_W = 16;
+constexpr int OFS_W = 20;
 constexpr int GAIN_W = 24;
 constexpr int GAIN_STEP_W = 25;
 constexpr int DT_W = 18;
@@ -248,7 +248,10 @@ class Model {
     r.st_hold = hold_ > 0;
     r.st_hits = p.est ? b.hits : 0;
     for (int c = 1; c < M; ++c) {
-      if (adapted & LOOP_OFS) r.max_ofs = std::max<uint64_t>(r.max_ofs, std::llabs(b.ofs[c]));
+      if (adapted & LOOP_OFS) {
+        const int64_t size = std::min<int64_t>(std::llabs(b.ofs[c]), 0xffff);
+        r.max_ofs = std::max<uint64_t>(r.max_ofs, size);
+      }
       if (adapted & LOOP_GAIN) {
         const int64_t size = std::min<int64_t>(std::llabs(b.gain[c]), 0xffff);
         r.max_gain = std::max<uint64_t>(r.max_gain, size);
@@ -770,7 +773,8 @@ void random_proposals(Bench& bench, BlockEnd& b) {
     } else {
       b.step[c] = bench.chance(50) ? -(int64_t{1} << 23) : (int64_t{1} << 23) - 1;
     }
-    b.ofs[c] = bench.chance(75) ? signed_magnitude(bench, 0, 8) : bench.uniform64(-32768, 32767);
+    b.ofs[c] = bench.chance(75) ? signed_magnitude(bench, 0, 8)
+                                : bench.uniform64(-(int64_t{1} << 19), (int64_t{1} << 19) - 1);
     if (bench.chance(75)) {
       b.gain[c] = signed_magnitude(bench, 4, 16);
     } else {
@@ -781,7 +785,7 @@ void random_proposals(Bench& bench, BlockEnd& b) {
 
 void random_fact(Bench& bench, BlockEnd& b) {
   for (int c = 0; c < M; ++c) {
-    b.fact[c].offset = bench.uniform64(-32768, 32767);
+    b.fact[c].offset = bench.uniform64(-(int64_t{1} << 19), (int64_t{1} << 19) - 1);
     b.fact[c].gain = bench.uniform64(0, (int64_t{1} << 24) - 1);
     b.fact[c].dt = bench.chance(10) ? (bench.chance(50) ? -(1 << 17) : (1 << 17) - 1)
                                     : bench.uniform64(-(1 << 17), (1 << 17) - 1);

@@ -24,7 +24,7 @@ module mth_guard_det_tb
     input logic [QUIET_W-1:0] i_quiet_thr,
     input logic [DET_THR_W-1:0] i_det_thr,
     input logic [RSS_THR_W-1:0] i_rss_thr,
-    input logic [OFS_W-1:0] i_ofs_plaus,
+    input logic [THR16_W-1:0] i_ofs_plaus,
 
     // CORRELATOR RESULTS
     input logic [ACC_W-1:0] i_r,

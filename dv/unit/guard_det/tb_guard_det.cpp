@@ -25,7 +25,8 @@ constexpr int STAT_SUM_W = 33;
 constexpr int STAT_SQ_W = 48;
 constexpr int ACC_W = 48;
 constexpr int CNT_W = 17;
-constexpr int OFS_W = 16;
+constexpr int OFS_W = 20;
+constexpr int OFS_FRAC = 4;
 constexpr int GAIN_STEP_W = 25;
 constexpr int SETTLE = 512;
 constexpr int DECIDE_CYCLE = 300;
@@ -235,7 +236,7 @@ void statistics(const Block& block, Expect& expect) {
 void proposals(const Config& config, Expect& expect) {
   expect.ofs_step[0] = expect.gain_step[0] = 0;
   for (int c = 1; c < M; c++) {
-    const int shift = config.l + config.k_off;
+    const int shift = config.l + config.k_off - OFS_FRAC;
     const i128 rounded =
         floor_shift(expect.sum[c] - expect.sum[0] + (i128{1} << (shift - 1)), shift);
     expect.ofs_step[c] = static_cast<int64_t>(saturate(rounded, OFS_W));
@@ -668,7 +669,7 @@ int main(int argc, char** argv) {
     for (int i = 0; i < CHECKED_REASONS; i++) cover_freeze[i][(expect.freeze >> i) & 1]++;
     for (int k = 0; k < M; k++) cover_hits[k][(expect.hits >> k) & 1]++;
     for (int c = 1; c < M; c++) {
-      if (expect.ofs_step[c] == 32767 || expect.ofs_step[c] == -32768) cover_ofs_sat++;
+      if (magnitude(expect.ofs_step[c]) >= (i128{1} << (OFS_W - 1)) - 1) cover_ofs_sat++;
       if (expect.gain_step[c] == 16777215 || expect.gain_step[c] == -16777216) cover_gain_sat++;
     }
     if (expect.sq[0] == 0) {
