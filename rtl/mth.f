@@ -13,6 +13,7 @@ mth_xcorr.sv
 mth_solve.sv
 mth_gainoff.sv
 mth_guard_det_scale.sv
+mth_guard_det_mac.sv
 mth_guard_det.sv
 mth_trim.sv
 mth_guard_bank.sv

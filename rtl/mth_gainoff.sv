@@ -15,15 +15,14 @@ module mth_gainoff
     output logic      [    M-1:0][ STAT_SUM_W-1:0] o_alt,
     output logic      [    M-1:0][  STAT_SQ_W-1:0] o_sq,
     output logic      [CNT_W-1:0]                  o_frames,
-    output logic      [      1:0][ STAT_SUM_W-1:0] o_half_sum,
-    output logic      [      1:0][  STAT_SQ_W-1:0] o_half_sq,
+    output logic      [    M-1:0][ STAT_SUM_W-1:0] o_half_sum,
+    output logic      [    M-1:0][  STAT_SQ_W-1:0] o_half_sq,
     output logic                                   o_step_done,
     output logic      [    M-1:0][      OFS_W-1:0] o_ofs_step,
     output logic      [    M-1:0][GAIN_STEP_W-1:0] o_gain_step
 );
 
   localparam int unsigned GROUPS = 2;
-  localparam int unsigned HALVES = 2;
   localparam int unsigned CHAN_W = $clog2(M);
   localparam int unsigned PAIR_W = OUT_W + 1;  // sum or difference of the two groups
   localparam int unsigned SQ_W = 2 * OUT_W - 1;  // y^2, at most 2^30
@@ -112,14 +111,18 @@ module mth_gainoff
   logic                                                flush_r;
   logic [           M-1:0][ STAT_SUM_W-1:0]            sum_acc_r;
   logic [           M-1:0][ STAT_SUM_W-1:0]            alt_acc_r;
-  logic [      HALVES-1:0][ STAT_SUM_W-1:0]            half_sum_acc_r;
   logic [       CNT_W-1:0]                             frames_acc_r;
   logic [           M-1:0][    SQ_LO_W-1:0]            sq_lo_r;
   logic [           M-1:0][    SQ_HI_W-1:0]            sq_hi_r;
   logic [           M-1:0]                             sq_carry_r;
-  logic [      HALVES-1:0][    SQ_LO_W-1:0]            half_sq_lo_r;
-  logic [      HALVES-1:0][    SQ_HI_W-1:0]            half_sq_hi_r;
-  logic [      HALVES-1:0]                             half_sq_carry_r;
+  logic [           M-1:0][    SQ_HI_W-1:0]            sq_hi_carried;
+  logic [           M-1:0][  STAT_SQ_W-1:0]            sq_total;
+
+  // FIRST-HALF SNAPSHOTS
+  logic                                                sum_edge;
+  logic                                                sq_edge_r;
+  logic [           M-1:0][ STAT_SUM_W-1:0]            half_sum_r;
+  logic [           M-1:0][  STAT_SQ_W-1:0]            half_sq_r;
 
   // BLOCK REGISTERS
   logic                                                done_r;
@@ -127,8 +130,6 @@ module mth_gainoff
   logic [           M-1:0][ STAT_SUM_W-1:0]            blk_alt_r;
   logic [           M-1:0][  STAT_SQ_W-1:0]            blk_sq_r;
   logic [       CNT_W-1:0]                             blk_frames_r;
-  logic [      HALVES-1:0][ STAT_SUM_W-1:0]            blk_half_sum_r;
-  logic [      HALVES-1:0][  STAT_SQ_W-1:0]            blk_half_sq_r;
   logic [      LLOG_W-1:0]                             l_log2_r;
   logic [    KSHIFT_W-1:0]                             k_off_r;
   logic [    KSHIFT_W-1:0]                             k_gain_r;
@@ -276,23 +277,26 @@ module mth_gainoff
   // the flush, because no window starts within G cycles of a block end.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush_r) begin
-      sum_acc_r      <= '0;
-      alt_acc_r      <= '0;
-      half_sum_acc_r <= '0;
-      frames_acc_r   <= '0;
+      sum_acc_r    <= '0;
+      alt_acc_r    <= '0;
+      frames_acc_r <= '0;
     end else if (prod_any_r) begin
       for (int chan = 0; chan < M; chan++) begin
         sum_acc_r[chan] <= sum_acc_r[chan] + STAT_SUM_W'($signed(prod_sum_r[chan]));
         alt_acc_r[chan] <= alt_acc_r[chan] + STAT_SUM_W'($signed(prod_alt_r[chan]));
       end
-      half_sum_acc_r[prod_late_r] <= half_sum_acc_r[prod_late_r] + STAT_SUM_W'($signed(
-          prod_sum_r[0]
-      ));
       frames_acc_r <= frames_acc_r + CNT_W'(prod_frames_r);
     end
   end
 
   // SUMS OF SQUARES
+  always_comb begin
+    for (int chan = 0; chan < M; chan++) begin
+      sq_hi_carried[chan] = sq_hi_r[chan] + SQ_HI_W'(sq_carry_r[chan]);
+      sq_total[chan] = {sq_hi_carried[chan], sq_lo_r[chan]};
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush_r) begin
       sq_lo_r    <= '0;
@@ -303,7 +307,7 @@ module mth_gainoff
         logic [  SQ_LO_W:0] low;
         logic [SQ_HI_W-1:0] high;
         low  = {1'b0, sq_lo_r[chan]};
-        high = sq_hi_r[chan] + SQ_HI_W'(sq_carry_r[chan]);
+        high = sq_hi_carried[chan];
         if (pair_any_r) begin
           low  = low + (SQ_LO_W + 1)'(pair_sq_r[chan][SQ_LO_W-1:0]);
           high = high + SQ_HI_W'(pair_sq_r[chan][SQ_PAIR_W-1:SQ_LO_W]);
@@ -316,26 +320,33 @@ module mth_gainoff
     end
   end
 
+  // FIRST-HALF SNAPSHOTS
+  // The running sums are copied where the window's second half reaches each
+  // accumulator, the linear sums a cycle before the squares. The second
+  // half is the block sum minus this copy, formed by mth_guard_det.
+  assign sum_edge = prod_late_r && !pair_late_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush_r) begin
-      half_sq_lo_r    <= '0;
-      half_sq_hi_r    <= '0;
-      half_sq_carry_r <= '0;
+    if (!i_rst_n) begin
+      sq_edge_r <= 1'b0;
     end else begin
-      for (int half = 0; half < HALVES; half++) begin
-        logic [  SQ_LO_W:0] low;
-        logic [SQ_HI_W-1:0] high;
-        low  = {1'b0, half_sq_lo_r[half]};
-        high = half_sq_hi_r[half] + SQ_HI_W'(half_sq_carry_r[half]);
-        if (pair_any_r && (pair_late_r == half[0])) begin
-          low  = low + (SQ_LO_W + 1)'(pair_sq_r[0][SQ_LO_W-1:0]);
-          high = high + SQ_HI_W'(pair_sq_r[0][SQ_PAIR_W-1:SQ_LO_W]);
-        end
-        if ((pair_any_r && (pair_late_r == half[0])) || half_sq_carry_r[half]) begin
-          {half_sq_carry_r[half], half_sq_lo_r[half]} <= low;
-          half_sq_hi_r[half] <= high;
-        end
-      end
+      sq_edge_r <= sum_edge;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_sum_r <= '0;
+    end else if (sum_edge) begin
+      half_sum_r <= sum_acc_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_sq_r <= '0;
+    end else if (sq_edge_r) begin
+      half_sq_r <= sq_total;
     end
   end
 
@@ -353,31 +364,21 @@ module mth_gainoff
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      blk_sum_r      <= '0;
-      blk_alt_r      <= '0;
-      blk_sq_r       <= '0;
-      blk_frames_r   <= '0;
-      blk_half_sum_r <= '0;
-      blk_half_sq_r  <= '0;
-      l_log2_r       <= LLOG_W'(LLOG_MIN);
-      k_off_r        <= '0;
-      k_gain_r       <= '0;
+      blk_sum_r    <= '0;
+      blk_alt_r    <= '0;
+      blk_sq_r     <= '0;
+      blk_frames_r <= '0;
+      l_log2_r     <= LLOG_W'(LLOG_MIN);
+      k_off_r      <= '0;
+      k_gain_r     <= '0;
     end else if (flush_r) begin
-      blk_sum_r      <= sum_acc_r;
-      blk_alt_r      <= alt_acc_r;
-      blk_frames_r   <= frames_acc_r;
-      blk_half_sum_r <= half_sum_acc_r;
-      for (int chan = 0; chan < M; chan++) begin
-        blk_sq_r[chan] <= {sq_hi_r[chan] + SQ_HI_W'(sq_carry_r[chan]), sq_lo_r[chan]};
-      end
-      for (int half = 0; half < HALVES; half++) begin
-        blk_half_sq_r[half] <= {
-          half_sq_hi_r[half] + SQ_HI_W'(half_sq_carry_r[half]), half_sq_lo_r[half]
-        };
-      end
-      l_log2_r <= i_prev_cfg.l_log2;
-      k_off_r  <= i_prev_cfg.loop.k_off;
-      k_gain_r <= i_prev_cfg.loop.k_gain;
+      blk_sum_r    <= sum_acc_r;
+      blk_alt_r    <= alt_acc_r;
+      blk_frames_r <= frames_acc_r;
+      blk_sq_r     <= sq_total;
+      l_log2_r     <= i_prev_cfg.l_log2;
+      k_off_r      <= i_prev_cfg.loop.k_off;
+      k_gain_r     <= i_prev_cfg.loop.k_gain;
     end
   end
 
@@ -501,8 +502,8 @@ module mth_gainoff
   assign o_alt = blk_alt_r;
   assign o_sq = blk_sq_r;
   assign o_frames = blk_frames_r;
-  assign o_half_sum = blk_half_sum_r;
-  assign o_half_sq = blk_half_sq_r;
+  assign o_half_sum = half_sum_r;
+  assign o_half_sq = half_sq_r;
   assign o_step_done = step_done_r;
   assign o_ofs_step = {ofs_step_r, OFS_W'(0)};
   assign o_gain_step = {gain_step_r, GAIN_STEP_W'(0)};
@@ -554,6 +555,8 @@ module mth_gainoff
   a_cleared_after_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat_done |-> sum_acc_r == '0 &&
       alt_acc_r == '0 && sq_lo_r == '0 && sq_hi_r == '0 && sq_carry_r == '0 && frames_acc_r == '0);
+  a_snapshot_before_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_edge_r |-> !flush_r && !done_r);
   a_frames_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frames <= CNT_W'(1 << LLOG_MAX));
   for (genvar group = 0; group < GROUPS; group++) begin : g_hold

@@ -10,8 +10,8 @@ module mth_guard_det
     input  logic        [    M-1:0][STAT_SUM_W-1:0] i_sum,
     input  logic        [    M-1:0][STAT_SUM_W-1:0] i_alt,
     input  logic        [    M-1:0][ STAT_SQ_W-1:0] i_sq,
-    input  logic        [      1:0][STAT_SUM_W-1:0] i_half_sum,
-    input  logic        [      1:0][ STAT_SQ_W-1:0] i_half_sq,
+    input  logic        [    M-1:0][STAT_SUM_W-1:0] i_half_sum,
+    input  logic        [    M-1:0][ STAT_SQ_W-1:0] i_half_sq,
     input  logic        [ACC_W-1:0]                 i_r,
     input  logic        [CNT_W-1:0]                 i_frames,
     input  logic        [    M-1:0][     CNT_W-1:0] i_cnt,
@@ -21,12 +21,13 @@ module mth_guard_det
     output logic        [    M-1:0]                 o_hits
 );
 
-  localparam int unsigned HALVES = 2;
   localparam int unsigned CHAN_W = $clog2(M);
 
   // SCHEDULE
-  // Pass 0 walks the channels for the offset check and the power sum, passes
-  // 1 to 4 are the detector rounds, and the last pass also reads the counts.
+  // Pass 0 walks the channels for the offset check, the power sum and the
+  // first window half of the quiet check. Passes 1 to 4 are the detector
+  // rounds, pass 1 also takes the second half of the quiet check, and the
+  // last pass reads the counts.
   localparam int unsigned MAC_LANES = M / 4;
   localparam int unsigned ROUNDS = 4;
   localparam int unsigned PASSES = ROUNDS + 1;
@@ -43,38 +44,23 @@ module mth_guard_det
   localparam int unsigned START_CYCLE_MAX = LAT_MAX + 40;  // latest o_stat_done in the block
 
   // QUIET CHECK WIDTHS
-  // Each half holds at most L/2 frames of channel 1, which bounds both terms.
+  // Each half holds at most L/2 frames of a channel, which bounds both terms.
+  localparam int unsigned QUIET_PASSES = 2;
+  localparam int unsigned QUIET_STAGES = 5;  // select, difference, shift, square, term
+  localparam int unsigned HSQ_LO_W = STAT_SQ_W / 2;
+  localparam int unsigned HSQ_HI_W = STAT_SQ_W - HSQ_LO_W;
   localparam int unsigned HMEAN_W = OUT_W;
   localparam int unsigned HPOW_W = 2 * OUT_W - 1;
   localparam int unsigned AC_W = 2 * OUT_W;
+  localparam int unsigned AC_SUM_W = AC_W + CHAN_W;
 
   // OFFSET CHECK WIDTHS
   localparam int unsigned DIFF_W = STAT_SUM_W + 1;
   localparam int unsigned LIMIT_W = THR16_W + LLOG_MAX;
   localparam int unsigned CLIP_LOG2 = 6;  // at most L/64 frames may be lost
 
-  // DETECTOR WIDTHS
-  localparam int unsigned V_W = OUT_W;  // V'_c, at most L frames of 16-bit samples over L
-  localparam int unsigned MPROD_W = V_W + TWIDDLE_W;
-  localparam int unsigned RE_W = MPROD_W + CHAN_W;
-  localparam int unsigned SPLIT_W = RE_W / 2;  // squarer low part
-  localparam int unsigned HIGH_W = RE_W - SPLIT_W;
-  localparam int unsigned HH_W = 2 * HIGH_W - 1;
-  localparam int unsigned LL_W = 2 * SPLIT_W;
-  localparam int unsigned HL_W = RE_W;
-  localparam int unsigned E_W = 2 * RE_W;  // E_k < 2^(E_W - 1) + 1
-  localparam int unsigned CSA_W = E_W + 1;
-  localparam int unsigned CPA_LO_W = CSA_W / 2;
-  localparam int unsigned CPA_HI_W = CSA_W - CPA_LO_W;
-  localparam int unsigned DET_SHIFT = CHAN_W - 1;
-  localparam int unsigned K_W = CHAN_W + 1;
-  localparam int unsigned PHASE_W = 5;
-  localparam int unsigned J_LOG2 = 4 - CHAN_W;  // J = 16 / M
-  localparam int unsigned IM_OFFSET = 24;
-
   // SCALE UNITS AND R'SS CHECK
   localparam int unsigned SCALE_WIDE_W = STAT_SQ_W;
-  localparam int unsigned DSCALE_W = DET_THR_W + SCALE_WIDE_W;
   localparam int unsigned SCALE_W = RSS_THR_W + SCALE_WIDE_W;
   localparam int unsigned SUMQ_W = STAT_SQ_W + CHAN_W;
   localparam int unsigned SUMQ_LO_W = SUMQ_W / 2;
@@ -85,226 +71,120 @@ module mth_guard_det
   localparam int unsigned RCMP_LO_W = SCALE_W / 2;
   localparam int unsigned RCMP_HI_W = SCALE_W - RCMP_LO_W;
 
-  // TW[j] = round(256 cos(pi j / 16))
-  localparam int TWIDDLE[32] = '{
-      256,
-      251,
-      237,
-      213,
-      181,
-      142,
-      98,
-      50,
-      0,
-      -50,
-      -98,
-      -142,
-      -181,
-      -213,
-      -237,
-      -251,
-      -256,
-      -251,
-      -237,
-      -213,
-      -181,
-      -142,
-      -98,
-      -50,
-      0,
-      50,
-      98,
-      142,
-      181,
-      213,
-      237,
-      251
-  };
-
-  function automatic logic [TWIDDLE_W-1:0] twiddle(logic [PHASE_W-1:0] index);
-    return TWIDDLE_W'(TWIDDLE[index]);
-  endfunction
-
-  // Detector k of MAC lane in a round, and its twiddle step k * J mod 32
-  function automatic logic [K_W-1:0] lane_k(logic [1:0] round, int unsigned lane);
-    return K_W'(round) * K_W'(MAC_LANES) + K_W'(lane + 1);
-  endfunction
-
-  function automatic logic [PHASE_W-1:0] lane_step(logic [1:0] round, int unsigned lane);
-    return PHASE_W'(lane_k(round, lane)) << J_LOG2;
-  endfunction
-
-  // Three-to-two compressor, carry already moved up one place.
-  function automatic logic [1:0][CSA_W-1:0] compress(logic [CSA_W-1:0] a, logic [CSA_W-1:0] b,
-                                                     logic [CSA_W-1:0] c);
-    logic [1:0][CSA_W-1:0] result;
-    result[0] = a ^ b ^ c;
-    result[1] = ((a & b) | (a & c) | (b & c)) << 1;
-    return result;
-  endfunction
-
   // CONTROL
-  logic                                          busy_r;
-  logic        [      TICK_W-1:0]                tick_r;
-  logic                                          finish;
-  logic                                          done_r;
-  logic        [      LLOG_W-1:0]                l_log2_r;
-  logic        [     QUIET_W-1:0]                quiet_thr_r;
-  logic        [   DET_THR_W-1:0]                det_thr_r;
-  logic        [   RSS_THR_W-1:0]                rss_thr_r;
-  logic        [     THR16_W-1:0]                ofs_plaus_r;
-  logic                                          quiet_on;
-  logic                                          det_on;
-  logic                                          rss_on;
+  logic                           busy_r;
+  logic        [      TICK_W-1:0] tick_r;
+  logic                           finish;
+  logic                           done_r;
+  logic        [      LLOG_W-1:0] l_log2_r;
+  logic        [     QUIET_W-1:0] quiet_thr_r;
+  logic        [   DET_THR_W-1:0] det_thr_r;
+  logic        [   RSS_THR_W-1:0] rss_thr_r;
+  logic        [     THR16_W-1:0] ofs_plaus_r;
+  logic                           quiet_on;
+  logic                           det_on;
+  logic                           rss_on;
 
   // CHANNEL WALK
-  logic                                          walk;
-  logic        [      CHAN_W-1:0]                walk_chan;
-  logic        [      PASS_W-1:0]                walk_pass;
-  logic                                          sel_valid_r;
-  logic        [      PASS_W-1:0]                sel_pass_r;
-  logic        [      CHAN_W-1:0]                sel_chan_r;
-  logic        [  STAT_SUM_W-1:0]                sel_sum_r;
-  logic        [  STAT_SUM_W-1:0]                sel_alt_r;
-  logic        [   STAT_SQ_W-1:0]                sel_sq_r;
-  logic        [       CNT_W-1:0]                sel_cnt_r;
-  logic                                          sel_scan;
-  logic                                          sel_mac;
-  logic                                          sel_count;
+  logic                           walk;
+  logic        [      CHAN_W-1:0] walk_chan;
+  logic        [      PASS_W-1:0] walk_pass;
+  logic                           sel_valid_r;
+  logic        [      PASS_W-1:0] sel_pass_r;
+  logic        [      CHAN_W-1:0] sel_chan_r;
+  logic        [  STAT_SUM_W-1:0] sel_sum_r;
+  logic        [  STAT_SUM_W-1:0] sel_alt_r;
+  logic        [   STAT_SQ_W-1:0] sel_sq_r;
+  logic        [  STAT_SUM_W-1:0] sel_half_sum_r;
+  logic        [   STAT_SQ_W-1:0] sel_half_sq_r;
+  logic        [       CNT_W-1:0] sel_cnt_r;
+  logic                           walk_quiet;
+  logic                           sel_scan;
+  logic                           sel_quiet;
+  logic                           sel_mac;
+  logic                           sel_count;
 
   // QUIET INPUT
-  logic                                          hq_issue;
-  logic                                          hq_half;
-  logic        [  STAT_SUM_W-1:0]                hq_mean_full;
-  logic        [   STAT_SQ_W-1:0]                hq_pow_full;
-  logic                                          hq_valid_r;
-  logic        [     HMEAN_W-1:0]                hq_mean_r;
-  logic        [      HPOW_W-1:0]                hq_pow_r;
-  logic                                          hq_sq_valid_r;
-  logic        [      HPOW_W-1:0]                hq_sq_r;
-  logic        [      HPOW_W-1:0]                hq_pow2_r;
-  logic                                          ac_valid_r;
-  logic        [        AC_W-1:0]                ac_r;
-  logic                                          quiet_r;
+  logic        [QUIET_STAGES-1:0] hq_valid_r;
+  logic        [QUIET_STAGES-2:0] hq_first_r;  // up to the sum stage
+  logic        [QUIET_STAGES-1:0] hq_last_r;
+  logic        [      LLOG_W-1:0] hq_shift;
+  logic        [  STAT_SUM_W-1:0] hq_sum_minuend;
+  logic        [  STAT_SUM_W-1:0] hq_sum_subtrahend;
+  logic        [   STAT_SQ_W-1:0] hq_sq_minuend;
+  logic        [   STAT_SQ_W-1:0] hq_sq_subtrahend;
+  logic        [  STAT_SUM_W-1:0] hq_sum_r;
+  logic        [    HSQ_LO_W-1:0] hq_sq_lo_r;
+  logic                           hq_borrow_r;
+  logic        [    HSQ_HI_W-1:0] hq_minuend_hi_r;
+  logic        [    HSQ_HI_W-1:0] hq_subtrahend_hi_r;
+  logic        [  STAT_SUM_W-1:0] hq_mean_full;
+  logic        [   STAT_SQ_W-1:0] hq_pow_full;
+  logic        [     HMEAN_W-1:0] hq_mean_r;
+  logic        [   STAT_SQ_W-1:0] hq_sq_r;
+  logic        [      HPOW_W-1:0] hq_mean_sq_r;
+  logic        [      HPOW_W-1:0] hq_pow_r;
+  logic        [        AC_W-1:0] hq_term_r;
+  logic        [    AC_SUM_W-1:0] ac_sum_r;
+  logic        [    AC_SUM_W-1:0] ac_mean;
+  logic                           quiet_r;
 
   // OFFSET PLAUSIBILITY
-  logic        [     LIMIT_W-1:0]                limit_r;
-  logic                                          diff_valid_r;
-  logic        [      DIFF_W-1:0]                diff_r;
-  logic                                          dabs_valid_r;
-  logic        [      DIFF_W-1:0]                dabs_r;
-  logic                                          ofs_r;
+  logic        [     LIMIT_W-1:0] limit_r;
+  logic                           diff_valid_r;
+  logic        [      DIFF_W-1:0] diff_r;
+  logic                           dabs_valid_r;
+  logic        [      DIFF_W-1:0] dabs_r;
+  logic                           ofs_r;
 
   // POWER SUM AND DETECTOR THRESHOLD
-  logic        [   SUMQ_LO_W-1:0]                sumq_lo_r;
-  logic        [   SUMQ_HI_W-1:0]                sumq_hi_r;
-  logic                                          sumq_carry_r;
-  logic        [      SUMQ_W-1:0]                sumq_r;
-  logic        [SCALE_WIDE_W-1:0]                pprime_r;
-  logic                                          det_scale_start;
-  logic                                          det_scale_done;
-  logic        [    DSCALE_W-1:0]                det_scale;
-  logic                                          thr_ready_r;
-  logic                                          thr_big_r;
-  logic                                          thr_big_top_r;  // for k = M
-  logic        [       CSA_W-1:0]                thr_neg_r;  // -T - 1
-  logic        [       CSA_W-1:0]                thr_neg_top_r;  // -(2T + 1) - 1
+  logic        [   SUMQ_LO_W-1:0] sumq_lo_r;
+  logic        [   SUMQ_HI_W-1:0] sumq_hi_r;
+  logic                           sumq_carry_r;
+  logic        [      SUMQ_W-1:0] sumq_r;
+  logic        [SCALE_WIDE_W-1:0] pprime_r;
+  logic                           det_scale_start;
 
-  // DETECTOR LANES
-  logic        [   MAC_LANES-1:0][  PHASE_W-1:0] phase_nxt;
-  logic                                          v_valid_r;
-  logic                                          v_first_r;
-  logic                                          v_last_r;
-  logic        [             1:0]                v_round_r;
-  logic        [         V_W-1:0]                v_sum_r;
-  logic        [         V_W-1:0]                v_alt_r;
-  logic        [   MAC_LANES-1:0][  PHASE_W-1:0] phase_r;
-  logic                                          op_valid_r;
-  logic                                          op_first_r;
-  logic                                          op_last_r;
-  logic        [             1:0]                op_round_r;
-  logic        [   MAC_LANES-1:0][      V_W-1:0] op_v_r;
-  logic        [   MAC_LANES-1:0][TWIDDLE_W-1:0] op_re_r;
-  logic        [   MAC_LANES-1:0][TWIDDLE_W-1:0] op_im_r;
-  logic                                          mul_valid_r;
-  logic                                          mul_first_r;
-  logic                                          mul_last_r;
-  logic        [             1:0]                mul_round_r;
-  logic        [   MAC_LANES-1:0][  MPROD_W-1:0] mul_re_r;
-  logic        [   MAC_LANES-1:0][  MPROD_W-1:0] mul_im_r;
-  logic                                          acc_last_r;
-  logic        [             1:0]                acc_round_r;
-  logic        [   MAC_LANES-1:0][     RE_W-1:0] acc_re_r;
-  logic        [   MAC_LANES-1:0][     RE_W-1:0] acc_im_r;
-
-  // ENERGIES
-  logic        [             1:0]                hold_round_r;
-  logic        [   MAC_LANES-1:0][     RE_W-1:0] hold_re_r;
-  logic        [   MAC_LANES-1:0][     RE_W-1:0] hold_im_r;
-  logic                                          seq_r;
-  logic        [      CHAN_W-1:0]                seq_index_r;  // lane and part, Im in bit 0
-  logic        [      CHAN_W-2:0]                seq_lane;
-  logic                                          sq_valid_r;
-  logic                                          sq_im_r;
-  logic        [         K_W-1:0]                sq_k_r;
-  logic        [        RE_W-1:0]                sq_x_r;
-  logic                                          pp_valid_r;
-  logic                                          pp_im_r;
-  logic        [         K_W-1:0]                pp_k_r;
-  logic                                          pp_top;
-  logic        [        HH_W-1:0]                pp_hh_r;
-  logic        [        HL_W-1:0]                pp_hl_r;
-  logic        [        LL_W-1:0]                pp_ll_r;
-  logic        [        HH_W-1:0]                re_hh_r;
-  logic        [        HL_W-1:0]                re_hl_r;
-  logic        [        LL_W-1:0]                re_ll_r;
-  logic        [             1:0][    CSA_W-1:0] level_1;
-  logic        [             1:0][    CSA_W-1:0] level_2;
-  logic        [             1:0][    CSA_W-1:0] level_3;
-  logic                                          cs_valid_r;
-  logic        [         K_W-1:0]                cs_k_r;
-  logic        [             1:0][    CSA_W-1:0] cs_r;
-  logic                                          cp_valid_r;
-  logic        [         K_W-1:0]                cp_k_r;
-  logic                                          cp_carry_r;
-  logic        [             1:0][ CPA_HI_W-1:0] cp_hi_r;
-  logic        [    CPA_HI_W-1:0]                cp_top;
-  logic        [           M-1:0]                hits_r;
+  // DETECTORS
+  logic        [             1:0] mac_round;
+  logic        [           M-1:0] mac_hits;
+  logic                           mac_hit_valid;
+  logic                           mac_busy;
 
   // LOW R'SS
-  logic                                          r_neg_r;
-  logic        [      R_LO_W-1:0]                r_lo_r;
-  logic                                          r_carry_r;
-  logic        [       ACC_W-1:0]                r_abs_r;
-  logic                                          rss_scale_start;
-  logic                                          rss_scale_done;
-  logic        [     SCALE_W-1:0]                rss_scale;
-  logic        [      R_LO_W-1:0]                r_ones_lo;
-  logic        [      R_HI_W-1:0]                r_ones_hi;
-  logic        [     SCALE_W-1:0]                rss_bound_n;
-  logic        [     RCMP_LO_W:0]                rcmp_low;
-  logic                                          rcmp_valid_r;
-  logic                                          rcmp_carry_r;
-  logic        [   RCMP_HI_W-1:0]                rcmp_scale_hi_r;
-  logic        [   RCMP_HI_W-1:0]                rcmp_bound_hi_r;
-  logic                                          rss_done_r;
-  logic                                          rss_r;
+  logic                           r_neg_r;
+  logic        [      R_LO_W-1:0] r_lo_r;
+  logic                           r_carry_r;
+  logic        [       ACC_W-1:0] r_abs_r;
+  logic                           rss_scale_start;
+  logic                           rss_scale_done;
+  logic        [     SCALE_W-1:0] rss_scale;
+  logic        [      R_LO_W-1:0] r_ones_lo;
+  logic        [      R_HI_W-1:0] r_ones_hi;
+  logic        [     SCALE_W-1:0] rss_bound_n;
+  logic        [     RCMP_LO_W:0] rcmp_low;
+  logic                           rcmp_valid_r;
+  logic                           rcmp_carry_r;
+  logic        [   RCMP_HI_W-1:0] rcmp_scale_hi_r;
+  logic        [   RCMP_HI_W-1:0] rcmp_bound_hi_r;
+  logic                           rss_done_r;
+  logic                           rss_r;
 
   // CLIPPING
-  logic        [       CNT_W-1:0]                clip_limit_r;
-  logic                                          clipped_r;
+  logic        [       CNT_W-1:0] clip_limit_r;
+  logic                           clipped_r;
 
   // FRAME BALANCE
-  logic        [       CNT_W-1:0]                cnt_min_r;
-  logic        [       CNT_W-1:0]                cnt_max_r;
-  logic                                          frames_r;
+  logic        [       CNT_W-1:0] cnt_min_r;
+  logic        [       CNT_W-1:0] cnt_max_r;
+  logic                           frames_r;
 
   // OUTPUTS
-  mth_freeze_t                                   freeze_r;
-  logic        [           M-1:0]                out_hits_r;
+  mth_freeze_t                    freeze_r;
+  logic        [           M-1:0] out_hits_r;
 
   // Only L and the guard thresholds of the ended block are used.
-  logic                                          unused_cfg;
+  logic                           unused_cfg;
   assign unused_cfg = ^i_prev_cfg;
 
   // SEQUENCE
@@ -367,55 +247,91 @@ module mth_guard_det
   end
 
   // Each operand register loads only in the passes that read it.
+  assign walk_quiet = walk && quiet_on && (walk_pass < PASS_W'(QUIET_PASSES));
+
   always_ff @(posedge i_clk) begin
-    if (walk && (walk_pass == '0 || det_on)) sel_sum_r <= i_sum[walk_chan];
+    if (walk && (walk_pass == '0 || det_on || walk_quiet)) sel_sum_r <= i_sum[walk_chan];
     if (walk && walk_pass != '0 && det_on) sel_alt_r <= i_alt[walk_chan];
-    if (walk && walk_pass == '0) sel_sq_r <= i_sq[walk_chan];
+    if (walk && (walk_pass == '0 || walk_quiet)) sel_sq_r <= i_sq[walk_chan];
+    if (walk_quiet) sel_half_sum_r <= i_half_sum[walk_chan];
+    if (walk_quiet) sel_half_sq_r <= i_half_sq[walk_chan];
     if (walk && walk_pass == PASS_W'(PASSES - 1)) sel_cnt_r <= i_cnt[walk_chan];
   end
 
-  assign sel_scan     = sel_valid_r && (sel_pass_r == '0);
-  assign sel_mac      = sel_valid_r && (sel_pass_r != '0) && det_on;
-  assign sel_count    = sel_valid_r && (sel_pass_r == PASS_W'(PASSES - 1));
+  assign sel_scan  = sel_valid_r && (sel_pass_r == '0);
+  assign sel_quiet = sel_valid_r && quiet_on && (sel_pass_r < PASS_W'(QUIET_PASSES));
+  assign sel_mac   = sel_valid_r && (sel_pass_r != '0) && det_on;
+  assign sel_count = sel_valid_r && (sel_pass_r == PASS_W'(PASSES - 1));
 
   // QUIET INPUT
-  // AC_h = floor(Q1_h / 2^(l-1)) - floor(S1_h / 2^(l-1))^2, one half per cycle
-  assign hq_issue     = busy_r && (tick_r < TICK_W'(HALVES));
-  assign hq_half      = tick_r[0];
-  assign hq_mean_full = $signed(i_half_sum[hq_half]) >>> (l_log2_r - LLOG_W'(1));
-  assign hq_pow_full  = i_half_sq[hq_half] >> (l_log2_r - LLOG_W'(1));
-
+  // AC_h = floor(sum over c of (floor(Q_c,h / 2^(l-1)) - floor(S_c,h / 2^(l-1))^2) / M),
+  // one channel per cycle with the first half in pass 0 and the second in
+  // pass 1. The second-half sums are the block sums minus the snapshots.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hq_valid_r    <= 1'b0;
-      hq_sq_valid_r <= 1'b0;
-      ac_valid_r    <= 1'b0;
+      hq_valid_r <= '0;
+      hq_first_r <= '0;
+      hq_last_r  <= '0;
     end else begin
-      hq_valid_r    <= hq_issue;
-      hq_sq_valid_r <= hq_valid_r;
-      ac_valid_r    <= hq_sq_valid_r;
+      hq_valid_r <= {hq_valid_r[QUIET_STAGES-2:0], sel_quiet};
+      hq_first_r <= {hq_first_r[QUIET_STAGES-3:0], sel_quiet && (sel_chan_r == '0)};
+      hq_last_r  <= {hq_last_r[QUIET_STAGES-2:0], sel_quiet && (sel_chan_r == CHAN_W'(M - 1))};
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (hq_issue) begin
-      hq_mean_r <= hq_mean_full[HMEAN_W-1:0];
-      hq_pow_r  <= hq_pow_full[HPOW_W-1:0];
-    end
-    if (hq_valid_r) begin
-      hq_sq_r   <= HPOW_W'($signed(hq_mean_r) * $signed(hq_mean_r));
-      hq_pow2_r <= hq_pow_r;
-    end
-    if (hq_sq_valid_r) begin
-      ac_r <= AC_W'(hq_pow2_r) - AC_W'(hq_sq_r);
+  always_comb begin
+    hq_sum_minuend    = sel_half_sum_r;
+    hq_sum_subtrahend = '0;
+    hq_sq_minuend     = sel_half_sq_r;
+    hq_sq_subtrahend  = '0;
+    if (sel_pass_r[0]) begin
+      hq_sum_minuend    = sel_sum_r;
+      hq_sum_subtrahend = sel_half_sum_r;
+      hq_sq_minuend     = sel_sq_r;
+      hq_sq_subtrahend  = sel_half_sq_r;
     end
   end
+
+  // The 48-bit difference resolves its upper half a cycle later.
+  always_ff @(posedge i_clk) begin
+    if (sel_quiet) begin
+      hq_sum_r <= hq_sum_minuend - hq_sum_subtrahend;
+      {hq_borrow_r, hq_sq_lo_r} <= {1'b0, hq_sq_minuend[HSQ_LO_W-1:0]}
+          - {1'b0, hq_sq_subtrahend[HSQ_LO_W-1:0]};
+      hq_minuend_hi_r <= hq_sq_minuend[STAT_SQ_W-1:HSQ_LO_W];
+      hq_subtrahend_hi_r <= hq_sq_subtrahend[STAT_SQ_W-1:HSQ_LO_W];
+    end
+  end
+
+  assign hq_shift = l_log2_r - LLOG_W'(1);
+  assign hq_mean_full = $signed(hq_sum_r) >>> hq_shift;
+  assign hq_pow_full = hq_sq_r >> hq_shift;
+
+  always_ff @(posedge i_clk) begin
+    if (hq_valid_r[0]) begin
+      hq_mean_r <= hq_mean_full[HMEAN_W-1:0];
+      hq_sq_r   <= {hq_minuend_hi_r - hq_subtrahend_hi_r - HSQ_HI_W'(hq_borrow_r), hq_sq_lo_r};
+    end
+    if (hq_valid_r[1]) begin
+      hq_mean_sq_r <= HPOW_W'($signed(hq_mean_r) * $signed(hq_mean_r));
+      hq_pow_r     <= hq_pow_full[HPOW_W-1:0];
+    end
+    if (hq_valid_r[2]) begin
+      hq_term_r <= AC_W'(hq_pow_r) - AC_W'(hq_mean_sq_r);
+    end
+    if (hq_valid_r[3]) begin
+      ac_sum_r <= (hq_first_r[3] ? '0 : ac_sum_r) + AC_SUM_W'($signed(hq_term_r));
+    end
+  end
+
+  // The next half's first term overwrites the sum in the cycle of this compare.
+  assign ac_mean = $signed(ac_sum_r) >>> CHAN_W;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       quiet_r <= 1'b0;
-    end else if (ac_valid_r && quiet_on) begin
-      if ($signed({ac_r[AC_W-1], ac_r}) < $signed({1'b0, quiet_thr_r})) quiet_r <= 1'b1;
+    end else if (hq_valid_r[4] && hq_last_r[4]) begin
+      if ($signed(ac_mean) < $signed(AC_SUM_W'({1'b0, quiet_thr_r}))) quiet_r <= 1'b1;
     end
   end
 
@@ -477,252 +393,30 @@ module mth_guard_det
     end
   end
 
-  // DETECTOR THRESHOLD
-  // T = DET_THR * P' * 2^(log2 M - 1). E_M is halved before its compare, so
-  // k = M takes the bound 2T + 1 on the whole energy. A bound at or above
-  // 2^(E_W - 1) exceeds every energy and only marks its detectors hit-free.
+  // DETECTORS
+  // T = DET_THR * P' * 2^(log2 M - 1), scaled while pass 1 starts.
   assign det_scale_start = busy_r && (tick_r == TICK_W'(TICK_DET_START));
+  assign mac_round = 2'(sel_pass_r - PASS_W'(1));
 
-  mth_guard_det_scale #(
-      .SHORT_W(DET_THR_W),
-      .WIDE_W (SCALE_WIDE_W),
-      .CHUNK_W(16)
-  ) u_det_scale (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_start  (det_scale_start),
-      .i_short  (det_thr_r),
-      .i_wide   (pprime_r),
-      .o_done   (det_scale_done),
-      .o_product(det_scale)
+  mth_guard_det_mac #(
+      .M(M)
+  ) u_mac (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (i_start),
+      .i_valid    (sel_mac),
+      .i_round    (mac_round),
+      .i_chan     (sel_chan_r),
+      .i_sum      (sel_sum_r),
+      .i_alt      (sel_alt_r),
+      .i_l_log2   (l_log2_r),
+      .i_thr_start(det_scale_start),
+      .i_det_thr  (det_thr_r),
+      .i_power    (pprime_r),
+      .o_hits     (mac_hits),
+      .o_hit_valid(mac_hit_valid),
+      .o_busy     (mac_busy)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      thr_ready_r <= 1'b0;
-    end else if (det_scale_done) begin
-      thr_ready_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (det_scale_done) begin
-      thr_big_r <= det_scale[DSCALE_W-1:E_W-1-DET_SHIFT] != '0;
-      thr_big_top_r <= det_scale[DSCALE_W-1:E_W-2-DET_SHIFT] != '0;
-      thr_neg_r <= ~CSA_W'({det_scale[E_W-2-DET_SHIFT:0], DET_SHIFT'(0)});
-      thr_neg_top_r <= ~CSA_W'({det_scale[E_W-3-DET_SHIFT:0], DET_SHIFT'(0), 1'b1});
-    end
-  end
-
-  // DETECTOR LANES
-  // Lane i of round r forms Re_k and Im_k for k = r * MAC_LANES + i + 1, one
-  // channel per cycle, with the twiddle phase k * c * J mod 32 kept as a sum.
-  always_comb begin
-    for (int lane = 0; lane < MAC_LANES; lane++) begin
-      if (sel_chan_r == '0) begin
-        phase_nxt[lane] = '0;
-      end else begin
-        phase_nxt[lane] = phase_r[lane] + lane_step(2'(sel_pass_r - PASS_W'(1)), lane);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      v_valid_r   <= 1'b0;
-      v_first_r   <= 1'b0;
-      v_last_r    <= 1'b0;
-      v_round_r   <= '0;
-      op_valid_r  <= 1'b0;
-      op_first_r  <= 1'b0;
-      op_last_r   <= 1'b0;
-      op_round_r  <= '0;
-      mul_valid_r <= 1'b0;
-      mul_first_r <= 1'b0;
-      mul_last_r  <= 1'b0;
-      mul_round_r <= '0;
-      acc_last_r  <= 1'b0;
-      acc_round_r <= '0;
-    end else begin
-      v_valid_r   <= sel_mac;
-      v_first_r   <= sel_mac && (sel_chan_r == '0);
-      v_last_r    <= sel_mac && (sel_chan_r == CHAN_W'(M - 1));
-      v_round_r   <= 2'(sel_pass_r - PASS_W'(1));
-      op_valid_r  <= v_valid_r;
-      op_first_r  <= v_first_r;
-      op_last_r   <= v_last_r;
-      op_round_r  <= v_round_r;
-      mul_valid_r <= op_valid_r;
-      mul_first_r <= op_first_r;
-      mul_last_r  <= op_last_r;
-      mul_round_r <= op_round_r;
-      acc_last_r  <= mul_last_r;
-      acc_round_r <= mul_round_r;
-    end
-  end
-
-  // V'_c = floor(V_c / 2^l)
-  always_ff @(posedge i_clk) begin
-    if (sel_mac) begin
-      v_sum_r <= V_W'($signed(sel_sum_r) >>> l_log2_r);
-      v_alt_r <= V_W'($signed(sel_alt_r) >>> l_log2_r);
-      phase_r <= phase_nxt;
-    end
-  end
-
-  // V_c is A_c for odd k and S_c for even k.
-  always_ff @(posedge i_clk) begin
-    if (v_valid_r) begin
-      for (int lane = 0; lane < MAC_LANES; lane++) begin
-        op_v_r[lane]  <= lane_k(v_round_r, lane) % 2 == 1 ? v_alt_r : v_sum_r;
-        op_re_r[lane] <= twiddle(phase_r[lane]);
-        op_im_r[lane] <= twiddle(phase_r[lane] + PHASE_W'(IM_OFFSET));
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (op_valid_r) begin
-      for (int lane = 0; lane < MAC_LANES; lane++) begin
-        mul_re_r[lane] <= $signed(op_v_r[lane]) * $signed(op_re_r[lane]);
-        mul_im_r[lane] <= $signed(op_v_r[lane]) * $signed(op_im_r[lane]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (mul_valid_r) begin
-      for (int lane = 0; lane < MAC_LANES; lane++) begin
-        acc_re_r[lane] <= (mul_first_r ? '0 : acc_re_r[lane]) + RE_W'($signed(mul_re_r[lane]));
-        acc_im_r[lane] <= (mul_first_r ? '0 : acc_im_r[lane]) + RE_W'($signed(mul_im_r[lane]));
-      end
-    end
-  end
-
-  // ROUND RESULTS
-  // The next round overwrites the accumulators a cycle after the last channel,
-  // so each round's results wait here for the squarer.
-  always_ff @(posedge i_clk) begin
-    if (acc_last_r) begin
-      hold_round_r <= acc_round_r;
-      hold_re_r    <= acc_re_r;
-      hold_im_r    <= acc_im_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seq_r       <= 1'b0;
-      seq_index_r <= '0;
-    end else if (acc_last_r) begin
-      seq_r       <= 1'b1;
-      seq_index_r <= '0;
-    end else if (seq_r) begin
-      seq_r       <= seq_index_r != CHAN_W'(2 * MAC_LANES - 1);
-      seq_index_r <= seq_index_r + CHAN_W'(1);
-    end
-  end
-
-  // ENERGY SQUARER
-  // x^2 = hh * 2^(2 SPLIT_W) + hl * 2^(SPLIT_W + 1) + ll from three products
-  // of at most 16 x 16 bits. Re_k and Im_k follow each other.
-  assign seq_lane = seq_index_r[CHAN_W-1:1];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sq_valid_r <= 1'b0;
-      pp_valid_r <= 1'b0;
-      cs_valid_r <= 1'b0;
-      cp_valid_r <= 1'b0;
-    end else begin
-      sq_valid_r <= seq_r;
-      pp_valid_r <= sq_valid_r;
-      cs_valid_r <= pp_valid_r && pp_im_r;
-      cp_valid_r <= cs_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (seq_r) begin
-      sq_im_r <= seq_index_r[0];
-      sq_k_r  <= lane_k(hold_round_r, 0) + K_W'(seq_lane);
-      sq_x_r  <= seq_index_r[0] ? hold_im_r[seq_lane] : hold_re_r[seq_lane];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (sq_valid_r) begin
-      logic signed [HIGH_W-1:0] high;
-      logic signed [ SPLIT_W:0] low;
-      high = $signed(sq_x_r[RE_W-1:SPLIT_W]);
-      low  = $signed({1'b0, sq_x_r[SPLIT_W-1:0]});
-      pp_im_r <= sq_im_r;
-      pp_k_r  <= sq_k_r;
-      pp_hh_r <= HH_W'(high * high);
-      pp_hl_r <= HL_W'(high * low);
-      pp_ll_r <= sq_x_r[SPLIT_W-1:0] * sq_x_r[SPLIT_W-1:0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pp_valid_r && !pp_im_r) begin
-      re_hh_r <= pp_hh_r;
-      re_hl_r <= pp_hl_r;
-      re_ll_r <= pp_ll_r;
-    end
-  end
-
-  // E_k - T - 1 in carry-save form, hit when it is not negative
-  assign pp_top = pp_k_r == K_W'(M);
-
-  assign level_1 = compress(
-      CSA_W'({
-        re_hh_r, re_ll_r
-      }),
-      CSA_W'({
-        pp_hh_r, pp_ll_r
-      }),
-      CSA_W'({
-        {(CSA_W - HL_W - SPLIT_W - 1) {re_hl_r[HL_W-1]}}, re_hl_r, (SPLIT_W + 1)'(0)
-      })
-  );
-  assign level_2 = compress(
-      level_1[0],
-      level_1[1],
-      CSA_W'({
-        {(CSA_W - HL_W - SPLIT_W - 1) {pp_hl_r[HL_W-1]}}, pp_hl_r, (SPLIT_W + 1)'(0)
-      })
-  );
-  assign level_3 = compress(level_2[0], level_2[1], pp_top ? thr_neg_top_r : thr_neg_r);
-
-  always_ff @(posedge i_clk) begin
-    if (pp_valid_r && pp_im_r) begin
-      cs_k_r <= pp_k_r;
-      cs_r   <= level_3;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cs_valid_r) begin
-      logic [CPA_LO_W:0] low;
-      low = (CPA_LO_W + 1)'(cs_r[0][CPA_LO_W-1:0]) + (CPA_LO_W + 1)'(cs_r[1][CPA_LO_W-1:0]);
-      cp_k_r     <= cs_k_r;
-      cp_carry_r <= low[CPA_LO_W];
-      cp_hi_r[0] <= cs_r[0][CSA_W-1:CPA_LO_W];
-      cp_hi_r[1] <= cs_r[1][CSA_W-1:CPA_LO_W];
-    end
-  end
-
-  assign cp_top = cp_hi_r[0] + cp_hi_r[1] + CPA_HI_W'(cp_carry_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      hits_r <= '0;
-    end else if (cp_valid_r) begin
-      hits_r[CHAN_W'(cp_k_r-K_W'(1))] <= !cp_top[CPA_HI_W-1] &&
-          !(cp_k_r == K_W'(M) ? thr_big_top_r : thr_big_r);
-    end
-  end
 
   // LOW R'SS
   // |R'ss| * 2^10 < RSS_THR * Q_1, with |R'ss| formed in two halves.
@@ -835,14 +529,14 @@ module mth_guard_det
       out_hits_r <= '0;
     end else if (finish) begin
       freeze_r.quiet           <= quiet_r;
-      freeze_r.det_odd         <= |(hits_r & M'({(M / 2) {2'b01}}));
-      freeze_r.det_even        <= |(hits_r & M'({(M / 2) {2'b10}}));
+      freeze_r.det_odd         <= |(mac_hits & M'({(M / 2) {2'b01}}));
+      freeze_r.det_even        <= |(mac_hits & M'({(M / 2) {2'b10}}));
       freeze_r.ofs_implausible <= ofs_r;
       freeze_r.rss_low         <= rss_r;
       freeze_r.frames          <= frames_r;
       freeze_r.clipped         <= clipped_r;
       freeze_r.hold            <= 1'b0;
-      out_hits_r               <= hits_r;
+      out_hits_r               <= mac_hits;
     end
   end
 
@@ -858,11 +552,6 @@ module mth_guard_det
 
   if (START_CYCLE_MAX + DONE_LATENCY >= DECIDE_CYCLE) begin : g_late_done
     $error("mth_guard_det: o_done is not ready before DECIDE_CYCLE");
-  end
-
-  // Each round's energies leave the hold registers before the next round.
-  if (2 * MAC_LANES > M) begin : g_slow_squarer
-    $error("mth_guard_det: the squarer does not keep up with the lanes");
   end
 
   // value keeps its sign when cut to width bits
@@ -898,36 +587,30 @@ module mth_guard_det
   a_l_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       busy_r |-> l_log2_r >= LLOG_W'(LLOG_MIN) && l_log2_r <= LLOG_W'(LLOG_MAX));
-  a_threshold_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pp_valid_r && pp_im_r |-> thr_ready_r);
-  a_hold_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_last_r |-> !seq_r && !sq_valid_r);
   a_finish_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> !seq_r && !sq_valid_r &&
-      !pp_valid_r && !cs_valid_r && !cp_valid_r && !rcmp_valid_r && !ac_valid_r && !dabs_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> !mac_busy && !rcmp_valid_r
+      && hq_valid_r == '0 && !dabs_valid_r);
   a_finish_after_energy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish && det_on |-> $past(cp_valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish && det_on |-> $past(
+      mac_hit_valid
+  ));
   a_finish_after_rss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> rss_done_r);
-  a_hit_index :
+  a_halves_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cp_valid_r |-> cp_k_r >= K_W'(1) && cp_k_r <= K_W'(M));
+      hq_valid_r[3] && !hq_first_r[3] |-> $past(
+      hq_valid_r[3]
+  ));
 
   // The narrow terms rely on every window half holding at most L/2 frames
-  // of channel 1 and the window at most L frames per channel.
+  // of a channel.
   a_half_mean_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hq_issue |-> fits_signed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hq_valid_r[0] |-> fits_signed(
       hq_mean_full, HMEAN_W
   ));
   a_half_power_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hq_issue |-> hq_pow_full >> HPOW_W == '0);
-  a_mean_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_mac |-> fits_signed(
-      STAT_SUM_W'($signed(sel_sum_r) >>> l_log2_r), V_W
-  ) && fits_signed(
-      STAT_SUM_W'($signed(sel_alt_r) >>> l_log2_r), V_W
-  ));
+      hq_valid_r[1] |-> hq_pow_full >> HPOW_W == '0);
   a_hold_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freeze.hold == 1'b0);
 

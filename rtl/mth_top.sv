@@ -87,8 +87,8 @@ module mth_top
   logic [M-1:0][STAT_SUM_W-1:0] stat_alt;
   logic [M-1:0][STAT_SQ_W-1:0] stat_sq;
   logic [CNT_W-1:0] stat_frames;
-  logic [1:0][STAT_SUM_W-1:0] stat_half_sum;
-  logic [1:0][STAT_SQ_W-1:0] stat_half_sq;
+  logic [M-1:0][STAT_SUM_W-1:0] stat_half_sum;
+  logic [M-1:0][STAT_SQ_W-1:0] stat_half_sq;
   logic gainoff_done;
   logic [M-1:0][OFS_W-1:0] ofs_step;
   logic [M-1:0][GAIN_STEP_W-1:0] gain_step;
@@ -453,7 +453,11 @@ module mth_top
   assert property (i_rst_n && !i_test_mode && !est_en |=> $stable(blk_d) && $stable(solve_step));
 
   a_ctl_gated :
-  assert property (i_rst_n && !i_test_mode && !ctl_en |=> $stable(set_dt_state) && $stable(set_code));
+  assert property (i_rst_n && !i_test_mode && !ctl_en |=> $stable(
+      set_dt_state
+  ) && $stable(
+      set_code
+  ));
 
   // Every block-end result is in place when the guard decides.
   a_results_by_decide :

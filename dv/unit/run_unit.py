@@ -57,6 +57,7 @@ for m in (4, 8, 16):
             sources=[
                 RTL / "mth_gainoff.sv",
                 RTL / "mth_guard_det_scale.sv",
+                RTL / "mth_guard_det_mac.sv",
                 RTL / "mth_guard_det.sv",
                 UNIT / "guard_det" / "mth_guard_det_tb.sv",
             ],

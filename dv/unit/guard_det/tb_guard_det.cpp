@@ -169,7 +169,7 @@ Block make_block(bool est, int scenario) {
         v += critical_amplitude * std::cos(M_PI * critical_k * n / M);
         v += (unit_interval() - 0.5) * 6;
         if (c == 0) v *= first_scale;
-        if (c == 0 && quiet_half >= 0 && in_window && (late ? 1 : 0) == quiet_half) v = 1234;
+        if (quiet_half >= 0 && in_window && (late ? 1 : 0) == quiet_half) v = 1234 + 5 * c;
         if (c == rail_channel) v = rail_value;
         if (c == 0 && rail_channel > 0 && rail_opposite) v = -rail_value;
         long sample = std::lround(v);
@@ -190,8 +190,8 @@ struct Expect {
   i128 sum[M];
   i128 alt[M];
   i128 sq[M];
-  i128 half_sum[2];
-  i128 half_sq[2];
+  i128 half_sum[M][2];
+  i128 half_sq[M][2];
   int64_t frames = 0;
   int64_t ofs_step[M];
   int64_t gain_step[M];
@@ -207,7 +207,9 @@ struct Expect {
 
 void statistics(const Block& block, Expect& expect) {
   for (int c = 0; c < M; c++) expect.sum[c] = expect.alt[c] = expect.sq[c] = 0;
-  for (int h = 0; h < 2; h++) expect.half_sum[h] = expect.half_sq[h] = 0;
+  for (int c = 0; c < M; c++) {
+    for (int h = 0; h < 2; h++) expect.half_sum[c][h] = expect.half_sq[c][h] = 0;
+  }
   expect.frames = 0;
   for (size_t t = 0; t < block.cycles.size(); t++) {
     // A reset in the window clears everything accumulated before its end.
@@ -225,10 +227,9 @@ void statistics(const Block& block, Expect& expect) {
         expect.sum[c] += y;
         expect.alt[c] += g ? -y : y;
         expect.sq[c] += y * y;
+        expect.half_sum[c][cycle.late] += y;
+        expect.half_sq[c][cycle.late] += y * y;
       }
-      const i128 first = cycle.y[g * M];
-      expect.half_sum[cycle.late] += first;
-      expect.half_sq[cycle.late] += first * first;
     }
   }
 }
@@ -253,8 +254,12 @@ void proposals(const Config& config, Expect& expect) {
 }
 
 i128 ac_power(const Expect& expect, int l, int h) {
-  const i128 mean = floor_shift(expect.half_sum[h], l - 1);
-  return floor_shift(expect.half_sq[h], l - 1) - mean * mean;
+  i128 total = 0;
+  for (int c = 0; c < M; c++) {
+    const i128 mean = floor_shift(expect.half_sum[c][h], l - 1);
+    total += floor_shift(expect.half_sq[c][h], l - 1) - mean * mean;
+  }
+  return floor_shift(total, LOG2M);
 }
 
 i128 detector_energy(const Expect& expect, int l, int k) {
@@ -551,15 +556,17 @@ class Bench {
                     static_cast<unsigned long long>(sq),
                     static_cast<unsigned long long>(expect.sq[c]));
     }
-    for (int h = 0; h < 2; h++) {
+    // The unit keeps the first half, the second is the block sum minus it.
+    for (int c = 0; c < M; c++) {
       const int64_t sum =
-          tb::sign_extend(tb::get(top_->o_half_sum, h * STAT_SUM_W, STAT_SUM_W), STAT_SUM_W);
-      const uint64_t sq = tb::get(top_->o_half_sq, h * STAT_SQ_W, STAT_SQ_W);
-      check_.expect(sum == static_cast<int64_t>(expect.half_sum[h]), "S1_%d %lld, expected %lld", h,
-                    static_cast<long long>(sum), static_cast<long long>(expect.half_sum[h]));
-      check_.expect(sq == static_cast<uint64_t>(expect.half_sq[h]), "Q1_%d %llu, expected %llu", h,
-                    static_cast<unsigned long long>(sq),
-                    static_cast<unsigned long long>(expect.half_sq[h]));
+          tb::sign_extend(tb::get(top_->o_half_sum, c * STAT_SUM_W, STAT_SUM_W), STAT_SUM_W);
+      const uint64_t sq = tb::get(top_->o_half_sq, c * STAT_SQ_W, STAT_SQ_W);
+      check_.expect(sum == static_cast<int64_t>(expect.half_sum[c][0]),
+                    "S[%d]_0 %lld, expected %lld", c, static_cast<long long>(sum),
+                    static_cast<long long>(expect.half_sum[c][0]));
+      check_.expect(sq == static_cast<uint64_t>(expect.half_sq[c][0]),
+                    "Q[%d]_0 %llu, expected %llu", c, static_cast<unsigned long long>(sq),
+                    static_cast<unsigned long long>(expect.half_sq[c][0]));
     }
     check_.expect(static_cast<int64_t>(top_->o_frames) == expect.frames, "N %lld, expected %lld",
                   static_cast<long long>(top_->o_frames), static_cast<long long>(expect.frames));
