@@ -87,6 +87,11 @@ o_valid, o_data,  out  top ports       output register
 o_ovr
 ================  ===  ==============  ==========================================
 
+The level stage forms xs·2^4 − offset in 21 bits, because the offset
+(OFS_W = 20) has four fractional bits, and multiplies it by the two 12-bit
+halves of the gain. The rounding shift grows by four, and the stage keeps its
+LEVEL_LAT = 3 cycles.
+
 DLAT = NB + DERIV_PIPE. ``i_set_valid`` pulses in block cycle
 COMMIT_CYCLE − 1, and the pending set must be complete, c2 included, before
 the commit frame reaches each stage. ``o_x2_busy`` is high while either the
@@ -149,9 +154,17 @@ mth_gainoff
 ~~~~~~~~~~~
 
 Gain and offset statistics of whole frames at the tap (S, A and Q per
-channel, the frame count and channel 1's half sums), their block registers,
-and the offset and gain proposals. The accumulators sit behind operand
-registers that hold while the block is not accumulating.
+channel and the frame count), their block registers, the first-half
+snapshots, and the offset and gain proposals. The accumulators sit behind
+operand registers that hold while the block is not accumulating.
+
+The half sums have no accumulators of their own. When the first frame of
+the window's second half reaches the linear accumulators, their running S_c
+are copied into the snapshot registers, and a cycle later, when it reaches
+the square accumulators, so are the Q_c. The snapshots therefore load once
+per estimation block and hold S_c,0 and Q_c,0. The second half is the block
+sum minus the snapshot, which mth_guard_det forms. The offset step takes the
+shift l + k_off − 4, because the offset carries four fractional bits.
 
 ==============  ===  ================  ==========================================
 Port            Dir  Type              Meaning
@@ -165,33 +178,50 @@ o_sum           out  M×STAT_SUM_W      S_c, channel 1 in entry 0
 o_alt           out  M×STAT_SUM_W      A_c
 o_sq            out  M×STAT_SQ_W       Q_c
 o_frames        out  CNT_W             N
-o_half_sum      out  2×STAT_SUM_W      S1_0, S1_1
-o_half_sq       out  2×STAT_SQ_W       Q1_0, Q1_1
+o_half_sum      out  M×STAT_SUM_W      S_c,0, channel 1 in entry 0
+o_half_sq       out  M×STAT_SQ_W       Q_c,0
 o_step_done     out  1                 proposals valid, before DECIDE_CYCLE
 o_ofs_step      out  M×OFS_W           step_ofs_c, entry 0 zero
 o_gain_step     out  M×GAIN_STEP_W     step_gain_c, entry 0 zero
 ==============  ===  ================  ==========================================
 
-Block registers and proposals hold until the next ``o_stat_done``.
+Block registers and proposals hold until the next ``o_stat_done``. The
+snapshots hold until the middle of the next estimation window, more than G
+cycles after ``o_stat_done``.
 
 mth_guard_det
 ~~~~~~~~~~~~~
 
 Freeze checks of one block: quiet input, the M critical-frequency
-detectors, plausible offsets, low R'ss, frame balance and clipping. M/4
+detectors, plausible offsets, low R'ss, frame balance and clipping. One
+channel walk selects the statistics of a channel per cycle. Pass 0 serves
+the offset check, the power sum and the first half of the quiet check, pass
+1 the second half of the quiet check, and passes 1 to 4 the detector
+rounds. The detectors sit in the submodule mth_guard_det_mac, where M/4
 time-shared complex multiply-accumulate lanes with the constant twiddle
-table form Re_k and Im_k, so the M² products of M = 16 finish about 100
-cycles after ``i_start``. The detector lanes run only when DET_THR is not
-zero. It reads ``i_r`` and ``i_cnt`` from about 4M cycles after ``i_start``
-until ``o_done``, which holds because mth_xcorr's block registers are
-updated in the same cycle as ``o_stat_done``.
+table form Re_k and Im_k, so the M² products of M = 16 finish 99 cycles
+after ``i_start``, when ``o_done`` rises. The detector lanes run only when
+DET_THR is not zero. It reads ``i_r`` and ``i_cnt`` from 4M cycles after
+``i_start`` until ``o_done``, which holds because mth_xcorr's block
+registers are updated in the same cycle as ``o_stat_done``.
+
+The quiet check takes one term per cycle through a single pipeline: the
+half sums (the snapshot in pass 0, the block sum minus the snapshot in
+pass 1), the shift by l − 1, one 16-bit squarer for the mean, the term
+floor(Q_c,h/2^(l−1)) − mean², and a signed sum over the channels. The 48-bit
+difference of the second half resolves its upper 24 bits a cycle after the
+lower ones. After the last channel of a half the sum, shifted right by
+log2 M, is compared with QUIET_THR. The 2M terms take 2M cycles plus six
+cycles of pipeline, so at M = 16 the last compare is made 38 cycles after
+``i_start``. The operand registers of the quiet check load only while
+QUIET_THR is not zero.
 
 ==============  ===  ================  ==========================================
 Port            Dir  Type              Meaning
 ==============  ===  ================  ==========================================
 i_start         in   1                 ``o_stat_done`` of mth_gainoff
 i_sum ..        in   from mth_gainoff  o_sum, o_alt, o_sq, o_half_sum, o_half_sq
-i_half_sq
+i_half_sq                              (M entries each)
 i_frames        in   CNT_W             N of the same block (from mth_gainoff)
 i_r             in   ACC_W             R'ss of the same block (from mth_xcorr)
 i_cnt           in   M×CNT_W           correlator counts (from mth_xcorr)
@@ -201,6 +231,31 @@ o_done          out  1                 o_freeze and o_hits valid, before
 o_freeze        out  mth_freeze_t      reasons, hold always zero
 o_hits          out  M                 hit_k in bit k−1
 ==============  ===  ================  ==========================================
+
+The ports of mth_guard_det_mac:
+
+==============  ===  ================  ==========================================
+Port            Dir  Type              Meaning
+==============  ===  ================  ==========================================
+i_start         in   1                 clears the hits and the threshold
+i_valid         in   1                 a channel's S_c and A_c are on i_sum,
+                                       i_alt
+i_round         in   2                 detector round, k = round · M/4 + lane + 1
+i_chan          in   log2 M            channel of i_sum and i_alt
+i_sum, i_alt    in   STAT_SUM_W each   S_c and A_c of the block
+i_l_log2        in   LLOG_W            l of the block that ended
+i_thr_start     in   1                 starts the threshold product
+i_det_thr       in   DET_THR_W         DET_THR of the block that ended
+i_power         in   STAT_SQ_W         P' = floor(Σ Q_c / 2^l)
+o_hits          out  M                 hit_k in bit k−1, valid after the last
+                                       o_hit_valid of the block
+o_hit_valid     out  1                 an energy compare was written
+o_busy          out  1                 a lane or squarer stage holds work
+==============  ===  ================  ==========================================
+
+``i_thr_start`` comes at walk tick M + 3, and the threshold must be ready
+before the first energy reaches its compare (an assertion checks it).
+``o_hit_valid`` and ``o_busy`` serve the assertions of mth_guard_det.
 
 mth_guard and mth_guard_bank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -249,6 +304,10 @@ o_trim_code     out  M×TRIM_W            o_code one cycle later, zero in reset
 o_report        out  mth_report_t        valid in the commit cycle
 o_status        out  mth_guard_status_t  valid in the commit cycle; hold is live
 ==============  ===  ==================  ==========================================
+
+The report carries the largest applied offset and gain steps as 16-bit
+magnitudes that saturate, so a 20-bit offset step above 65535 reads as
+65535.
 
 The solver, gain and offset and detector results must all be valid at
 ``i_decide``, and ``i_move_valid`` must have pulsed before the commit.
