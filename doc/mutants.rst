@@ -129,7 +129,7 @@ text and its test.
 Waivers and proofs
 ------------------
 
-We waive two rows that we believe are equivalent at the ports of the block.
+We waive one row that we believe is equivalent at the ports of the block.
 
 * m28 changes the rounding add of the x'' stage input (IN_SHIFT = 3) into a
   subtraction. floor((x − 4)/8) is exactly floor((x + 4)/8) − 1 for every x,
@@ -139,13 +139,6 @@ We waive two rows that we believe are equivalent at the ports of the block.
   equivalence check of the whole unit with SymbiYosys was tried and stopped
   after about two minutes each, before it reached any depth worth stating,
   so the argument is not proved.
-* m46 loads the half sums of squares of mth_gainoff in cycles with no frame
-  as well. In those cycles the register is rewritten with the value it
-  already holds, so nothing changes. Yosys equiv_make, equiv_simple -seq 5
-  and equiv_induct proved the mutated unit equal to the unchanged one at
-  M = 4, 8 and 16, run by hand outside the mutation script, which has no
-  runner for that flow. A SymbiYosys miter with abc pdr did not finish in
-  six minutes.
 
 Three rows are proved equivalent by the script's proof runner, each with a
 miter in dv/mutants/proofs that instantiates the unchanged and the mutated
@@ -199,6 +192,14 @@ with other jobs.
   second ``bash .ci/run`` passed all 51 (46 killed, 3 proved, 2 waived) in
   644 s.
 
+* When the quiet check moved to every channel, the half-sum accumulators of
+  mth_gainoff and the quiet pipeline of mth_guard_det were rewritten, and
+  the detector lanes moved to mth_guard_det_mac. m46 (a waived row on the
+  removed half accumulators) left the table, m36 now holds the valid chain
+  of the new quiet pipeline stuck at zero, and m45 points at its line in
+  mth_guard_det_mac. The table has 50 rows. These rows and the m37 proof
+  (whose miter now reads mth_guard_det_mac) were not rerun after the change.
+
 Not run: mutants of the top level, the packages and the generated tables,
 the unit-test configurations other than the ones named in the table, and a
-completed formal proof of m28 or m46.
+completed formal proof of m28.

@@ -149,11 +149,13 @@ figure only.
   out in this release, and the ingress and solver layouts are from an
   earlier revision. Operand widths of the correction path were not reviewed
   for excess bits.
-- Quiet check in track: each window half holds one group only, so channel 1
-  is sampled every 2M samples there. A tone that channel 1 sees as constant
-  or as zero at that rate (for example 32/512 fs on M = 4 at phase 0) makes
-  every track block quiet at the default QUIET_THR, and that tone is then
-  never calibrated in track. est_track_fs16_m4 sets QUIET_THR to 0.
+- Quiet check in track: each window half holds one group only, so every
+  channel is sampled every 2M samples there, and a tone at a critical
+  frequency makes every track block quiet at the default QUIET_THR (in
+  acquire, a tone at an even k). The check sums the AC power of every
+  channel, so a tone that only channel 1 sees as zero (for example 32/512 fs
+  on M = 4 at phase 0) is no longer quiet. est_track_fs16_m4 still sets
+  QUIET_THR to 0.
 - Under persistent clipping (fewer than L − L/64 whole frames) the clipped
   reason freezes the offset loop in every block, so acquire stays in its
   offset phase with its timeout flag set. est_clip_zero_skew runs in track
