@@ -19,7 +19,7 @@ struct LoopCfg {
   bool trim_en = false;
   int settle_k = 4;
   int timeout = 64;
-  int settle_ofs = 1;
+  int settle_ofs = 16;
   int settle_gain = 256;
   int settle_skew = 65536;
   int32_t quiet_thr = 256;  // signed

@@ -235,7 +235,7 @@ int32_t TopModel::applied_dt(int ch, int64_t frame) const {
 
 int32_t TopModel::level(int32_t x, int32_t offset, uint32_t gain, bool* sat) const {
   const int64_t xs = int64_t{x} * (int64_t{1} << (16 - b_.in_w));
-  const int64_t v = floor_shift((xs - offset) * int64_t{gain} + (int64_t{1} << 21), 22);
+  const int64_t v = floor_shift((xs * 16 - offset) * int64_t{gain} + (int64_t{1} << 25), 26);
   const int64_t s = sat_bits(v, 18);
   *sat = s != v;
   return static_cast<int32_t>(s);
@@ -575,7 +575,7 @@ void TopModel::write_reg(uint32_t addr, uint32_t data, uint32_t strb, uint32_t* 
     const uint32_t v = merge_bytes(read_reg(addr), data, strb);
     switch (addr & 0xC) {
       case 0x0:
-        f.offset = int32_t(sext(v, 16));
+        f.offset = int32_t(sext(v, 20));
         break;
       case 0x4:
         f.gain = v & 0xFFFFFFu;
@@ -900,7 +900,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   uint32_t moved = 0;
   for (int c = 1; c < m; ++c) {
     if (adapt[kLoopOffset]) {
-      next[c].offset = static_cast<int32_t>(sat_bits(int64_t{old[c].offset} + ofs_step[c], 16));
+      next[c].offset = static_cast<int32_t>(sat_bits(int64_t{old[c].offset} + ofs_step[c], 20));
     }
     if (adapt[kLoopGain]) {
       const int64_t g = int64_t{old[c].gain} + gain_inc[c];

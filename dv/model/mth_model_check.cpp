@@ -56,11 +56,11 @@ void check_arithmetic(const mth::Build& b) {
   std::mt19937_64 rng(1);
   for (int i = 0; i < 100000; ++i) {
     const int32_t x = static_cast<int32_t>(rng() % (1u << b.in_w)) - (1 << (b.in_w - 1));
-    const int32_t ofs = static_cast<int32_t>(rng() % 65536) - 32768;
+    const int32_t ofs = static_cast<int32_t>(rng() % (1u << 20)) - (1 << 19);
     const uint32_t gain = static_cast<uint32_t>(rng() % (1u << 24));
     bool sat = false;
     const int32_t lvl = m.level(x, ofs, gain, &sat);
-    const double exact = (std::ldexp(x, 16 - b.in_w) - ofs) * gain / 4194304.0;
+    const double exact = (std::ldexp(x, 16 - b.in_w) - ofs / 16.0) * gain / 4194304.0;
     const double clamped = std::fmin(131071.0, std::fmax(-131072.0, exact));
     check(std::fabs(lvl - clamped) <= 0.5 + 1e-9, "level stage rounding");
     check(sat == (exact >= 131071.5 || exact < -131072.5), "level stage saturation flag");
@@ -200,12 +200,13 @@ void check_loop_arithmetic() {
     check(mth::twiddle(j) == table[j], "twiddle entry " + std::to_string(j));
   }
 
-  // Offset step: l = 13, k_off = 2, so the divisor is 2^15
-  check(mth::offset_step(3 * 32768 + 16384, 0, 13, 2) == 4, "offset step 3.5 rounds up to 4");
-  check(mth::offset_step(0, 3 * 32768 + 16384, 13, 2) == -3, "offset step -3.5 rounds up to -3");
-  check(mth::offset_step(1000 + 3 * 32768 + 16383, 1000, 13, 2) == 3, "offset step below a half");
-  check(mth::offset_step(int64_t{40000} << 15, 0, 13, 2) == 32767, "offset step saturates");
-  check(mth::offset_step(0, int64_t{40000} << 15, 13, 2) == -32768, "offset step saturates low");
+  // Offset step in 1/16 output LSB: l = 13, k_off = 2, so the divisor is 2^11
+  check(mth::offset_step(3 * 2048 + 1024, 0, 13, 2) == 4, "offset step 3.5 rounds up to 4");
+  check(mth::offset_step(0, 3 * 2048 + 1024, 13, 2) == -3, "offset step -3.5 rounds up to -3");
+  check(mth::offset_step(1000 + 3 * 2048 + 1023, 1000, 13, 2) == 3, "offset step below a half");
+  check(mth::offset_step(int64_t{600000} << 11, 0, 13, 2) == 524287, "offset step saturates");
+  check(mth::offset_step(0, int64_t{600000} << 11, 13, 2) == -524288, "offset step saturates low");
+  check(mth::offset_step(int64_t{1} << 13, 0, 10, 0) == 1 << 7, "offset step at the shortest shift");
 
   // Gain step: Q_1 = 2^40, k_gain = 3, so s = 40 + 3 - 22 = 21
   const int64_t q1 = int64_t{1} << 40;
@@ -434,11 +435,11 @@ void check_loops() {
   check((bench.read("IRQ_RAW") >> 7 & 1) == 1, "TRACK cause");
   bench.blocks(12);
 
-  // Offset in output LSBs, gain against channel 1, skew split into code and state
+  // Offset in 1/16 output LSB, gain against channel 1, skew split into code and state
   const mth::BlockRecord& r = bench.model().blocks().back();
   std::printf("loops: offset %d, gain %u, codes %d %d %d, states %d %d %d\n", r.offset[2],
               r.gain[1], r.code[1], r.code[2], r.code[3], r.state[1], r.state[2], r.state[3]);
-  check(std::abs(r.offset[2] - 80) <= 2, "offset of channel 3");
+  check(std::abs(r.offset[2] - 1280) <= 32, "offset of channel 3");
   check(std::fabs(r.gain[1] * 1.01 / 4194304.0 - 1.0) < 2e-4, "gain of channel 2");
   for (int c = 1; c < 4; ++c) {
     const double total = (r.state[c] - 65536.0 * r.code[c]) / 33554432.0;
