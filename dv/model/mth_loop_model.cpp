@@ -28,8 +28,10 @@ void StatModel::clear(StatSums* s) const {
   s->alt.assign(m_, 0);
   s->sq.assign(m_, 0);
   s->frames = 0;
-  s->half_sum[0] = s->half_sum[1] = 0;
-  s->half_sq[0] = s->half_sq[1] = 0;
+  for (int h = 0; h < 2; ++h) {
+    s->half_sum[h].assign(m_, 0);
+    s->half_sq[h].assign(m_, 0);
+  }
 }
 
 void StatModel::reset() {
@@ -47,15 +49,15 @@ bool StatModel::cycle(const int32_t* y, const uint8_t* ovr, const TapSide& side)
     }
     if (!whole) continue;
 
+    const int h = side.late ? 1 : 0;
     for (int c = 0; c < m_; ++c) {
       const int64_t v = y[group * m_ + c];
       run_.sum[c] += v;
       run_.alt[c] += group ? -v : v;
       run_.sq[c] += v * v;
+      run_.half_sum[h][c] += v;
+      run_.half_sq[h][c] += v * v;
     }
-    const int h = side.late ? 1 : 0;
-    run_.half_sum[h] += y[group * m_];
-    run_.half_sq[h] += int64_t{y[group * m_]} * y[group * m_];
     ++run_.frames;
   }
 
@@ -135,10 +137,14 @@ Checks freeze_checks(int m, const StatSums& s, const BlockSums& x, int llog,
                      const LoopCfg& cfg) {
   Checks out;
 
-  // Quiet input
+  // Quiet input, the mean AC power per channel of each half
   for (int h = 0; h < 2; ++h) {
-    const int64_t mean = s.half_sum[h] >> (llog - 1);
-    out.ac[h] = (s.half_sq[h] >> (llog - 1)) - mean * mean;
+    __int128 total = 0;
+    for (int c = 0; c < m; ++c) {
+      const __int128 mean = s.half_sum[h][c] >> (llog - 1);
+      total += (s.half_sq[h][c] >> (llog - 1)) - mean * mean;
+    }
+    out.ac[h] = static_cast<int64_t>(total >> log2_of(m));
   }
   out.why.quiet = cfg.quiet_thr != 0 && std::min(out.ac[0], out.ac[1]) < cfg.quiet_thr;
 

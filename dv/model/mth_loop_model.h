@@ -48,8 +48,8 @@ struct StatSums {
   std::vector<int64_t> alt;  // A_c
   std::vector<int64_t> sq;   // Q_c
   int64_t frames = 0;        // N
-  int64_t half_sum[2] = {0, 0};
-  int64_t half_sq[2] = {0, 0};
+  std::vector<int64_t> half_sum[2];  // S_c,h
+  std::vector<int64_t> half_sq[2];   // Q_c,h
 };
 
 class StatModel {

@@ -235,8 +235,10 @@ void check_loop_arithmetic() {
   s.alt = {0, 0, 0, 0};
   s.sq = {amp * amp * frames, 3 * amp * amp * frames, amp * amp * frames, 3 * amp * amp * frames};
   s.frames = frames;
-  s.half_sum[0] = s.half_sum[1] = amp * frames / 2;
-  s.half_sq[0] = s.half_sq[1] = amp * amp * frames / 2;
+  for (int h = 0; h < 2; ++h) {
+    s.half_sum[h] = {amp * frames / 2, amp * frames / 2, amp * frames / 2, amp * frames / 2};
+    s.half_sq[h].assign(4, amp * amp * frames / 2);
+  }
   mth::BlockSums x;
   x.d = {0, 0, 0};
   x.r = 1 << 20;
@@ -272,7 +274,8 @@ void check_loop_arithmetic() {
   check(mth::freeze_checks(4, s, x, 10, cfg).why.clipped, "1007 whole frames of 1024");
   s.frames = frames;
 
-  // Quiet input: each half has mean 1000 and mean square 10^6, so AC is zero
+  // Quiet input: every channel has mean 1000 and mean square 10^6 in each
+  // half, so AC is zero
   check(hit.ac[0] == 0 && hit.ac[1] == 0, "AC power of a constant");
   cfg.quiet_thr = 1;
   check(mth::freeze_checks(4, s, x, 10, cfg).why.quiet, "quiet below a threshold of 1");
@@ -280,6 +283,34 @@ void check_loop_arithmetic() {
   check(!mth::freeze_checks(4, s, x, 10, cfg).why.quiet, "QUIET_THR 0 turns the check off");
   cfg.quiet_thr = -1;
   check(!mth::freeze_checks(4, s, x, 10, cfg).why.quiet, "QUIET_THR compares signed");
+
+  // Channel 1 constant and channels 2 to 4 at an AC power of 400 in both
+  // halves give AC = floor(3 400 / 4) = 300
+  mth::StatSums one = s;
+  for (int h = 0; h < 2; ++h) {
+    one.half_sum[h] = {amp * frames / 2, 0, 0, 0};
+    one.half_sq[h] = {amp * amp * frames / 2, 400 * frames / 2, 400 * frames / 2, 400 * frames / 2};
+  }
+  cfg.quiet_thr = 300;
+  mth::Checks busy = mth::freeze_checks(4, one, x, 10, cfg);
+  check(busy.ac[0] == 300 && busy.ac[1] == 300, "AC power is the mean over the channels");
+  check(!busy.why.quiet, "not quiet when only channel 1 is constant");
+  cfg.quiet_thr = 301;
+  check(mth::freeze_checks(4, one, x, 10, cfg).why.quiet, "quiet above the mean AC power");
+
+  // Every channel constant in the second half
+  for (int c = 1; c < 4; ++c) {
+    one.half_sum[1][c] = amp * frames / 2;
+    one.half_sq[1][c] = amp * amp * frames / 2;
+  }
+  cfg.quiet_thr = 1;
+  mth::Checks late = mth::freeze_checks(4, one, x, 10, cfg);
+  check(late.ac[0] == 300 && late.ac[1] == 0 && late.why.quiet, "quiet in the second half");
+
+  // Floors: a mean of -1/512 squares to 1, and the sum -1 divides to -1
+  one.half_sum[1] = {-1, 0, 0, 0};
+  one.half_sq[1] = {1, 0, 0, 0};
+  check(mth::freeze_checks(4, one, x, 10, cfg).ac[1] == -1, "AC power rounds down");
 
   // Plausible offsets, |S_c - S_1| > OFS_PLAUS 2^l with channel 3 at 2 A
   // from channel 1, and R'ss
