@@ -197,8 +197,10 @@ with other jobs.
   the detector lanes moved to mth_guard_det_mac. m46 (a waived row on the
   removed half accumulators) left the table, m36 now holds the valid chain
   of the new quiet pipeline stuck at zero, and m45 points at its line in
-  mth_guard_det_mac. The table has 50 rows. These rows and the m37 proof
-  (whose miter now reads mth_guard_det_mac) were not rerun after the change.
+  mth_guard_det_mac. The table has 50 rows. ``python3 scripts/mutants.py
+  run --only m36 m45 -j 2`` killed both (baselines passed) in 152 s, and
+  ``--only m37`` proved m37 again with the miter reading mth_guard_det_mac
+  in 75 s. The other rows were not rerun after the change.
 
 Not run: mutants of the top level, the packages and the generated tables,
 the unit-test configurations other than the ones named in the table, and a
