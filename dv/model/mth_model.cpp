@@ -153,8 +153,8 @@ void TopModel::reset() {
   count_frz_ = count_clmp_ = count_roll_ = count_move_ = 0;
 
   track_index_ = 0;
+  clear_settle();
   for (int i = 0; i < 3; ++i) {
-    settle_count_[i] = 0;
     settled_[i] = false;
     timed_out_[i] = false;
   }
@@ -706,14 +706,16 @@ TopModel::Cfg TopModel::sequence(uint32_t* hw_set) {
   int mode = blk_cfg_.mode;
   int phase = blk_cfg_.phase;
   c.track_entry = false;
+  c.acquire_entry = false;
 
   if (modep_) {
     mode = ctrl_mode_;
     c.track_entry = mode == kTrack && blk_cfg_.mode != kTrack;
     if (mode == kAcquire) {
       phase = kPhaseOffset;
+      c.acquire_entry = true;
+      clear_settle();
       for (int i = 0; i < 3; ++i) {
-        settle_count_[i] = 0;
         settled_[i] = false;
         timed_out_[i] = false;
       }
@@ -753,6 +755,15 @@ int64_t TopModel::static_skew(const Bank& bank) const {
 void TopModel::restart_window() {
   window_count_ = 0;
   window_mark_ = false;
+}
+
+void TopModel::clear_settle() {
+  for (int i = 0; i < 3; ++i) {
+    settle_count_[i] = 0;
+    settle_sum_[i].assign(b_.m, 0);
+    settle_peak_[i] = false;
+  }
+  settle_clamp_ = false;
 }
 
 // Block-end work of the block that ended, written at the end of block
@@ -968,26 +979,40 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     }
   }
 
-  // Settle counters, on the largest step scaled by the inverse step size
-  int64_t largest[3] = {0, 0, 0};
-  for (int c = 1; c < m; ++c) {
-    largest[kLoopOffset] = std::max<int64_t>(largest[kLoopOffset], std::abs(ofs_step[c]));
-    largest[kLoopGain] = std::max<int64_t>(largest[kLoopGain], std::abs(gain_inc[c]));
-    largest[kLoopSkew] = std::max<int64_t>(largest[kLoopSkew], std::llabs(skew_step[c]));
-  }
-  largest[kLoopOffset] <<= lc.k_off;
-  largest[kLoopGain] <<= lc.k_gain;
-  largest[kLoopSkew] <<= ended.muk;
+  // Settle windows, on steps scaled by the inverse step size. Only a block of
+  // the present mode and phase counts, so not the one before an entry.
+  const bool present = ended.mode == blk_cfg_.mode && ended.phase == blk_cfg_.phase &&
+                       !blk_cfg_.acquire_entry;
+  const int shift[3] = {lc.k_off, lc.k_gain, ended.muk};
   const int64_t threshold[3] = {lc.settle_ofs, lc.settle_gain, lc.settle_skew};
+  const int window_blocks = std::max(1, lc.settle_k);
   for (int i = 0; i < 3; ++i) {
-    if (!adapt[i]) continue;
-    const bool small = largest[i] <= threshold[i] && !(i == kLoopSkew && clamp != 0);
-    settle_count_[i] = small ? std::min(settle_count_[i] + 1, 255) : 0;
-    settled_[i] = settle_count_[i] >= std::max(1, lc.settle_k);
+    if (!adapt[i] || !present) continue;
+    for (int c = 1; c < m; ++c) {
+      const int64_t step = i == kLoopOffset ? ofs_step[c]
+                           : i == kLoopGain ? gain_inc[c]
+                                            : skew_step[c];
+      const int64_t scaled = step * (int64_t{1} << shift[i]);
+      settle_sum_[i][c] += scaled;
+      if (std::llabs(scaled) > 16 * threshold[i]) settle_peak_[i] = true;
+    }
+    if (i == kLoopSkew && clamp != 0) settle_clamp_ = true;
+    if (++settle_count_[i] < window_blocks) continue;
+
+    bool small = !settle_peak_[i] && !(i == kLoopSkew && settle_clamp_);
+    for (int c = 1; c < m; ++c) {
+      if (std::llabs(settle_sum_[i][c]) > int64_t{window_blocks} * threshold[i]) small = false;
+    }
+    settled_[i] = small;
+    settle_count_[i] = 0;
+    settle_sum_[i].assign(m, 0);
+    settle_peak_[i] = false;
+    if (i == kLoopSkew) settle_clamp_ = false;
   }
 
   // Phase counter and timeout
-  if (blk_cfg_.mode == kAcquire && blk_cfg_.phase != kPhaseNone && adapt[blk_cfg_.phase]) {
+  if (present && blk_cfg_.mode == kAcquire && blk_cfg_.phase != kPhaseNone &&
+      adapt[blk_cfg_.phase]) {
     const int p = blk_cfg_.phase;
     phase_count_ = std::min(phase_count_ + 1, 0xFFFF);
     if (phase_count_ == lc.timeout && !settled_[p]) {

@@ -133,6 +133,7 @@ class TopModel {
     int phase = kPhaseNone;
     bool est = false;
     bool track_entry = false;
+    bool acquire_entry = false;
     LoopCfg loop;
     int llog = 13;
     int muk = 6;
@@ -223,6 +224,7 @@ class TopModel {
   void commit(uint32_t* hw_set, Counts* inc);
   int64_t static_skew(const Bank& bank) const;
   void restart_window();
+  void clear_settle();
   int window(const Cfg& c) const;
   uint32_t read_reg(uint32_t addr) const;
   bool mapped(uint32_t addr) const;
@@ -266,7 +268,10 @@ class TopModel {
 
   // Sequencer
   int track_index_ = 0;
-  int settle_count_[3] = {0, 0, 0};
+  int settle_count_[3] = {0, 0, 0};   // adapting commits of the window
+  std::vector<int64_t> settle_sum_[3];  // per channel, scaled steps of the window
+  bool settle_peak_[3] = {false, false, false};  // a scaled step above 16 THR
+  bool settle_clamp_ = false;
   bool settled_[3] = {false, false, false};
   int phase_count_ = 0;
   bool timed_out_[3] = {false, false, false};
