@@ -324,6 +324,16 @@ model is easy to get wrong.
 * Trim codes change at a factory load, a rollback and a trim move, each
   through the same commit, and the model keeps the Δt of every frame for the
   handoff check.
+* A settle window adds each channel's proposed step (the skew step after its
+  clamp) times 2^k, the same step that the commit adds to the state, not the
+  change left after the state's saturation.
+* A commit counts towards a settle window and the phase counter only when
+  the block it reports on has the mode and phase of the current block and the
+  current block is not the first after an acquire entry. A phase change
+  therefore drops the last commit of the old phase from the old phase's
+  loop, and a track entry drops the last acquire block.
+* The quiet check sums the channels' AC powers in 128 bits and divides by M
+  with a floor, so a small negative sum reads −1.
 
 Test plan
 ---------
@@ -396,9 +406,10 @@ on. A capture requested in block j shows the set of block j+1's commit.
 
 Where a case needs exact values, it builds them from the specification.
 DC input on one channel, with gain 1.0, zero Δt and zero R'ss, makes every
-offset step round(d·L/2^(l + k_off)) with d the channel's mean difference,
-and silent input gives zero steps, so the phase sequence follows from
-SETTLE_K and TIMEOUT alone. A factory load just before a frozen stretch
+offset step round(16·d·L/2^(l + k_off)) offset LSBs, with d the channel's
+level-stage output in whole output LSBs (DC input does not dither the
+rounding of the offset's fraction), and silent input gives zero steps, so
+the phase sequence follows from SETTLE_K and TIMEOUT alone. A factory load just before a frozen stretch
 makes the last-good set equal to the FACT registers, so the RB registers
 and ``o_trim_code`` are compared with them bit for bit. A load in track
 also sets z_ref, so while no drift window closes every committed loop
@@ -441,12 +452,12 @@ plan_gain_track_fs16             M = 4, track at fs/16 with plant gains 1.01, 0.
 plan_gain_coupling               17/512 and 33/512 with 3 % gain mismatch, acquire
                                  through the gain phase: gains within 2000 LSBs and
                                  loop states within 0.002 T of the plant
-plan_offset_convergence          offsets on every channel (±3 LSB of the exact
-                                 16·(o_c − o_1)), then [0, +6, 0, −6] LSB under a
+plan_offset_convergence          offsets on every channel (±48 offset LSBs of the
+                                 exact 256·(o_c − o_1)), then [0, +6, 0, −6] LSB under a
                                  −40 dBFS tone: first commit frozen for gain and
-                                 skew by det_even at k = 2 with the exact first
-                                 step, and the offsets reached through all three
-                                 phases
+                                 skew by det_even at k = 2 with the first step
+                                 within 4 offset LSBs of 16·96/4, and the offsets
+                                 reached through all three phases
 guard_tone_fs8                   fs/8 (k = 1 of M = 4) after a load: det_odd
                                  freezes every loop, FREEZE_STAT and HITS, DET
                                  cause and ``o_irq``, codes and RB equal to the
@@ -461,18 +472,42 @@ guard_zero_mid_block             input falling to zero in the first window half:
                                  quiet freeze of that block only, RB equal to the
                                  loaded set, COUNT0
 guard_dc_mid_block               the same with input falling to a DC level
+guard_quiet_fs16_m4              track at 32/512 fs with channel 1 on the zero
+                                 crossings of group 0: not quiet at the reset
+                                 QUIET_THR, quiet above the mean AC power per
+                                 channel of the first half and not quiet below it
+                                 (FREEZE_STAT, COUNT0)
+guard_quiet_dc_m4                acquire at the reset QUIET_THR, every channel
+                                 falling to its own constant in the first window
+                                 half: quiet freeze of that block only, with the
+                                 spread of the channel means not counted as AC
+                                 power
 guard_overrange_burst            bursts of 10 to 200 cycles on channel 3 in either
                                  window half: RESULT_CNT of every correlator, the
                                  clipped freeze (offset and gain) and the frames
                                  freeze (skew), COUNT0
 guard_config_mid_block           k_off, L and QUIET_THR written mid-block on DC
-                                 input: exact offset readback after each commit
-                                 shows the latched values
+                                 input: exact offset readback (in offset LSBs)
+                                 after each commit shows the latched values
 seq_timeout_m4                   exact offset step sequence with TIMEOUT 8: TOFS
-                                 and TOUT at the eighth commit, the phase
-                                 continuing, settling, automatic track entry
-                                 (TRACK, ``o_irq``); then TIMEOUT 2 times out every
-                                 phase in turn
+                                 and TOUT at the eighth commit, the second settle
+                                 window above K·THR, the phase continuing,
+                                 settling at the end of the fourth window,
+                                 automatic track entry (TRACK, ``o_irq``); then
+                                 TIMEOUT 2 times out every phase in turn
+plan_gain_settle_k096,           the sweep's single tone at 96, 112 and 224/512 fs
+_k112, _k224                     with skew set s04 and every threshold, bound and
+                                 count at reset: the gain loop dithers with single
+                                 scaled steps above 256 and settles on its window
+                                 mean, acquire reaches its skew phase, and the SNDR
+                                 ends within 3 dB of the zero-skew reference of the
+                                 bit-accurate chain
+plan_settle_moving_m4            gain errors of ±2·10⁻⁴ on channels 2 and 3 at
+                                 k_gain 8: the loop keeps moving with scaled steps
+                                 below the peak bound and with opposite signs on
+                                 the two channels, and no window settles it over
+                                 24 blocks; at k_gain 3 it reaches its optimum and
+                                 settles
 seq_request_collision_m4         a hold request at the boundary of an automatic
                                  track entry wins, the same run without it enters
                                  track, and an acquire request restarts the phases
@@ -498,6 +533,28 @@ regs_reset_loops_m4              reset alone in the window and in the settle
                                  interval of running acquire blocks, with an access
                                  in the first cycle after each
 ===============================  ==================================================
+
+The three changes of the specification to the offset format, the quiet
+check and the settle rule are covered as follows.
+
+==========================  ===============================================
+Rule                        Cases
+==========================  ===============================================
+Offset with four            model_check (level stage, offset step),
+fractional bits             est_five_tone_ofs_m4, guard_config_mid_block,
+                            seq_timeout_m4, plan_offset_convergence,
+                            regs_pstrb_default (FACT_OFFSET width and sign),
+                            regs_reset_default (SETTLE_THR.OFS of 16),
+                            hold_factory_*, saturation_*
+Quiet check on the mean     model_check, guard_quiet_fs16_m4,
+AC power of every channel   guard_quiet_dc_m4, est_track_fs16_m4 (at the
+                            reset QUIET_THR), guard_config_mid_block
+Settle windows              plan_gain_settle_k096, _k112, _k224 (window
+                            mean), plan_settle_moving_m4 (mean per channel
+                            below the peak bound), seq_timeout_m4 (window
+                            ends and timeout), plan_offset_plausible (a
+                            flag held until its window ends)
+==========================  ===============================================
 
 Gate-level simulation
 ---------------------
@@ -572,6 +629,17 @@ measured 26.43 dB.
 
 Not run: lint of the harness sources, any stimulus with TRIM_LAT below 4,
 and BLOCK_COUNT past its wrap.
+
+The model and the cases then followed three changes of the specification:
+the offset's four fractional bits, the quiet check on every channel and the
+settle windows. Every case, the new ones included, was run against the model
+alone, in a harness build that takes the model's outputs in place of the
+RTL's (a scratch build outside the repository). All of them passed except
+the listed known failures, whose figures stayed within 1 dB of their lines.
+Against the RTL of this release the cases that write an offset, adapt the
+offset loop, judge settling or read the quiet check mismatch, which is
+expected until the RTL follows the same changes, so the figures above are
+those of the earlier release.
 
 Coverage
 --------

@@ -130,6 +130,10 @@ est_five_tone_m4            m4       five tones of the reference paper from
                                      SFDR of 85 dB by block 510
 est_five_tone_m4_t23        m4_t23   the same on a 23-tap M = 4 build (full
                                      suite)
+est_five_tone_ofs_m4        m4       the same with the plant offsets at the
+                                     worst rounding point of a whole-LSB
+                                     offset (an fs/4 spur at 81.9 dBc for that
+                                     format); SFDR of 85 dB by block 510
 est_single_tone_default     default  loop state after the skew phase against the
                                      double model, within 3000 loop LSBs
 est_single_tone_m16         m16      the same on sixteen channels, within 4000
@@ -139,8 +143,11 @@ est_overrange_gaps          m4       overrange bursts on one channel and gaps
 est_clip_zero_skew          m4       clipping tone at zero skew in track, loop
                                      state within 2048 loop LSBs of zero
 est_reset_mid_block         m4       reset in the window, then estimation again
-est_track_fs16_m4           m4       track window at 32/512 fs, loop state
-                                     within 0.002 T of the plant skew
+est_track_fs16_m4           m4       track window at 32/512 fs at the reset
+                                     QUIET_THR, with channel 1 on the zero
+                                     crossings of group 0: no quiet freeze,
+                                     and the loop state within 0.002 T of the
+                                     plant skew
 trim_end_stop_m4            m4       a plant skew past the code range on one
                                      channel: end stop, END cause, o_irq, and
                                      the digital Δt taking the rest
