@@ -180,14 +180,14 @@ IRQ_RAW      6        CLAMP   a skew step was clamped                       0
 IRQ_RAW      7        TRACK   acquire entered track by itself               0
 IRQ_RAW      8        DTSAT   a loop state reached its saturation           0
 IRQ_EN       8:0      EN      enables of the causes above                   0
-LOOP_CFG     3:0      KOFF    k_off, offset step 2^−k_off                   2
+LOOP_CFG     3:0      KOFF    k_off, 0 to 6, offset step 2^−k_off           2
 LOOP_CFG     7:4      KGAIN   k_gain, 2 to 15, gain step 2^−k_gain          3
 LOOP_CFG     10:8     DUTY    n, one track block in 2^n estimates           4
 LOOP_CFG     12       AUTO    enter track when all loops settle             0
 LOOP_CFG     13       TRIM    trim moves enabled                            0
-SETTLE_CFG   7:0      K       settled blocks in a row, SETTLE_K             4
+SETTLE_CFG   7:0      K       settle window SETTLE_K, adapting commits      4
 SETTLE_CFG   31:16    TOUT    phase timeout in blocks, TIMEOUT              64
-SETTLE_THR   15:0     OFS     offset settle threshold, offset LSBs          16
+SETTLE_THR   15:0     OFS     offset settle threshold, offset state LSBs    1024
 SETTLE_THR   31:16    GAIN    gain settle threshold, gain LSBs              256
 SETTLE_SKEW  23:0     SKEW    skew settle threshold, loop-state LSBs        65536
 QUIET_THR    31:0     THR     AC power threshold, output LSB², 0 off        256
@@ -238,7 +238,8 @@ RB_*         as FACT          captured value; RB_DT_STATE is 23:0,          0, g
 RESULT_*     31:0             block result and its count                    0
 ===========  =======  ======  ============================================  ================
 
-A write of LLOG outside 10 to 16 stores the nearest value in range, and a
+A write of LLOG outside 10 to 16 stores the nearest value in range, a
+write of KOFF above 6 stores 6, and a
 write of KGAIN below 2 stores 2, because the gain loop gain per block is up
 to 2^(2 − k_gain) and is unstable from 2 on. A DET_THR, QUIET_THR or RSS_THR
 of zero turns its check off. A DLY

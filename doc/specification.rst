@@ -54,6 +54,7 @@ Level-stage sample (lvl)        18-bit signed, output LSB
 Differentiator output (xd, x2)  21-bit signed
 Gain                            24-bit unsigned, 1.0 = 2^22
 Offset                          20-bit signed, LSB 2^−4 output LSB
+Offset loop state               26-bit signed, LSB 2^−10 output LSB (offset plus six bits)
 Corrected sample (y)            16-bit signed
 Correlator and R'ss sums        48-bit signed, saturating
 μ, L                            2^−k with k 0 to 15, 2^l with l 10 to 16
@@ -84,14 +85,25 @@ Per lane, with the offset and gain of the lane's channel, or with offset 0
 and gain 1.0 in a bypass cycle::
 
     xs  = x · 2^(16 − IN_W)
-    lvl = sat_18( floor( ((xs · 2^4 − offset) · gain + 2^25) / 2^26 ) )
+    lvl = sat_18( floor( ((xs · 2^4 − offset) · gain + r · 2^21) / 2^26 ) )
 
-The offset carries four fractional bits because its resolution sets the
-spurs at k·fs/M. The level stage rounds to whole output LSBs, but the input
-noise and the signal dither that rounding, so the fraction survives in every
-channel's mean. Channel 1 is the reference, and each other channel keeps an
-offset error of up to half an offset LSB after the loop settles (the offset
-resolution calculation below gives the worst spur).
+The rounding constant r is a dither, an odd number from 1 to 31 that changes
+from lane to lane and from cycle to cycle. Without it the four fractional
+bits of the offset would never reach the output at a gain of exactly 1.0,
+because xs is a whole number and the rounding of xs − offset/16 is then the
+same for every sample. With r spread evenly over the 16 odd values, the mean
+of lvl is (xs·2^4 − offset)·gain/2^26 exactly, and the added noise is at most
+1/12 output LSB², against 21.3 output LSB² of quantization noise of a
+12-bit input. At offset 0 and gain 1.0 (bypass) lvl = xs for every r.
+
+The dither comes from a 32-bit Galois LFSR s with the polynomial
+x^32 + x^22 + x^2 + x + 1. In the first cycle with ``i_rst_n`` high s is 1,
+and in every later clock cycle, off included, it becomes
+(s >> 1) XOR (0x8020_0003 when bit 0 of s is set, else 0). Lane l of the
+aligned cycle that leaves ingress in a cycle with LFSR state s takes::
+
+    u_l = 8·s[(l + 24) mod 32] + 4·s[(l + 16) mod 32] + 2·s[(l + 8) mod 32] + s[l]
+    r_l = 2·u_l + 1
 
 Offset resolution. Let e_c be the residual offset error of channel c against
 channel 1, so e_1 = 0 and |e_c| ≤ q/2 for an offset LSB q. The errors repeat
@@ -372,7 +384,8 @@ half of the accumulation window and 1 in the second (block cycles G to
 G + WIN/2 − 1, then the rest), so S_c = S_c,0 + S_c,1 and Q_c = Q_c,0 + Q_c,1. The sums are exact (S and A 33-bit, Q 48-bit).
 With l = log2 L of the block that ended, the proposals are::
 
-    step_ofs_c  = sat_20( floor( (S_c − S_1 + 2^(sh−1)) / 2^sh ) ),   sh = l + k_off − 4
+    step_ofs_c  = sat_26( floor( (S_c − S_1 + 2^(sh−1)) / 2^sh ) ),   sh = l + k_off − 10 > 0
+    step_ofs_c  = sat_26( S_c − S_1 )                                  sh = 0
     e           = position of the leading one of Q_1
     g_c         = Q_1 − Q_c
     step_gain_c = sat_25( floor( (g_c + 2^(s−1)) / 2^s ) )   when s = e + k_gain − 22 > 0
@@ -380,8 +393,13 @@ With l = log2 L of the block that ended, the proposals are::
 
 step_gain_c is zero when Q_1 is zero, and both steps of channel 1 are zero.
 The level stage subtracts the offset, so a positive step_ofs moves a channel
-whose mean is above channel 1's down. The offset becomes
-sat_20(offset + step_ofs) and the gain clamp(gain + step_gain, 0, 2^24 − 1).
+whose mean is above channel 1's down. The step is in offset loop-state LSBs
+(2^−10 output LSB). The offset loop state becomes sat_26(state + step_ofs),
+and the offset that the level stage applies is
+sat_20(floor((state + 32)/64)). The gain becomes
+clamp(gain + step_gain, 0, 2^24 − 1). The six extra bits keep the loop's dead
+band, 2^(k_off−1) state LSBs, below 1/32 output LSB for every k_off up to 6,
+and k_off is limited to 6 for this reason.
 Because Q_1/2^e lies in [1, 2), the gain loop gain per block lies between
 2^(1 − k_gain) and 2^(2 − k_gain). Note that the divisor of the offset step is
 L, not N, so excluded frames lower the loop gain a little.
@@ -392,19 +410,21 @@ Freeze checks
 The guard reads the same statistics, the correlators' R'ss and counts, and
 the block's configuration. A threshold of zero turns its check off.
 
-* Quiet input. For each half h the mean AC power per channel is::
+* Quiet input. Let N_h be the number of whole frames in half h, the frames
+  that enter the half sums. Half h is quiet when N_h is zero or::
 
-      AC_h = floor( Σ_{c=1}^{M} ( floor(Q_c,h / 2^(l−1)) − floor(S_c,h / 2^(l−1))² ) / M )
+      Σ_{c=1}^{M} ( N_h · Q_c,h − S_c,h² )  <  M · QUIET_THR · N_h²
 
-  The block is quiet when min(AC_0, AC_1), a signed value, is below
-  QUIET_THR. Input that falls to zero or to a constant in either half makes
-  that half's AC power zero, up to rounding. Every channel counts, so a tone
-  that one channel happens to sample at its zero crossings is not quiet (a
-  tone at fs/16 on M = 4 in track, which channel 1 can see as zero, is the
-  case that a check of channel 1 alone gets wrong). In track each half holds
-  one group only, so every channel is sampled every 2M samples there, and a
-  tone at any critical frequency reads as quiet. In acquire so does a tone at
-  an even k.
+  that is, when the mean over the channels of each channel's AC power in the
+  half, (N_h·Q_c,h − S_c,h²)/N_h², is below QUIET_THR. The block is quiet when
+  either half is quiet. The test is exact (N_h ≤ 2^15, and the terms fit
+  67 bits at M = 16), so a DC input reads as quiet at any level and whatever
+  frames a gap removes. Every channel counts, so a tone that one channel
+  happens to sample at its zero crossings is not quiet (a tone at fs/16 on
+  M = 4 in track, which channel 1 can see as zero, is the case that a check
+  of channel 1 alone gets wrong). In track each half holds one group only, so
+  every channel is sampled every 2M samples there, and a tone at any critical
+  frequency reads as quiet. In acquire so does a tone at an even k.
 * Critical frequencies. For k = 1 to M let V_c = A_c for odd k and S_c for
   even k, and V'_c = floor(V_c / 2^l). With the twiddle table
   TW[j] = round(256·cos(πj/16)), j = 0 to 31, and J = 16/M::
@@ -421,6 +441,10 @@ the block's configuration. A threshold of zero turns its check off.
   exceeds about DET_THR/2^16. The fine threshold matters because a tone of
   ρ = 10⁻³ at a critical frequency already pulls the skew loop by about
   10⁻³ T. det_odd is any hit at odd k and det_even any hit at even k.
+  DET_THR resets to zero, which turns the detectors off, so software must
+  program it before a tone at a critical frequency is guarded. The quiet
+  check does not stand in for it in acquire at odd k (a tone at 0.125 fs on
+  M = 4 is k = 1, and every channel sees its full AC power there).
 * Plausible offsets. ofs_implausible is set when ``|S_c − S_1| >
   OFS_PLAUS · 2^l`` for any channel.
 * Low R'ss. rss_low is set when ``|R'ss| · 2^10 < RSS_THR · Q_1``.
@@ -461,7 +485,7 @@ The proposed state is state_p = sat_24(state + step). Its static skew is
 z = state_p − 65536·code (65536 loop-state LSBs are one trim LSB), which a
 trim move leaves unchanged.
 
-The guard keeps, per channel, a snapshot of offset, gain, loop state and
+The guard keeps, per channel, a snapshot of offset loop state, gain, skew loop state and
 code, and a window reference z_ref. A window counter counts track commits
 in which the skew loop adapted. At such a commit:
 
@@ -527,7 +551,8 @@ Commit order
 At the commit of a block, in this order of priority:
 
 1. A factory load writes offset, gain, Δt and code of every channel from
-   the factory registers, with the loop state set to Δt·64, and writes the
+   the factory registers, with the skew loop state set to Δt·64 and the offset
+   loop state to offset·64, and writes the
    snapshot and z_ref the same way.
 2. Otherwise a drift event restores the snapshot.
 3. Otherwise every loop that adapts takes its step, and the trim moves are
@@ -554,22 +579,25 @@ it repeats the present mode. At a boundary, in this order:
    in a track block when its index since the track entry is a multiple of
    2^DUTY. Other modes never estimate.
 
-Settling is judged over windows of K = max(SETTLE_K, 1) commits in which
-the loop adapted. At each commit after an estimation block, every loop that
-adapted multiplies each channel's applied step by the inverse of its step
-size (2^k_off, 2^k_gain and 2^k of μ, all of the block that ended), adds
-the scaled step to the channel's window sum, and counts the block. The
-scaled step estimates the loop's residual, so the thresholds do not depend
-on the step sizes. The skew step is taken after the clamp and before any
-trim move. When the count reaches K, the loop's settled flag is set if
-
-* every channel's window sum has a magnitude at or below K·THR, that is the
-  mean scaled step is at or below the loop's SETTLE threshold THR,
-* no scaled step of the window has a magnitude above 16·THR, and
-* for the skew loop, no step of the window was clamped,
-
-and cleared otherwise. The count, the sums and the marks then clear and the
-next window starts. The sums are exact (the model keeps them in 64 bits).
+Settling is judged over windows of commits in which the loop adapted. At
+each commit after an estimation block, every loop that adapted takes each
+channel's step as proposed (for the skew loop after the clamp, and before
+any trim move and before the state saturates), multiplies it by the inverse
+of its step size (2^k_off, 2^k_gain and 2^k of μ), adds the scaled step to
+the channel's window sum, adds its threshold THR to the window budget B,
+marks the window when any channel's scaled step has a magnitude above
+16·THR or, for the skew loop, when a step was clamped, and counts the
+commit. Step sizes, THR and K = max(SETTLE_K, 1) are those of the block that
+ended, so a configuration change in mid-window applies from the next commit
+on. The scaled step estimates the loop's residual, so the thresholds do not
+depend on the step sizes. At the first commit at which the count is at or
+above K, the window ends, and the loop's settled flag is set when the window
+is unmarked and every channel's window sum has a magnitude at or below B
+(the mean scaled step is at or below the mean THR), and cleared otherwise.
+The count, the sums, the budget and the mark then clear and the next window
+starts. The sums are exact (the model keeps them in 64 bits). A design may
+limit each scaled step to ±(16·THR + 1) before it is added, because that
+changes no decision.
 The mean is used because a loop with a sign-data or a coarsely quantized
 error settles into a limit cycle about its optimum. The gain loop on a
 coherent single tone at 96/512 fs steps by up to ±35 gain LSBs per block,
@@ -587,8 +615,15 @@ counter stops at 0xFFFF). The phase continues. Frozen blocks and idle
 blocks count towards neither. Only commits of blocks in the present mode and
 phase count, so the commit in the first block after an acquire entry, which
 reports on the block before the entry, leaves the cleared counters as they
-are. A settled flag changes only at the end of one of its loop's windows
-and at an acquire entry, which also clears the window counts and sums.
+are. This holds even when the block before the entry was itself an acquire
+block of the offset phase. A settled flag changes only at the end of one of
+its loop's windows, at an acquire entry, and at a commit that takes a
+factory load or a rollback. Such a commit counts in no window and advances
+no phase counter, because the set it writes has not been measured. It
+clears every loop's window and settled flag. A boundary that changes the
+block mode clears every loop's window and keeps the flags. At a commit the
+window is evaluated first, and the timeout check then reads the new settled
+flag.
 
 In off every unit is gated. In bypass and hold the correlators, gain and
 offset statistics, solver and detectors are gated. Their clock runs from the
