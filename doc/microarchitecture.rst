@@ -25,8 +25,8 @@ Data flow
                                               correct
 
 xcorr, solve, gainoff and guard_det run on the estimator clock
-(``o_est_en``), and guard and trim on the control clock (``o_ctl_en``), each
-behind mth_clk_gate.
+(``o_est_en``), and guard, trim and the settle sums of pwrseq on the control
+clock (``o_ctl_en``), each behind mth_clk_gate.
 
 Units
 -----
@@ -279,17 +279,20 @@ o_end_stop      out  M                 the end-stop clamp shortened the move
 o_reverse       out  M                 a reverse move was blocked
 ==============  ===  ================  ==========================================
 
-mth_pwrseq
-~~~~~~~~~~
+mth_pwrseq and mth_pwrseq_settle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The mode and phase state, the duty counter, settle counters, phase
-counters and timeout flags, and the clock enables of the estimator and of
-the guard and trim logic. It turns the software configuration from
-mth_regs into the next block's configuration.
+mth_pwrseq holds the mode and phase state, the duty counter, the settle
+window counts, marks and flags, the phase counter and timeout flags, and
+the clock enables of the estimator and of the guard and trim logic. It turns
+the software configuration from mth_regs into the next block's
+configuration. The window sums of each loop sit in an instance of
+mth_pwrseq_settle on the control clock.
 
 ==============  ===  ================  ==========================================
 Port            Dir  Type              Meaning
 ==============  ===  ================  ==========================================
+i_ctl_clk       in   1                 control clock, for mth_pwrseq_settle
 i_blk_wrap      in   1                 boundary cycle
 i_decide,       in   1 each            block events
 i_commit
@@ -298,6 +301,10 @@ i_prev_cfg      in   mth_cfg_t         block that ended
 i_cfg_sw        in   mth_cfg_t         software configuration; its mode is CTRL
 i_mode_req      in   1                 a mode request is pending
 i_report        in   mth_report_t      commit outcome
+i_ofs_step      in   M×OFS_STEP_W      offset proposals (from mth_gainoff)
+i_gain_step     in   M×GAIN_STEP_W     gain proposals (from mth_gainoff)
+i_skew_step     in   M×DT_STATE_W      skew steps before the clamp (from
+                                       mth_solve)
 o_cfg_next      out  mth_cfg_t         configuration of the next block
 o_seq_status    out  mth_seq_status_t  status fields
 o_timeout_set   out  1                 a phase timed out at this commit
@@ -306,6 +313,55 @@ o_est_en        out  1                 clock enable of xcorr, gainoff, guard_det
                                        and solve
 o_ctl_en        out  1                 clock enable of guard and trim
 ==============  ===  ================  ==========================================
+
+The settle decision of a commit must be ready in the commit cycle, because
+the phase timeout reads the settled flag that the commit leaves. We do not
+know in advance whether a loop adapts (the drift check can still cancel the
+commit), so each loop's sums are computed into a candidate bank between
+``i_decide`` and the commit and copied into the sum bank only when the loop
+adapts. The steps are read from the proposal registers of mth_gainoff and
+mth_solve, which hold from ``i_decide`` until after the commit. The skew step
+is read before the clamp. A clamped step marks its window as failed, so its
+value never decides anything.
+
+The sweep takes one channel per cycle, channel 2 in the ``i_decide`` cycle
+and channel M a further M − 2 cycles on, in a three-stage pipeline:
+
+1. The step of the channel is compared with floor(16·THR / 2^k), which sets
+   the peak bit, and the step shifted left by k is registered (zero when the
+   peak bit is set).
+2. The candidate is the channel's sum, or zero when the window count is
+   zero, plus the scaled step. It is written to the candidate bank.
+3. The candidate's magnitude is compared with K·THR, registered at
+   ``i_decide``.
+
+The fits and peak outputs are complete M + 1 cycles after ``i_decide``, so
+block cycle 317 at M = 16 against the commit in block cycle 318. At the
+commit, mth_pwrseq counts the block for every loop that adapted. When the
+count reaches K, the settled flag is set if every channel fits and neither
+the window's mark nor this commit's peak bit (or clamp, for skew) is set,
+and the count and mark clear. Otherwise the count steps, the mark collects
+the peak bit and the candidates become the sums. The sums are not reset
+and not cleared. A zero count makes the sweep read them as zero, which is
+how an acquire entry and a window end clear them.
+
+===========  =====================================================================
+Quantity     Width
+===========  =====================================================================
+Peak bound   THR_W + 4 bits, 16·THR
+Scaled step  THR_W + 5 bits signed, exact whenever the peak bit is clear
+Sum          THR_W + 13 bits signed, 29 for offset and gain, 37 for skew
+K·THR        THR_W + 8 bits
+===========  =====================================================================
+
+The sum is exact while the window has no peak. Every added step is then at
+most 16·THR < 2^(THR_W+4) in magnitude and a window holds at most 255 of
+them, which fits THR_W + 13 bits. A window with a peak fails whatever its
+sum, so a peaked step adds zero and the decision equals the one on exact
+sums. THR_W is the width of the loop's SETTLE field (16, 16 and 24 bits), and
+the step widths follow OFS_STEP_W, GAIN_STEP_W and DT_STATE_W. Each stage
+holds one adder or comparator of at most 37 bits, and the candidate copy is
+a register-to-register move.
 
 mth_regs
 ~~~~~~~~

@@ -17,6 +17,7 @@ mth_guard_det.sv
 mth_trim.sv
 mth_guard_bank.sv
 mth_guard.sv
+mth_pwrseq_settle.sv
 mth_pwrseq.sv
 mth_regs_status.sv
 mth_regs.sv

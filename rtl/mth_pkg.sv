@@ -16,6 +16,7 @@ package mth_pkg;
   localparam int unsigned GAIN_W = 24;  // unsigned, 1.0 = 2^GAIN_FRAC
   localparam int unsigned GAIN_FRAC = 22;
   localparam int unsigned OFS_W = 16;  // output LSBs
+  localparam int unsigned OFS_STEP_W = OFS_W;  // signed offset step
   localparam int unsigned TRIM_W = 7;  // trim DAC code
   localparam int unsigned TRIM_DT_LSB = 1024;  // Δt LSBs per nominal trim step
   localparam int unsigned ACC_W = 48;  // correlator and R'ss accumulators
@@ -239,7 +240,7 @@ package mth_pkg;
   typedef struct packed {
     logic offset;
     logic gain;
-    logic skew;  // skew loop state and trim codes
+    logic skew;    // skew loop state and trim codes
   } mth_adapt_t;
 
   // Outcome of one commit, for sequencing, status and interrupts.

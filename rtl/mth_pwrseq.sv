@@ -1,8 +1,11 @@
 // Block mode and acquire phase sequencing, settle tracking and clock enables.
 module mth_pwrseq
   import mth_pkg::*;
-(
+#(
+    parameter int unsigned M = 8
+) (
     input logic i_clk,
+    input logic i_ctl_clk,
     input logic i_rst_n,
 
     // BLOCK EVENTS
@@ -17,7 +20,10 @@ module mth_pwrseq
     input logic     i_mode_req,
 
     // COMMIT OUTCOME
-    input mth_report_t i_report,
+    input mth_report_t                          i_report,
+    input logic        [M-1:0][ OFS_STEP_W-1:0] i_ofs_step,
+    input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
+    input logic        [M-1:0][ DT_STATE_W-1:0] i_skew_step,
 
     // NEXT BLOCK AND STATUS
     output mth_cfg_t        o_cfg_next,
@@ -37,7 +43,6 @@ module mth_pwrseq
   localparam int unsigned INDEX_W = 2 ** DUTY_W - 1;  // track block index, period of the longest duty
   localparam int unsigned COMMIT_DELAY = 2;  // commit request to block cycle COMMIT_CYCLE
 
-  localparam logic [BLOCKS_W-1:0] SETTLE_MAX = '1;
   localparam logic [TIMEOUT_W-1:0] PHASE_COUNT_MAX = '1;
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -57,6 +62,8 @@ module mth_pwrseq
   index_t track_index_nxt;
   logic [LOOPS-1:0][BLOCKS_W-1:0] settle_count_r;
   logic [LOOPS-1:0][BLOCKS_W-1:0] settle_count_nxt;
+  logic [LOOPS-1:0] mark_r;  // a scaled step of the window above 16·THR, or a skew clamp
+  logic [LOOPS-1:0] mark_nxt;
   logic [LOOPS-1:0] settled_r;
   logic [LOOPS-1:0] settled_nxt;
   logic [TIMEOUT_W-1:0] phase_count_r;
@@ -141,42 +148,118 @@ module mth_pwrseq
     o_cfg_next.acq_entry = acq_entry;
   end
 
-  // SETTLE COUNTS
-  // A step times 2^k is at or below a threshold exactly when the step is at
-  // or below the threshold shifted right by k, which avoids a wide product.
+  // SETTLE WINDOWS
+  // Each loop counts its adapted commits up to K = max(SETTLE_K, 1). At the
+  // K-th the settled flag takes the window's outcome and the window restarts.
   // The commit in the first block of an acquire run belongs to the block
   // before the entry, so it leaves the cleared counts alone.
   logic commit_counts;
   logic [LOOPS-1:0] adapted;
-  logic [LOOPS-1:0] step_small;
+  logic [LOOPS-1:0] take;
+  logic [LOOPS-1:0] open;
+  logic [LOOPS-1:0] fits;
+  logic [LOOPS-1:0] peak;
+  logic [LOOPS-1:0] window_end;
+  logic [LOOPS-1:0] window_mark;
   logic [BLOCKS_W-1:0] settle_k;
 
   assign commit_counts = i_report.valid && i_report.est && !i_blk_cfg.acq_entry;
   assign adapted[LOOP_OFFSET] = i_report.adapted.offset;
   assign adapted[LOOP_GAIN] = i_report.adapted.gain;
   assign adapted[LOOP_SKEW] = i_report.adapted.skew;
-  assign step_small[LOOP_OFFSET] =
-      i_report.max_ofs_step <= (i_prev_cfg.loop.settle_ofs >> i_prev_cfg.loop.k_off);
-  assign step_small[LOOP_GAIN] =
-      i_report.max_gain_step <= (i_prev_cfg.loop.settle_gain >> i_prev_cfg.loop.k_gain);
-  assign step_small[LOOP_SKEW] = !i_report.clamp
-      && (i_report.max_skew_step <= (i_prev_cfg.loop.settle_skew >> i_prev_cfg.mu_k));
   assign settle_k = (i_prev_cfg.loop.settle_k == '0) ? BLOCKS_W'(1) : i_prev_cfg.loop.settle_k;
 
+  always_comb begin
+    for (int loop = 0; loop < LOOPS; loop++) begin
+      take[loop] = commit_counts && adapted[loop];
+      open[loop] = (settle_count_r[loop] != '0);
+      window_end[loop] =
+          ((BLOCKS_W + 1)'(settle_count_r[loop]) + (BLOCKS_W + 1)'(1)) >= (BLOCKS_W + 1)'(settle_k);
+    end
+  end
+
+  // The skew loop's clamp shares the peak mark, since either fails the window.
+  assign window_mark[LOOP_OFFSET] = mark_r[LOOP_OFFSET] || peak[LOOP_OFFSET];
+  assign window_mark[LOOP_GAIN]   = mark_r[LOOP_GAIN] || peak[LOOP_GAIN];
+  assign window_mark[LOOP_SKEW]   = mark_r[LOOP_SKEW] || peak[LOOP_SKEW] || i_report.clamp;
+
+  // Window sums
+  mth_pwrseq_settle #(
+      .M(M),
+      .STEP_W(OFS_STEP_W),
+      .SHIFT_W(KSHIFT_W),
+      .THR_W($bits(i_prev_cfg.loop.settle_ofs))
+  ) u_settle_offset (
+      .i_clk(i_ctl_clk),
+      .i_rst_n(i_rst_n),
+      .i_decide(i_decide),
+      .i_step(i_ofs_step),
+      .i_shift(i_prev_cfg.loop.k_off),
+      .i_thr(i_prev_cfg.loop.settle_ofs),
+      .i_length(settle_k),
+      .i_open(open[LOOP_OFFSET]),
+      .i_take(take[LOOP_OFFSET]),
+      .o_fits(fits[LOOP_OFFSET]),
+      .o_peak(peak[LOOP_OFFSET])
+  );
+
+  mth_pwrseq_settle #(
+      .M(M),
+      .STEP_W(GAIN_STEP_W),
+      .SHIFT_W(KSHIFT_W),
+      .THR_W($bits(i_prev_cfg.loop.settle_gain))
+  ) u_settle_gain (
+      .i_clk(i_ctl_clk),
+      .i_rst_n(i_rst_n),
+      .i_decide(i_decide),
+      .i_step(i_gain_step),
+      .i_shift(i_prev_cfg.loop.k_gain),
+      .i_thr(i_prev_cfg.loop.settle_gain),
+      .i_length(settle_k),
+      .i_open(open[LOOP_GAIN]),
+      .i_take(take[LOOP_GAIN]),
+      .o_fits(fits[LOOP_GAIN]),
+      .o_peak(peak[LOOP_GAIN])
+  );
+
+  mth_pwrseq_settle #(
+      .M(M),
+      .STEP_W(DT_STATE_W),
+      .SHIFT_W(MU_W),
+      .THR_W($bits(i_prev_cfg.loop.settle_skew))
+  ) u_settle_skew (
+      .i_clk(i_ctl_clk),
+      .i_rst_n(i_rst_n),
+      .i_decide(i_decide),
+      .i_step(i_skew_step),
+      .i_shift(i_prev_cfg.mu_k),
+      .i_thr(i_prev_cfg.loop.settle_skew),
+      .i_length(settle_k),
+      .i_open(open[LOOP_SKEW]),
+      .i_take(take[LOOP_SKEW]),
+      .o_fits(fits[LOOP_SKEW]),
+      .o_peak(peak[LOOP_SKEW])
+  );
+
+  // Window end
   logic [LOOPS-1:0][BLOCKS_W-1:0] settle_count_commit;
+  logic [LOOPS-1:0] mark_commit;
   logic [LOOPS-1:0] settled_commit;
 
   always_comb begin
     for (int loop = 0; loop < LOOPS; loop++) begin
       settle_count_commit[loop] = settle_count_r[loop];
+      mark_commit[loop] = mark_r[loop];
       settled_commit[loop] = settled_r[loop];
       if (adapted[loop]) begin
-        if (!step_small[loop]) begin
+        if (window_end[loop]) begin
           settle_count_commit[loop] = '0;
-        end else if (settle_count_r[loop] != SETTLE_MAX) begin
+          mark_commit[loop] = 1'b0;
+          settled_commit[loop] = fits[loop] && !window_mark[loop];
+        end else begin
           settle_count_commit[loop] = settle_count_r[loop] + BLOCKS_W'(1);
+          mark_commit[loop] = window_mark[loop];
         end
-        settled_commit[loop] = settle_count_commit[loop] >= settle_k;
       end
     end
   end
@@ -200,12 +283,14 @@ module mth_pwrseq
 
   always_comb begin
     settle_count_nxt = settle_count_r;
+    mark_nxt = mark_r;
     settled_nxt = settled_r;
     phase_count_nxt = phase_count_r;
     timeout_nxt = timeout_r;
 
     if (commit_counts) begin
       settle_count_nxt = settle_count_commit;
+      mark_nxt = mark_commit;
       settled_nxt = settled_commit;
     end
     if (phase_advance) begin
@@ -217,6 +302,7 @@ module mth_pwrseq
 
     if (i_blk_wrap && acq_entry) begin
       settle_count_nxt = '0;
+      mark_nxt = '0;
       settled_nxt = '0;
       phase_count_nxt = '0;
       timeout_nxt = '0;
@@ -229,6 +315,7 @@ module mth_pwrseq
     if (!i_rst_n) begin
       track_index_r <= '0;
       settle_count_r <= '0;
+      mark_r <= '0;
       settled_r <= '0;
       phase_count_r <= '0;
       timeout_r <= '0;
@@ -237,6 +324,7 @@ module mth_pwrseq
         track_index_r <= track_index_nxt;
       end
       settle_count_r <= settle_count_nxt;
+      mark_r <= mark_nxt;
       settled_r <= settled_nxt;
       phase_count_r <= phase_count_nxt;
       timeout_r <= timeout_nxt;
@@ -360,6 +448,14 @@ module mth_pwrseq
 
   a_settled_held :
   assert property (!i_report.valid && !i_blk_wrap |=> $stable(settled_r) && $stable(timeout_r));
+
+  // Settle windows
+  a_settled_at_window_end :
+  assert property (!i_blk_wrap && ((take & window_end) == '0) |=> $stable(settled_r));
+
+  a_window_room :
+  assert property ((settle_count_r[LOOP_OFFSET] != '1) && (settle_count_r[LOOP_GAIN] != '1)
+      && (settle_count_r[LOOP_SKEW] != '1));
 
   // Clock enables
   a_est_at_commit :

@@ -166,8 +166,11 @@ module mth_top
       .o_irq(o_irq)
   );
 
-  mth_pwrseq u_pwrseq (
+  mth_pwrseq #(
+      .M(M)
+  ) u_pwrseq (
       .i_clk(i_clk),
+      .i_ctl_clk(ctl_clk),
       .i_rst_n(i_rst_n),
       .i_blk_wrap(blk_wrap),
       .i_decide(decide_req),
@@ -177,6 +180,9 @@ module mth_top
       .i_cfg_sw(cfg_sw),
       .i_mode_req(mode_req),
       .i_report(report),
+      .i_ofs_step(ofs_step),
+      .i_gain_step(gain_step),
+      .i_skew_step(solve_step),
       .o_cfg_next(cfg_next),
       .o_seq_status(seq_status),
       .o_timeout_set(timeout_set),
@@ -453,7 +459,11 @@ module mth_top
   assert property (i_rst_n && !i_test_mode && !est_en |=> $stable(blk_d) && $stable(solve_step));
 
   a_ctl_gated :
-  assert property (i_rst_n && !i_test_mode && !ctl_en |=> $stable(set_dt_state) && $stable(set_code));
+  assert property (i_rst_n && !i_test_mode && !ctl_en |=> $stable(
+      set_dt_state
+  ) && $stable(
+      set_code
+  ));
 
   // Every block-end result is in place when the guard decides.
   a_results_by_decide :

@@ -6,10 +6,11 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS mth_pkg.sv mth_pwrseq.sv mth_formal_duty.sv --top mth_formal_duty
+read_slang -D SYNTHESIS mth_pkg.sv mth_pwrseq_settle.sv mth_pwrseq.sv mth_formal_duty.sv --top mth_formal_duty
 prep -top mth_formal_duty
 
 [files]
 ../../rtl/mth_pkg.sv
+../../rtl/mth_pwrseq_settle.sv
 ../../rtl/mth_pwrseq.sv
 mth_formal_duty.sv

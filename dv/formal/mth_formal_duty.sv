@@ -1,17 +1,22 @@
 // Formal wrapper for the duty-cycle progress of the sequencer in track.
 module mth_formal_duty
   import mth_pkg::*;
-(
-    input logic        i_clk,
-    input logic        i_rst_n,
-    input logic        i_blk_wrap,
-    input logic        i_decide,
-    input logic        i_commit,
-    input mth_cfg_t    i_blk_cfg,
-    input mth_cfg_t    i_prev_cfg,
-    input mth_cfg_t    i_cfg_sw,
-    input logic        i_mode_req,
-    input mth_report_t i_report
+#(
+    parameter int unsigned M = 4
+) (
+    input logic                                 i_clk,
+    input logic                                 i_rst_n,
+    input logic                                 i_blk_wrap,
+    input logic                                 i_decide,
+    input logic                                 i_commit,
+    input mth_cfg_t                             i_blk_cfg,
+    input mth_cfg_t                             i_prev_cfg,
+    input mth_cfg_t                             i_cfg_sw,
+    input logic                                 i_mode_req,
+    input mth_report_t                          i_report,
+    input logic        [M-1:0][ OFS_STEP_W-1:0] i_ofs_step,
+    input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
+    input logic        [M-1:0][ DT_STATE_W-1:0] i_skew_step
 );
 
   localparam int unsigned INDEX_W = 2 ** DUTY_W - 1;
@@ -27,9 +32,13 @@ module mth_formal_duty
   logic ctl_en;
 
   // Every input is free, the block boundaries and the current block
-  // included, so the proof covers any block timer and any register file.
-  mth_pwrseq u_pwrseq (
+  // included, so the proof covers any block timer and any register file. The
+  // settle sums run on the ungated clock here, which the duty index ignores.
+  mth_pwrseq #(
+      .M(M)
+  ) u_pwrseq (
       .i_clk(i_clk),
+      .i_ctl_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_blk_wrap(i_blk_wrap),
       .i_decide(i_decide),
@@ -39,6 +48,9 @@ module mth_formal_duty
       .i_cfg_sw(i_cfg_sw),
       .i_mode_req(i_mode_req),
       .i_report(i_report),
+      .i_ofs_step(i_ofs_step),
+      .i_gain_step(i_gain_step),
+      .i_skew_step(i_skew_step),
       .o_cfg_next(cfg_next),
       .o_seq_status(seq_status),
       .o_timeout_set(timeout_set),

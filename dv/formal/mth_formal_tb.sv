@@ -182,7 +182,10 @@ module mth_formal_tb
       .i_prev_cfg(duty_prev_cfg),
       .i_cfg_sw(duty_cfg_sw),
       .i_mode_req(duty_mode_req),
-      .i_report('0)
+      .i_report('0),
+      .i_ofs_step('0),
+      .i_gain_step('0),
+      .i_skew_step('0)
   );
 
   // RANDOM CONFIGURATION

@@ -36,8 +36,8 @@ for proof in "${proofs[@]}"; do
 done
 
 # RANDOM SIMULATION
-rtl=(mth_pkg mth_ingress mth_guard_bank mth_guard mth_trim mth_pwrseq mth_correct_coef mth_correct_level
-  mth_correct_skew mth_correct)
+rtl=(mth_pkg mth_ingress mth_guard_bank mth_guard mth_trim mth_pwrseq_settle mth_pwrseq mth_correct_coef
+  mth_correct_level mth_correct_skew mth_correct)
 wrappers=(mth_formal_timer mth_formal_handoff mth_formal_bank mth_formal_guard mth_formal_commit
   mth_formal_duty mth_formal_tb)
 sources=()
