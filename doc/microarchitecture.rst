@@ -337,7 +337,9 @@ and channel M a further M − 2 cycles on, in a three-stage pipeline:
 
 The fits and peak outputs are complete M + 1 cycles after ``i_decide``, so
 block cycle 317 at M = 16 against the commit in block cycle 318. At the
-commit, mth_pwrseq counts the block for every loop that adapted. When the
+commit, mth_pwrseq counts the block for every loop that adapted, provided
+the block that ended has the present mode and phase and the present block
+is no acquire entry. When the
 count reaches K, the settled flag is set if every channel fits and neither
 the window's mark nor this commit's peak bit (or clamp, for skew) is set,
 and the count and mark clear. Otherwise the count steps, the mark collects

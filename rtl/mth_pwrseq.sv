@@ -151,8 +151,9 @@ module mth_pwrseq
   // SETTLE WINDOWS
   // Each loop counts its adapted commits up to K = max(SETTLE_K, 1). At the
   // K-th the settled flag takes the window's outcome and the window restarts.
-  // The commit in the first block of an acquire run belongs to the block
-  // before the entry, so it leaves the cleared counts alone.
+  // Only a commit on a block of the present mode and phase counts. The
+  // commit in the first block of an acquire run belongs to the block before
+  // the entry, so it leaves the cleared counts alone even when the modes match.
   logic commit_counts;
   logic [LOOPS-1:0] adapted;
   logic [LOOPS-1:0] take;
@@ -163,7 +164,8 @@ module mth_pwrseq
   logic [LOOPS-1:0] window_mark;
   logic [BLOCKS_W-1:0] settle_k;
 
-  assign commit_counts = i_report.valid && i_report.est && !i_blk_cfg.acq_entry;
+  assign commit_counts = i_report.valid && i_report.est && !i_blk_cfg.acq_entry
+      && (i_prev_cfg.mode == mode_now) && (i_prev_cfg.phase == phase_now);
   assign adapted[LOOP_OFFSET] = i_report.adapted.offset;
   assign adapted[LOOP_GAIN] = i_report.adapted.gain;
   assign adapted[LOOP_SKEW] = i_report.adapted.skew;
