@@ -24,7 +24,7 @@ module mth_guard_det_tb
     input logic [QUIET_W-1:0] i_quiet_thr,
     input logic [DET_THR_W-1:0] i_det_thr,
     input logic [RSS_THR_W-1:0] i_rss_thr,
-    input logic [OFS_W-1:0] i_ofs_plaus,
+    input logic [THR16_W-1:0] i_ofs_plaus,
 
     // CORRELATOR RESULTS
     input logic [ACC_W-1:0] i_r,
@@ -36,8 +36,8 @@ module mth_guard_det_tb
     output logic [M-1:0][STAT_SUM_W-1:0] o_alt,
     output logic [M-1:0][STAT_SQ_W-1:0] o_sq,
     output logic [CNT_W-1:0] o_frames,
-    output logic [1:0][STAT_SUM_W-1:0] o_half_sum,
-    output logic [1:0][STAT_SQ_W-1:0] o_half_sq,
+    output logic [M-1:0][STAT_SUM_W-1:0] o_half_sum,
+    output logic [M-1:0][STAT_SQ_W-1:0] o_half_sq,
     output logic o_step_done,
     output logic [M-1:0][OFS_W-1:0] o_ofs_step,
     output logic [M-1:0][GAIN_STEP_W-1:0] o_gain_step,
