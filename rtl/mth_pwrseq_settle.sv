@@ -76,15 +76,19 @@ module mth_pwrseq_settle
   // and below that bound the scaled step fits SCALED_W bits. A negative step
   // is compared through its complement, ~step = |step| − 1, to avoid a negation.
   logic [STEP_W-1:0] step;
+  logic [STEP_W-1:0] step_inverted;
   logic [PEAK_W-1:0] limit;
   logic negative;
   logic peak;
   logic [SCALED_W-1:0] scaled;
 
+  // The complement is taken at the step's own width before it is widened.
   assign step = i_step[chan];
+  assign step_inverted = ~step;
   assign limit = {i_thr, 4'b0000} >> i_shift;
   assign negative = step[STEP_W-1];
-  assign peak = negative ? (CMP_W'(~step) >= CMP_W'(limit)) : (CMP_W'(step) > CMP_W'(limit));
+  assign peak = negative ? (CMP_W'(step_inverted) >= CMP_W'(limit))
+      : (CMP_W'(step) > CMP_W'(limit));
   assign scaled = SCALED_W'($signed(step)) << i_shift;
 
   always_ff @(posedge i_clk) begin
@@ -135,9 +139,11 @@ module mth_pwrseq_settle
 
   // WINDOW CHECKS
   // |sum| <= K·THR, with a negative sum compared through its complement.
+  logic [SUM_W-1:0] cand_inverted;
   logic bounded;
 
-  assign bounded = cand_last_r[SUM_W-1] ? (~cand_last_r < SUM_W'(bound_r))
+  assign cand_inverted = ~cand_last_r;
+  assign bounded = cand_last_r[SUM_W-1] ? (cand_inverted < SUM_W'(bound_r))
       : (cand_last_r <= SUM_W'(bound_r));
 
   always_ff @(posedge i_clk) begin
