@@ -2,7 +2,8 @@ Formal proofs
 =============
 
 We prove the block timing, the trim handoff, the commit rules of the guard
-and its state bank, and the duty cycle of the sequencer for the M = 4 target
+and its state bank, the duty cycle of the sequencer and the arrival of the
+block-end results before the decision for the M = 4 target
 build (IN_W = 12, TAPS = 31, DERIV2 = 1) with SymbiYosys. Each proof runs on
 a small wrapper in dv/formal that instantiates the RTL units unchanged and
 adds the properties, a few reference registers and the induction
@@ -12,13 +13,16 @@ internal registers by hierarchical reference.
 
 Every proof is unbounded. The engine is smtbmc with yices in k-induction,
 and the invariants that the induction step needs are proved as assertions
-in the same run.
+in the same run. The order proof is the exception. Its properties span the
+300 cycles from a boundary to the decision, which is past any practical
+induction depth, so it runs abc pdr, which finds its own inductive
+invariant.
 
 Running
 -------
 
 The formal target of the Makefile runs dv/formal/run_formal.sh. The script
-runs the six proofs and then the random simulation described below. It
+runs the seven proofs and then the random simulation described below. It
 writes everything to build/formal, or to the folder named by
 ``MTH_FORMAL_BUILD``. ``MTH_FORMAL_PROOFS`` selects a subset of the proofs,
 and ``MTH_FORMAL_CYCLES`` and ``MTH_FORMAL_SEED`` set the length and seed of
@@ -42,6 +46,8 @@ mth_formal_guard    mth_guard with mth_guard_bank                   2
 mth_formal_commit   mth_ingress, mth_correct with its coefficient,  20
                     level and skew submodules
 mth_formal_duty     mth_pwrseq                                      8
+mth_formal_order    mth_ingress, mth_correct, mth_xcorr,            none (pdr)
+                    mth_solve, mth_gainoff, mth_guard_det
 ==================  ==============================================  ===============
 
 The handoff wrapper connects ingress, guard and trim as the top does
@@ -55,6 +61,19 @@ clock.
 In the guard, bank and duty wrappers every input is free in every cycle,
 the block events included. Their proofs therefore hold for any order of
 decisions, moves and commits, and for any block timer.
+
+The order wrapper connects ingress, the correction path's sideband delay
+and the estimator units as the top does, with each unit's done strobe
+starting the next (correlators to solver, statistics to detectors). The
+estimator takes free samples and overrange flags in every cycle instead of
+the tap's, so its data covers every value the tap can deliver. Every unit
+runs on the ungated clock. Besides the reset and LLOG assumptions of the
+wrappers below it assumes what the sequencer guarantees, that only acquire and track blocks
+estimate, and that no block is in off. Off closes the estimator clock in
+the top, and its one-cycle blocks are shorter than the results take, so the
+ungated model of off would not be the design's. Outside off the estimator
+clock is open from cycle 0 of the block after an estimation block to its
+commit, which covers every result the proof places.
 
 Inputs of the timer, handoff and commit wrappers are free except for two
 assumptions. Reset is low in the first cycle, and ``i_cfg_next.l_log2``
@@ -185,6 +204,30 @@ channel.
 * ``o_trim_code`` is ``o_code`` of the previous cycle, and zero in every
   reset cycle.
 
+Block-end results before the decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The order wrapper keeps one flag per result, set by the done strobe of the
+correlators (``o_blk_done``), the solver, the statistics (``o_stat_done``),
+the gain and offset proposals (``o_step_done``) and the detectors, and
+cleared at every boundary. Because LLOG is free in 10 to 16 at every
+boundary, the properties hold for every L from 2^10 to 2^16 and for any
+sequence of block lengths and modes.
+
+* When ``o_decide_req`` is high after an estimation block, every flag is
+  set, so all five results of the block that ended are in place in block
+  cycle DECIDE_CYCLE.
+* No done strobe comes in block cycle DECIDE_CYCLE or later, so no result
+  changes between the decision and the commit.
+* No done strobe comes twice in one block.
+* The solver is idle when the correlators finish, and the detectors are
+  idle when the statistics finish, so no start is lost.
+* The detectors read R'ss and the correlator counts (walk tick 4·M and
+  later) only after the correlators have finished in the same block.
+
+The guard's proposals and the trim decision follow the decision by design.
+The handoff proof places them (block cycles 304 to 318 and 308 to 318).
+
 Block timer progress
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -230,6 +273,9 @@ The handoff proof adds:
   meet, that is the pending state is sat_24(state_p + 65536·s') with s' the
   pending code change.
 
+The order proof repeats the timer invariants and the decide-cycle invariant
+of the handoff proof, and pdr finds the rest.
+
 The guard and bank proofs add that the wrapper's snapshot copy equals the
 bank's snapshot registers. The guard proof also shows that a decision with
 no loop left to adapt leaves every run flag of the guard low. The duty
@@ -243,7 +289,7 @@ Results
 
 The proofs were run with Yosys 0.69, SBY 0.68 and Yices 2.7.0 by
 dv/formal/run_formal.sh with its default settings. The whole run,
-simulation included, took 89 s of wall-clock time. The times are the SBY
+simulation included, took 303 s of wall-clock time. The times are the SBY
 elapsed times.
 
 =============================  ==================  ===================  ==========
@@ -252,10 +298,11 @@ Property                       Wrapper             Result               Time
 handoff alignment              mth_formal_handoff  proved, unbounded    2 s
 exact rollback                 mth_formal_guard    proved, unbounded    2 s
 no adaptation while frozen     mth_formal_guard    proved, unbounded    2 s
-commit only on commit frame    mth_formal_commit   proved, unbounded    21 s
-duty-cycle progress            mth_formal_duty     proved, unbounded    below 1 s
+commit only on commit frame    mth_formal_commit   proved, unbounded    26 s
+duty-cycle progress            mth_formal_duty     proved, unbounded    1 s
 state bank                     mth_formal_bank     proved, unbounded    4 s
 block timer progress           mth_formal_timer    proved, unbounded    below 1 s
+block-end results by decision  mth_formal_order    proved, unbounded    189 s
 =============================  ==================  ===================  ==========
 
 To check that the new properties are not vacuous, we ran the proofs once
@@ -285,7 +332,7 @@ Random simulation
 Every wrapper also holds its properties as concurrent SVA (with ``|->``,
 ``|=>``, ``$past`` and ``$stable``) under ``VERILATOR``, and the clocked
 assertions and invariants run there as well. The testbench mth_formal_tb
-drives all six wrappers with random stimulus in Verilator with assertions
+drives all seven wrappers with random stimulus in Verilator with assertions
 on, so the units' own assertions run too. Each wrapper gets the event order
 its units expect:
 
@@ -297,6 +344,9 @@ its units expect:
   and commit, with moves inside the code range.
 * The bank wrapper gets free controls, with a rollback never together with
   a load or a snapshot take.
+* The order wrapper gets the timer's configuration with off replaced by
+  bypass and the estimation attribute kept only in acquire and track, and
+  random samples and overrange flags from its own random stream.
 * The duty wrapper gets random boundaries and mode requests, with its block
   configuration taken from the sequencer at each boundary. Its decide and
   commit inputs stay low, because the sequencer's enable assertions expect
@@ -307,12 +357,14 @@ of the following never occurs: a marker at the level stage, a group 1 marker
 at the skew stage, a trim code change, a committed trim move that changes a
 code, a gap of exactly G + 2^16, a cycle in off, a bank load, rollback and
 update, a guard rollback, a guard commit with no loop left to adapt, an
-adapting guard commit and a non-estimating track block.
+adapting guard commit, a non-estimating track block and a decision after
+an estimation block in the order wrapper.
 
 The run of 2 000 000 cycles with seed 1 passed with no assertion failure.
-It saw 453 level markers, 235 group 1 skew markers, 50 trim code changes,
-19 committed trim moves, 2 203 guard rollbacks, 26 819 commits with no loop
-left to adapt and 17 808 adapting commits.
+It saw 432 level markers, 235 group 1 skew markers, 58 trim code changes,
+21 committed trim moves, 1 943 guard rollbacks, 26 499 commits with no loop
+left to adapt, 18 030 adapting commits and 154 decisions after an
+estimation block in the order wrapper.
 
 Verilator 5.052 gives every iteration of a generate loop the ``$past`` of
 the first iteration, so the lane properties are written once over the
@@ -344,5 +396,7 @@ Not proved
   file. They are covered by the simulation tests.
 * The wiring of mth_top. The wrappers connect the units as the top does, but
   they do not instantiate it.
-* The order of block-end results. The proofs leave the result strobes free,
-  and the guard's assertions that check their order run only in simulation.
+* The block-end results across an off block. Off stops the estimator clock,
+  and a computation that off interrupts resumes at the next estimation
+  block, which the order proof, with no off block and an ungated clock, does
+  not cover.

@@ -70,6 +70,12 @@ module mth_formal_tb
   logic [M-1:0] guard_end_stop;
   logic [M-1:0] guard_reverse;
 
+  // ORDER WRAPPER
+  mth_cfg_t order_cfg;
+  int order_seed = SEED;  // own stream, so the other wrappers keep their stimulus
+  logic [2*M-1:0][OUT_W-1:0] order_y;
+  logic [2*M-1:0] order_ovr;
+
   // DUTY WRAPPER
   logic duty_wrap;
   mth_cfg_t duty_blk_cfg;
@@ -87,6 +93,17 @@ module mth_formal_tb
       .i_rst_n(rst_n),
       .i_valid(valid),
       .i_cfg_next(cfg_next)
+  );
+
+  mth_formal_order #(
+      .M(M)
+  ) u_order (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(valid),
+      .i_cfg_next(order_cfg),
+      .i_y(order_y),
+      .i_ovr(order_ovr)
   );
 
   mth_formal_handoff #(
@@ -279,6 +296,7 @@ module mth_formal_tb
   int unsigned guard_idle = 0;
   int unsigned guard_adapts = 0;
   int unsigned duty_gaps = 0;
+  int unsigned order_decides = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -303,6 +321,9 @@ module mth_formal_tb
     if (duty_rst_n && duty_wrap) begin
       duty_gaps <= duty_gaps + 32'(u_duty.gap_r != '0);
     end
+    if (rst_n && u_order.decide_req && u_order.prev_cfg.est) begin
+      order_decides <= order_decides + 1;
+    end
   end
 
   // STIMULUS
@@ -313,6 +334,7 @@ module mth_formal_tb
     void'($urandom(SEED));
     valid = 1'b0;
     cfg_next = CFG_RESET;
+    order_cfg = CFG_RESET;
     {set_offset, set_gain, set_dt} = '0;
     {fact_offset, fact_gain, fact_dt, fact_code} = '0;
     {step, ofs_step, gain_step, freeze, hits} = '0;
@@ -335,6 +357,16 @@ module mth_formal_tb
       // A track entry follows a block of another mode, as the sequencer makes it.
       cfg_next = random_cfg();
       cfg_next.track_entry &= u_handoff.blk_cfg.mode != MODE_TRACK;
+      // The sequencer estimates only in acquire and track. Off becomes bypass
+      // for the order wrapper, because on the ungated clock an off block would
+      // hand the detectors the L of another block and trip their range checks.
+      order_cfg = cfg_next;
+      order_cfg.est &= cfg_next.mode inside {MODE_ACQUIRE, MODE_TRACK};
+      if (cfg_next.mode == MODE_OFF) order_cfg.mode = MODE_BYPASS;
+      order_y = (2 * M * OUT_W)'({
+        $random(order_seed), $random(order_seed), $random(order_seed), $random(order_seed)
+      });
+      order_ovr = ($random(order_seed) % 64 == 0) ? (2 * M)'($random(order_seed)) : '0;
       set_offset = (M * OFS_W)'({$urandom, $urandom, $urandom});
       set_gain = {$urandom, $urandom, $urandom};
       set_dt = (M * DT_W)'({$urandom, $urandom, $urandom});
@@ -420,11 +452,12 @@ module mth_formal_tb
              bank_updates);
     $display("guard rollbacks %0d, idle commits %0d, adapting commits %0d", guard_rollbacks,
              guard_idle, guard_adapts);
-    $display("duty gap blocks %0d", duty_gaps);
+    $display("duty gap blocks %0d, decisions after an estimation block %0d", duty_gaps,
+             order_decides);
     if (level_markers == 0 || skew_g1_markers == 0 || trim_moves == 0 || move_commits == 0 ||
         longest_gaps == 0 || off_cycles == 0 || bank_loads == 0 || bank_rollbacks == 0 ||
         bank_updates == 0 || guard_rollbacks == 0 || guard_idle == 0 || guard_adapts == 0 ||
-        duty_gaps == 0) begin
+        duty_gaps == 0 || order_decides == 0) begin
       $fatal(1, "mth_formal_tb: a property was never exercised");
     end
     $display("mth_formal_tb: %0d cycles, no assertion failed", CYCLES);

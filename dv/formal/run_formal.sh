@@ -3,7 +3,7 @@ set -euo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="${MTH_FORMAL_BUILD:-$root/build/formal}"
-proofs=(${MTH_FORMAL_PROOFS:-timer handoff bank guard commit duty})
+proofs=(${MTH_FORMAL_PROOFS:-timer handoff bank guard commit duty order})
 sim_cycles="${MTH_FORMAL_CYCLES:-2000000}"
 sim_seed="${MTH_FORMAL_SEED:-1}"
 
@@ -36,10 +36,11 @@ for proof in "${proofs[@]}"; do
 done
 
 # RANDOM SIMULATION
-rtl=(mth_pkg mth_ingress mth_guard_bank mth_guard mth_trim mth_pwrseq_settle mth_pwrseq mth_correct_coef
-  mth_correct_level mth_correct_skew mth_correct)
+rtl=(mth_pkg mth_solve_tab_pkg mth_ingress mth_guard_bank mth_guard mth_trim mth_pwrseq_settle mth_pwrseq
+  mth_correct_coef mth_correct_level mth_correct_skew mth_correct mth_xcorr mth_solve mth_gainoff
+  mth_guard_det_scale mth_guard_det_mac mth_guard_det)
 wrappers=(mth_formal_timer mth_formal_handoff mth_formal_bank mth_formal_guard mth_formal_commit
-  mth_formal_duty mth_formal_tb)
+  mth_formal_duty mth_formal_order mth_formal_tb)
 sources=()
 for unit in "${rtl[@]}"; do sources+=("$root/rtl/$unit.sv"); done
 for unit in "${wrappers[@]}"; do sources+=("$root/dv/formal/$unit.sv"); done
