@@ -370,7 +370,8 @@ o_timeout_set   out  1                 a phase timed out at this commit
 o_track_set     out  1                 this boundary enters track by itself
 o_est_en        out  1                 clock enable of xcorr, gainoff, guard_det
                                        and solve
-o_ctl_en        out  1                 clock enable of guard and trim
+o_ctl_en        out  1                 clock enable of guard, trim and the
+                                       settle sums
 ==============  ===  ================  ==========================================
 
 The settle decision of a commit must be ready in the commit cycle, because
@@ -398,10 +399,9 @@ The fits and peak outputs are complete M + 1 cycles after ``i_decide``, so
 block cycle 317 at M = 16 against the commit in block cycle 318. At the
 commit, mth_pwrseq counts the block for every loop that adapted, provided
 the block that ended has the present mode and phase and the present block
-is no acquire entry. When the
-count reaches K, the settled flag is set if every channel fits and neither
-the window's mark nor this commit's peak bit (or clamp, for skew) is set,
-and the count and mark clear. Otherwise the count steps, the mark collects
+is no acquire entry. When the count reaches K, the settled flag is set if
+every channel fits and neither the window's mark nor this commit's peak bit
+(or clamp, for skew) is set, and the count and mark clear. Otherwise the count steps, the mark collects
 the peak bit and the candidates become the sums. The sums are not reset
 and not cleared. A zero count makes the sweep read them as zero, which is
 how an acquire entry and a window end clear them.
