@@ -17,6 +17,7 @@ package mth_pkg;
   localparam int unsigned GAIN_FRAC = 22;
   localparam int unsigned OFS_W = 20;  // signed, LSB 2^-OFS_FRAC output LSB
   localparam int unsigned OFS_FRAC = 4;
+  localparam int unsigned OFS_STEP_W = OFS_W;  // signed offset step
   localparam int unsigned THR16_W = 16;  // offset and gain settle thresholds, OFS_PLAUS
   localparam int unsigned STEP_MAG_W = 16;  // reported step magnitudes, saturated
   localparam int unsigned TRIM_W = 7;  // trim DAC code
