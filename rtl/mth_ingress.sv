@@ -45,14 +45,14 @@ module mth_ingress
 
   // Block cycle of the boundary, G + WIN - 1
   function automatic mth_blk_count_t last_cycle(mth_mode_e mode, logic [LLOG_W-1:0] l_log2);
-    return mth_blk_count_t'(SETTLE_CYCLES) + (mth_blk_count_t'(1) << window_log2(mode, l_log2))
-        - mth_blk_count_t'(1);
+    return mth_blk_count_t'(SETTLE_CYCLES) + (mth_blk_count_t'(1) << window_log2(mode, l_log2)) -
+        mth_blk_count_t'(1);
   endfunction
 
   // First block cycle of the window's second half
   function automatic mth_blk_count_t late_cycle(mth_mode_e mode, logic [LLOG_W-1:0] l_log2);
-    return mth_blk_count_t'(SETTLE_CYCLES)
-        + (mth_blk_count_t'(1) << (window_log2(mode, l_log2) - LLOG_W'(1)));
+    return mth_blk_count_t'(SETTLE_CYCLES) +
+        (mth_blk_count_t'(1) << (window_log2(mode, l_log2) - LLOG_W'(1)));
   endfunction
 
   // TIMER STATE
