@@ -194,11 +194,12 @@ QUIET_THR    31:0     THR     AC power threshold, output LSB², 0 off        256
 DET_CFG      15:0     DET     detector threshold DET_THR, LSB 2^−16         0
 DET_CFG      25:16    RSS     R'ss threshold RSS_THR, 0 off                 0
 OFS_PLAUS    15:0     OFS     largest plausible offset, output LSBs         128
-STEP_LIM     23:0     LIM     skew step limit, loop-state LSBs, 0 none      0
+STEP_LIM     23:0     LIM     skew step limit, loop-state LSBs, 0 none      0x2_0000
 DRIFT_LIM    23:0     LIM     drift limit, loop-state LSBs, 0 off           0
 WINDOW_CFG   7:0      WIN     drift window WINDOW, blocks (0 acts as 1)     16
 WINDOW_CFG   15:8     HOLD    post-rollback hold, blocks                    8
-WINDOW_CFG   23:16    WAIT    acquire jump wait ACQ_WAIT, blocks            8
+WINDOW_CFG   23:16    WAIT    acquire jump wait ACQ_WAIT: adapting blocks   8
+                              of a channel's present code before it jumps
 TRIM_CFG     15:0     THR     track threshold TRIM_THR, Δt LSBs             512
 TRIM_CFG     23:16    COUNT   track count TRIM_COUNT, blocks                4
 TRIM_CFG     31:24    HOFF    reverse hold-off TRIM_HOLDOFF, blocks         16

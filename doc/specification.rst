@@ -421,6 +421,11 @@ Step limit, drift and snapshot
 
 When the skew loop adapts, each channel's step is clamped to ±STEP_LIM
 (loop-state LSBs, zero means no limit), and a clamp is flagged and counted.
+STEP_LIM resets to 131072, two trim LSBs of Δt per block. Above the
+differentiator band the loop gain of a tone grows without bound, and
+without the limit the digital loop alone saturates there (see Loop gain above
+the differentiator band). Below the band the limit does not act on the
+five-tone set at μ = 1/64, whose largest step is 0.87 trim LSBs.
 The proposed state is state_p = sat_24(state + step). Its static skew is
 z = state_p − 65536·code (65536 loop-state LSBs are one trim LSB), which a
 trim move leaves unchanged.
@@ -451,39 +456,278 @@ check runs in track only.
 Trim handoff
 ~~~~~~~~~~~~
 
-Trim moves are made only when TRIM_EN is set and the skew loop adapts. Let
-dt_p = sat_18(floor((state_p + 32)/64)) be the proposed Δt of a channel.
+The trim unit decides at every commit a move s of the code of each channel
+2 to M. Channel 1 never moves. A move is made only when TRIM_EN is set and
+the skew loop adapts at the commit, and never at a commit that a factory load
+or a drift event replaces. With state_p the proposed state of the Step limit
+section (after the clamp to ±STEP_LIM)::
 
-* Acquire, skew phase. s = −trunc(dt_p / 1024) (rounded toward zero), once
-  the skew loop has adapted in ACQ_WAIT earlier blocks of the present skew
-  phase. The wait lets the loop state approach the skew before the analog
-  code follows it, so the code is not moved on the first, largest steps.
-  A jump is never blocked as a reverse move.
-* Track. A channel counts consecutive adapting track blocks with
-  ``|dt_p| > TRIM_THR`` and the same sign. When the count reaches TRIM_COUNT
-  (zero acts as one) the move is s = −sign(dt_p) and the count clears. A
-  block at or below the threshold clears the count, a sign change restarts
-  it at one, and an estimation block in which the skew loop did not adapt
-  (for any reason), a rollback, a factory load and any commit after a block
-  that was not track clear it. A move that an end stop cuts to zero still
-  clears the count and counts as the last move. Commits after
-  non-estimation track blocks (the duty cycle's idle blocks) change nothing.
-* Reverse moves. A track move opposite to the channel's last track move is
-  blocked, and flagged, while fewer than TRIM_HOLDOFF adapting track blocks
-  have passed since that move, the block being committed included
-  (TRIM_HOLDOFF = 255 blocks it for ever). The
-  count then stays at TRIM_COUNT, so the move is made once it is allowed.
-  Any acquire commit, a rollback and a factory load forget the last move.
-* End stops. The new code is clamp(code + s, −64, 63). A move that the clamp
-  shortens sets the channel's end-stop flag and the ENDSTOP cause. The
-  digital Δt keeps the rest, up to the 24-bit state's saturation, which sets
-  the channel's saturation flag and the DTSAT cause.
+    dt_p = sat_18( floor((state_p + 32) / 64) )     proposed Δt, Δt LSBs
+    j    = −trunc(dt_p / 1024)                       rounded toward zero, −127 to 128
+
+so j is the whole number of trim LSBs (1024 Δt LSBs each) that would take
+the channel's Δt to its fractional part. A positive dt_p is corrected by a
+lower code.
+
+Per-channel state
+^^^^^^^^^^^^^^^^^
+
+Every field is zero after reset.
+
+=======  ====  ==========================================================
+Field    Bits  Meaning
+=======  ====  ==========================================================
+WAIT     8     adapting commits of the present acquire skew phase since
+               the later of the phase's start and the channel's last jump,
+               saturating at 255
+JSIGN    2     direction of the channel's last jump of the present skew
+               phase: 0 none, +1 or −1
+HALF     6     floor(\|s'\| / 2) of that jump, s' the applied jump
+BIS      1     the channel's jumps halve: set by a jump proposal opposite to
+               JSIGN
+COUNT    8     consecutive counted track blocks with \|dt_p\| > TRIM_THR,
+               at most max(TRIM_COUNT, 1)
+CNEG     1     the counted dt_p were negative
+LAST     2     direction of the channel's last track move: 0 none, +1 or −1
+SINCE    8     adapting track blocks since that move, saturating at 255
+REVL     1     that move was a reverse move
+=======  ====  ==========================================================
+
+WAIT, JSIGN, HALF and BIS are the acquire state, the other five the track
+state. The block of a commit is the block that ended; its mode, phase,
+estimation attribute and loop fields (TRIM_EN, ACQ_WAIT, TRIM_THR,
+TRIM_COUNT, TRIM_HOLDOFF) are those latched with its sums.
+
+Clear events
+^^^^^^^^^^^^
+
+At each commit, before the rules below:
+
+* A commit that a factory load or a drift event replaces clears every field
+  of every channel and moves nothing.
+* A commit whose block is not in the acquire skew phase clears the acquire
+  state. Acquire entry therefore starts every skew phase with WAIT = 0,
+  JSIGN = 0 and BIS = 0, because the offset and gain phases come first.
+* A commit whose block is an acquire block, in any phase, clears COUNT,
+  LAST, SINCE and REVL (acquire forgets the last track move).
+* A commit whose block is in bypass or hold clears COUNT and keeps LAST,
+  SINCE and REVL.
+* A commit whose block is a track block that does not estimate (the duty
+  cycle's idle blocks) changes no track field.
+* A commit whose block is an estimation track block in which the skew loop
+  does not adapt (frozen for any reason) clears COUNT and keeps LAST, SINCE
+  and REVL.
+* The commit of the first block of a track entry counts COUNT from zero.
+
+Acquire skew phase
+^^^^^^^^^^^^^^^^^^
+
+At a commit whose block is in the acquire skew phase and in which the skew
+loop adapts, for each channel, in this order:
+
+1. The jump is eligible when TRIM_EN is set, WAIT ≥ ACQ_WAIT and j ≠ 0.
+2. An eligible j with JSIGN ≠ 0 and sign(j) = −JSIGN sets BIS. The code has
+   then passed the skew, which now lies between the channel's last two
+   codes.
+3. s = 0 when the jump is not eligible, s = j when it is and BIS is clear,
+   and s = clamp(j, −HALF, HALF) when it is and BIS is set (BIS as step 2
+   left it).
+4. The end stop gives the applied jump s' (see End stops).
+5. When s' ≠ 0: JSIGN = sign(s'), HALF = floor(\|s'\| / 2) and WAIT = 0.
+   Otherwise WAIT = min(WAIT + 1, 255), whether or not TRIM_EN is set.
+
+At a skew-phase commit in which the skew loop does not adapt, the acquire
+state keeps its value. Once BIS is set every jump is at most half the
+channel's previous one, so a channel makes at most six more jumps in the
+phase, moves less than 2·HALF in all from where BIS was set (HALF as it was
+then), and stops when HALF is zero. Before BIS is set the jumps follow the
+settled loop in one direction, as the earlier rule did, and with a
+differentiator gain near one that is the whole handoff. A jump is never
+blocked as a reverse move and never sets the reverse flag.
+ACQ_WAIT is therefore the number of adapting blocks the loop has to settle
+on a channel's new code before that channel may jump again, and ACQ_WAIT = 0
+lets every channel jump at every adapting commit.
+
+Track
+^^^^^
+
+At a commit whose block is an estimation track block in which the skew loop
+adapts, for each channel, in this order, with T = max(TRIM_COUNT, 1):
+
+1. SINCE = min(SINCE + 1, 255). The block being committed counts.
+2. When TRIM_EN is clear, COUNT = 0 and nothing else changes.
+3. When \|dt_p\| > TRIM_THR: COUNT = min(COUNT + 1, T) if COUNT > 0 and
+   CNEG equals (dt_p < 0), otherwise COUNT = 1; then CNEG = (dt_p < 0).
+   When \|dt_p\| ≤ TRIM_THR: COUNT = 0, and there is no move.
+4. When COUNT = T the proposed move is m = −sign(dt_p). It is a reverse
+   move when LAST ≠ 0 and m = −LAST.
+5. A reverse move is blocked when TRIM_HOLDOFF = 255, when
+   SINCE < TRIM_HOLDOFF, or when REVL is set and
+   \|dt_p\| ≤ TRIM_THR + REV_MARGIN, with REV_MARGIN = 2048 Δt LSBs (two
+   trim LSBs). A blocked move sets the channel's reverse flag and leaves
+   COUNT at T, LAST, SINCE and REVL as they are, so the move is made at the
+   first commit that allows it.
+6. Otherwise s = m, COUNT = 0, LAST = m, SINCE = 0, and REVL is set if the
+   move is a reverse move and cleared if not. These hold even when an end
+   stop shortens the move to zero, which still counts as the last move.
+
+The hold-off keeps a channel from moving back soon after a move. REVL keeps
+it from toggling between two codes for ever: after a move back, a further
+move back needs a Δt two trim LSBs beyond the threshold, while a move that
+continues in the direction of the last one is allowed as before and clears
+REVL, so a drift that changes direction is still followed. Without REVL a
+code toggles whenever g < 1 leaves both codes past the threshold, which
+above the differentiator band is the rule (see Loop gain above the
+differentiator band).
+
+End stops
+^^^^^^^^^
+
+The new code is clamp(code + s, −64, 63) and the applied move is
+s' = new code − code. A move that the clamp shortens sets the channel's
+end-stop flag and the ENDSTOP cause. The digital Δt keeps the rest, up to
+the 24-bit state's saturation, which sets the channel's saturation flag and
+the DTSAT cause.
 
 With the applied move s' the commit writes code + s' and
 sat_24(state_p + 65536·s'). ``o_trim_code`` shows the new code from block
 cycle COMMIT_CYCLE, and the new Δt takes effect on the commit frame, so the
 total skew of the channel changes only by the DAC's error. A rollback or a
 factory load that changes a code lands the same way.
+
+Loop gain above the differentiator band
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are engineering notes on the rules above, not rules. The figures come
+from ``dv/scripts/double_model.py`` on the M = 4 build with 31 taps, at the
+sweep's case parameters (L = 4096, μ = 1/16, 88 skew-phase blocks, TLAT and
+INL as in sweep.py) unless stated. ``--before`` selects the rules before this
+change, ``--grid`` runs single tones on the sweep's skew sets, and
+``--gain-probe`` measures the gains of one block.
+
+For one tone at θ = 2πf/fs of power P, with ε = π − θ, R'ss ≈ −2P·sin²θ and
+the sensitivity of d to a residual skew goes as P·θ·sinθ, so the skew loop
+gain is K = θ/sinθ times its low-frequency value. The differentiator gives
+H(θ) = g·θ, so the skew stage corrects g·Δt of an analog skew τ, the loop
+settles at Δt = τ/g and its own gain is μ·K·g. A trim move s changes τ and Δt
+by the same s, which changes the residual τ − g·Δt by (1 − g)·s.
+
+=====  =======  =======  ===========  ===========  =======  =============
+k/512  θ/sinθ   K meas.  g, 31 taps   g meas.      K·g      g, 23 taps
+=====  =======  =======  ===========  ===========  =======  =============
+241    16.16    16.13    0.876        0.875        14.12    0.810
+245    22.34    22.23    0.715        0.718        15.95    0.638
+249    35.62    35.19    0.490        0.496        17.46    0.425
+250    41.70    40.85    0.425        0.446        18.22    0.367
+251    50.23    49.48    0.358        0.365        18.07    0.308
+252    63.03    61.06    0.289        0.300        18.34    0.247
+=====  =======  =======  ===========  ===========  =======  =============
+
+(``--gain-probe --in-w 16``, probe of 10⁻³ T.) Four mechanisms act above
+0.46 fs:
+
+1. Differentiator gain. A jump −trunc(Δt) made on a settled loop moves the
+   code by τ/g and leaves τ·(1 − 1/g): −1.04·τ at 249/512 and −2.47·τ at
+   252/512 (−3.05·τ with 23 taps). On set s00 at 249/512 the first jump
+   moved channel 2 by +17 codes where +9 was right. A per-channel wait alone
+   (the loop re-settles before each jump, no halving) makes 23 to 27 jumps
+   per point (three channels), 20 to 24 of them reversals, and ends at 45.5
+   to 67.5 dB at 249/512 and 24.4 to 43.6 dB at 250 and 252/512.
+2. R'ss normalization. With a jump at every block the analog path has the
+   gain μ·K, 2.2 at μ = 1/16 and 249/512: channel 2 of s00 then moved +17,
+   −16, +25, −33, +70 and −104 codes in six blocks, and the codes ran to the
+   end stops (−52, −64 and 63 after 88 blocks). The digital path's gain μ·K·g rises from μ at low frequency to
+   18.3·μ at 252/512 (1.15 at μ = 1/16), so the digital loop alone is stable
+   at every frequency of the sweep only for μ ≤ 1/16; at μ = 1/8 it passes 2
+   from about 246/512.
+3. Residual skew in the statistics. R'ss and d are measured on a stream that
+   still carries the residual skews r. R'ss ∝ 1 − cos(2ε − θ·(r₃ − r₁))
+   collapses as r₃ − r₁ approaches 2ε/θ, and each d_m changes sign when an
+   adjacent residual difference exceeds about ε/θ (8.1 trim LSBs at 252/512,
+   14.4 at 249/512). On the uncorrected sets, R'ss falls to 0.19 of its
+   zero-skew value (s01, 252/512), the first-block gain step/(μ·skew) of a
+   channel ranges from 5.6 to 1206 against 61, and channel 3 of s03 has the
+   wrong sign (−13.9 at 249/512, −254.7 at 252/512). With no trim move at
+   all and no step limit the digital loop saturates (DTSAT) on s03 at
+   249/512 and on s01 and s03 at 250 to 252/512 at μ = 1/16, and on s01 and
+   s03 at 252/512 even at μ = 1/64. The step limit bounds it.
+4. Coherent quantization. The estimate's bias from an undithered coherent
+   tone grows with K. From zero plant skew, with no trim move, the loop ends
+   (60 blocks) at 59.9 dB at 248/512, 66.95 dB at 250/512 and 70.1 dB at
+   246/512 against 73.4 to 73.8 dB at Δt = 0. With 0.5 LSB of plant noise
+   every k from 9 to 252 stays within 0.4 dB of its zero-skew figure.
+
+The rules answer the first three. Each channel jumps only after ACQ_WAIT
+adapting blocks on its present code, which removes the analog path's gain
+μ·K. Since g > 0, the sign of a settled Δt is the sign of the skew, so a
+jump opposite to the last one means the code has passed the skew, and from
+then on every jump is at most half the last one: a bisection that converges
+for any g > 0 and, after the first reversal, moves a code by less than the
+jump before that reversal. REVL stops a track code from toggling between
+two codes, which it can otherwise do whenever g < 1, since both codes can
+then show \|Δt\| > TRIM_THR. STEP_LIM bounds the digital loop. A jump cap that starts
+at 64 and halves only on a reversal was tried: with a floor of one LSB the
+codes at g < 1/2 keep toggling (249/512: last ten blocks as low as 52.7 dB),
+and with a floor of zero a wrong-signed channel walks its code at the cap
+(252/512, s09 with 0.5 LSB of noise: codes 16, 37 and −37 after 88 blocks).
+A jump that cannot overshoot would need a fraction f of Δt below g; f = 1/2
+still overshoots at g < 1/2 and diverges at g < 1/4 (23 taps, 252/512). The
+drift limit runs in track only, is off at reset, and acquire has no snapshot
+to roll back to. Freezing the skew loop on a detector of energy above the
+band would leave the bypass figure (25 to 34 dB at 249 to 252/512). Letting a
+clamp restart the wait delays the jumps near fs/2 (16 of 20 sets within 3 dB
+at 249/512 become 14), and scaling the whole step vector instead of clamping
+each channel gained nothing consistent.
+
+Before and after this change (double model, final SNDR in dB; "runaway"
+means an end stop or a saturated loop state; the zero-skew figure is 73.33
+to 73.81 dB, and 67.0 to 67.2 dB with 0.5 LSB of noise):
+
+=========================================  =====================  =====================
+Stimulus                                   Before                 After
+=========================================  =====================  =====================
+CI sets, 249/512                           7.9 to 11.9, runaway   71.2 to 72.5
+CI sets, 250/512                           4.9 to 12.3, runaway   51.5 to 70.5
+CI sets, 252/512                           6.5 to 12.9, runaway   36.2 to 62.6
+CI sets, 9, 97, 201, 241/512               67.1 to 73.6           65.4 to 73.7
+CI sets, 0.5 LSB noise, 249 to 252/512     4.8 to 12.9, runaway   25.9 to 67.0 (9 of
+                                                                  12 within 3 dB)
+CI sets, μ = 1/32 then 41 track blocks     6.1 to 15.3 at 252,    40.9 to 64.0 at 252,
+(TRIM_HOLDOFF 16)                          runaway; 68.8 to 72.7  69.6 to 71.4 at 249
+                                           at 249
+Reset values (μ = 1/64, L = 8192), 150     6.1 to 14.3 at 252,    48.7 to 60.5 at 252,
+acquire and 100 track blocks               51.9 to 55.5 at 249    68.8 to 71.4 at 249
+CI grid (every eighth k and 246, 247,      108 of 132 within,     114 of 132 within,
+250 to 252), within 3 dB                   16 runaways            no runaway, none below
+                                                                  bypass
+20 sets, 249/250/251/252, within 3 dB      1/0/0/0, 76 of 80      11/4/4/1, no runaway
+                                           run away
+20 sets, 0.5 LSB noise, same               1/0/0/0, 76 of 80      16/14/12/7, no
+                                           run away               runaway
+Track, 0.5 LSB noise, μ = 1/32, 120        241: 43 moves, 95      241: 0 moves, 0 blocks
+blocks, 20 sets: moves, and blocks below   blocks; 249: 109, 312  249: 1 move, 1 block
+3 dB, in the last 60 blocks, all sets
+Five tones from reset, 214 acquire and     85.58 at the end,      85.34 at the end,
+17 track blocks (SFDR)                     86.46 mean in track,   86.44 mean in track,
+                                           ≥ 85 from block 207,   ≥ 85 from block 207,
+                                           36 moves               20 moves
+=========================================  =====================  =====================
+
+Below the band the figures differ only where a jump lands just before the
+record: on s01 at 97/512 the last jump came three blocks before it, and the
+DAC's INL step had not settled (67.1 dB before, 65.4 dB after). The five-tone
+run has no plant gain or offset error, unlike est_five_tone_m4.
+
+What the rules do not give: near fs/2 the estimator itself limits the
+result. At 250 to 252/512 an undithered tone ends below the 3 dB limit on
+most sets (item 4), and sets whose largest adjacent skew difference is above
+about 2ε/θ end at a false equilibrium of d (item 3; 252/512 with noise: 13 of
+20 sets miss). In track a wrong-signed estimate walks a code one LSB every
+TRIM_COUNT blocks, and with 0.5 LSB of noise and μ = 1/32, 3 of 20 sets at
+252/512 reached an end stop or saturation within 120 track blocks; no rule
+that follows Δt can prevent that, and DRIFT_LIM, which could, is off at
+reset. A sweep rule of 3 dB near fs/2 therefore needs a dithered stimulus
+and skew sets within the estimator's capture range there.
 
 Commit order
 ~~~~~~~~~~~~

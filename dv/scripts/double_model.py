@@ -7,6 +7,24 @@ skew stage, correlators, solver, loop state). The double chain uses the same
 coefficients as real numbers and no rounding or saturation anywhere. With
 --trim both chains carry trim codes under the handoff rules, and the double
 closed loop samples the plant with its own codes.
+
+The handoff follows the Trim handoff section of the specification: per-channel
+acquire jumps after ACQ_WAIT adapting blocks on the channel's present code,
+halving after the channel's first reversal, the track reverse latch, and the
+guard's step clamp at its reset value STEP_LIM = 131072. --before selects the
+rules before that change, and --acq-rule, --track-rule and --step-lim pick
+them one by one.
+
+Study modes:
+  --detail      per-block code, Δt, analog skew and residual per channel, in
+                trim LSBs (the residual is skew − g·Δt, g the differentiator's
+                H(θ)/θ at the tone)
+  --sndr-every  SFDR and SNDR of the output after every N-th commit, with the
+                zero-skew and bypass figures of the same stimulus
+  --gain-probe  measured loop gains K, K·g and g of one block per frequency,
+                and with --skew the R'ss and first-step gains of a skew set
+  --grid        single tones at --k /512 fs on the skew sets of sweep.py (or
+                zero), with --preset sweep, reverse or reset case parameters
 """
 
 import argparse
@@ -26,6 +44,7 @@ DT_W = 18
 CF = 14
 
 TRIM_STATE_LSB = 65536  # loop-state LSBs per trim code
+STEP_LIM_RESET = 131072  # reset value of STEP_LIM, two trim LSBs of loop state per block
 TRIM_DT_LSB = 1024
 CODE_MIN = -64
 CODE_MAX = 63
@@ -125,6 +144,16 @@ def plant_delays(skew, codes, inl):
 
 # TRIM HANDOFF
 
+ACQ_RULES = ("bisect", "legacy", "wait", "cap1", "cap0", "off")
+TRACK_RULES = ("latch", "legacy", "latch-hard")
+# Track: a move opposite to a last move that was itself a reverse move needs
+# |dt_p| above TRIM_THR plus this many Δt LSBs (two trim LSBs)
+REVERSE_MARGIN = 2048
+
+
+def sign_of(value):
+    return (value > 0) - (value < 0)
+
 
 class Trim:
     """Trim codes of one chain under the handoff rules of the specification.
@@ -132,77 +161,191 @@ class Trim:
     Every block of the model is an adapting block of the skew loop, in the
     acquire skew phase or in track. Loop states are in loop-state LSBs,
     integers for the bit-accurate chain and floats for the double chain.
+
+    Acquire rules (--acq-rule):
+      bisect  the specified rule: a channel jumps only after ACQ_WAIT adapting
+              blocks since the later of the phase start and its own last jump;
+              a jump opposite to the channel's last jump of the phase starts
+              its bisection, and from then on every jump is clamped to half of
+              the channel's last applied jump (rounded down), so a channel
+              whose half is zero jumps no more in this phase
+      legacy  the rule before this change: every channel jumps at every
+              adapting block once the phase has adapted in ACQ_WAIT blocks
+      wait    the per-channel wait of bisect without any cap
+      cap1    the per-channel wait with a cap that starts at 64 and is set to
+              max(1, floor(|last jump|/2)) by a jump opposite to the last one
+      cap0    cap1 with floor(|last jump|/2), so the cap may reach zero
+      off     no acquire jumps (digital correction alone)
+    Track rules (--track-rule):
+      latch   the specified rule: when the channel's last move was itself a
+              reverse move, a further reverse move also needs |dt_p| above
+              TRIM_THR + REVERSE_MARGIN
+      latch-hard  study: such a move is blocked until a move in the same
+              direction as the last one
+      legacy  the rule before this change (TRIM_HOLDOFF alone)
     """
 
     def __init__(self, m, args, exact):
         self.m = m
         self.args = args
         self.exact = exact
+        self.acq_rule = getattr(args, "acq_rule", "bisect")
+        self.track_rule = getattr(args, "track_rule", "latch")
         self.code = [0] * m
+        # Track state
         self.count = [0] * m
         self.sign = [0] * m
         self.last = [0] * m
         self.since = [0] * m
+        self.rev = [0] * m
+        # Acquire state
         self.adapted = 0
+        self.wait = [0] * m
+        self.jsign = [0] * m
+        self.half = [0] * m
+        self.bisect = [0] * m
+        self.cap = [64] * m
+        # Events
         self.end_stops = 0
         self.reverse_blocks = 0
         self.moves = 0
         self.reverse_moves = 0
+        self.jumps = 0
+        self.reverse_jumps = 0
+        self.mode = None
+        self.events = []
+        # Channels whose step the guard clamped in the block being committed
+        self.clamped = [False] * m
+        self.wait_clamp = getattr(args, "wait_clamp", 0)
 
     def dt(self, state):
         return dt_from_state(state) if self.exact else state / 64.0
 
+    def start_skew_phase(self):
+        """Acquire skew phase start: every per-channel acquire state clears."""
+        self.adapted = 0
+        for c in range(self.m):
+            self.wait[c] = self.jsign[c] = self.half[c] = self.bisect[c] = 0
+            self.cap[c] = 64
+
+    def acquire_jump(self, c, dt_p):
+        """Proposed jump of channel c at an adapting acquire skew commit, before the end stop."""
+        args = self.args
+        whole = int(abs(dt_p) // TRIM_DT_LSB)
+        j = -whole if dt_p > 0 else whole
+        if self.acq_rule == "off":
+            return 0
+        if self.acq_rule == "legacy":
+            return j if self.adapted >= args.acq_wait else 0
+        if self.wait[c] < args.acq_wait or j == 0 or (self.wait_clamp and self.clamped[c]):
+            return 0
+        reverse = self.jsign[c] != 0 and sign_of(j) != self.jsign[c]
+        if self.acq_rule == "wait":
+            return j
+        if self.acq_rule in ("cap1", "cap0"):
+            if reverse:
+                low = 1 if self.acq_rule == "cap1" else 0
+                self.cap[c] = max(low, self.half[c])
+            return max(-self.cap[c], min(self.cap[c], j))
+        # bisect
+        if reverse:
+            self.bisect[c] = 1
+        if self.bisect[c]:
+            j = max(-self.half[c], min(self.half[c], j))
+        return j
+
+    def acquire_applied(self, c, applied):
+        """Per-channel acquire state after the commit, with the applied jump."""
+        if self.acq_rule == "legacy":
+            return
+        if applied != 0:
+            if self.jsign[c] == -sign_of(applied):
+                self.reverse_jumps += 1
+            self.jsign[c] = sign_of(applied)
+            self.half[c] = abs(applied) // 2
+            self.wait[c] = 0
+            self.jumps += 1
+        elif self.wait_clamp and self.clamped[c]:
+            # A clamped step means the loop is still slewing: the wait starts again
+            self.wait[c] = 0
+        else:
+            self.wait[c] = min(self.wait[c] + 1, 255)
+
+    def track_move(self, c, dt_p):
+        """Track move of channel c at an adapting track commit, before the end stop."""
+        args = self.args
+        if self.last[c] != 0:
+            self.since[c] = min(self.since[c] + 1, 255)
+        sign = sign_of(dt_p)
+        if abs(dt_p) > args.trim_thr:
+            if self.count[c] > 0 and sign == self.sign[c]:
+                self.count[c] = min(self.count[c] + 1, max(1, args.trim_count))
+            else:
+                self.count[c] = 1
+                self.sign[c] = sign
+        else:
+            self.count[c] = 0
+        if self.count[c] < max(1, args.trim_count):
+            return 0
+        move = -self.sign[c]
+        reverse = self.last[c] == -move
+        latched = self.rev[c] and (
+            self.track_rule == "latch-hard"
+            or (self.track_rule == "latch" and abs(dt_p) <= args.trim_thr + REVERSE_MARGIN)
+        )
+        blocked = reverse and (
+            args.trim_holdoff == 255
+            or self.since[c] < args.trim_holdoff
+            or latched
+        )
+        if blocked:
+            self.reverse_blocks += 1
+            return 0
+        if reverse:
+            self.reverse_moves += 1
+        self.rev[c] = 1 if reverse else 0
+        self.count[c] = 0
+        self.last[c] = move
+        self.since[c] = 0
+        return move
+
     def update(self, state_p, mode):
         """Moves of one commit. Returns the new loop states."""
-        args = self.args
+        if mode == "acquire" and self.mode != "acquire":
+            self.start_skew_phase()
+        if mode == "track" and self.mode != "track":
+            # The commit after a block that was not track clears the count,
+            # and an acquire commit forgets the last move
+            for c in range(self.m):
+                self.count[c] = self.last[c] = self.since[c] = self.rev[c] = 0
+        self.mode = mode
         moves = [0] * self.m
         for c in range(1, self.m):
             dt_p = self.dt(state_p[c])
+            if not math.isfinite(dt_p):
+                # The double closed loop has diverged; only the bit-accurate chain is reported
+                dt_p = 0.0
             if mode == "acquire":
-                # An acquire commit forgets the last move and clears the count
-                self.last[c] = self.count[c] = self.sign[c] = 0
-                if self.adapted >= args.acq_wait:
-                    whole = int(abs(dt_p) // TRIM_DT_LSB)
-                    moves[c] = -whole if dt_p > 0 else whole
-                continue
-            self.since[c] += 1
-            sign = (dt_p > 0) - (dt_p < 0)
-            if abs(dt_p) <= args.trim_thr:
-                self.count[c] = 0
-            elif sign != self.sign[c]:
-                self.count[c] = 1
+                moves[c] = self.acquire_jump(c, dt_p)
             else:
-                self.count[c] += 1
-            self.sign[c] = sign if abs(dt_p) > args.trim_thr else 0
-            if self.count[c] >= max(1, args.trim_count):
-                move = -sign
-                blocked = self.last[c] == -move and (
-                    args.trim_holdoff == 255 or self.since[c] <= args.trim_holdoff
-                )
-                if blocked:
-                    self.reverse_blocks += 1
-                    self.count[c] = max(1, args.trim_count)
-                else:
-                    if self.last[c] == -move:
-                        self.reverse_moves += 1
-                    moves[c] = move
-                    self.count[c] = 0
-                    self.last[c] = move
-                    self.since[c] = 0
+                moves[c] = self.track_move(c, dt_p)
         self.adapted += 1
         states = list(state_p)
         for c in range(1, self.m):
-            if moves[c] == 0:
-                continue
-            new = max(CODE_MIN, min(CODE_MAX, self.code[c] + moves[c]))
-            applied = new - self.code[c]
-            if applied != moves[c]:
-                self.end_stops += 1
-            if applied:
-                self.moves += 1
-            self.code[c] = new
-            shifted = states[c] + TRIM_STATE_LSB * applied
-            states[c] = sat_int(shifted, STATE_W) if self.exact else shifted
+            applied = 0
+            if moves[c] != 0:
+                new = max(CODE_MIN, min(CODE_MAX, self.code[c] + moves[c]))
+                applied = new - self.code[c]
+                if applied != moves[c]:
+                    self.end_stops += 1
+                if applied:
+                    self.moves += 1
+                    self.events.append((self.adapted - 1, c, applied))
+                self.code[c] = new
+                shifted = states[c] + TRIM_STATE_LSB * applied
+                states[c] = sat_int(shifted, STATE_W) if self.exact else shifted
+            if mode == "acquire":
+                self.acquire_applied(c, applied)
         return states
 
 
@@ -410,6 +553,43 @@ def term_bounds(y, good, acc_mask, m, e):
     return bounds[: m - 1], bounds[m - 1]
 
 
+# FIGURES
+
+
+def tone_gain(coef, freq):
+    """g = H(θ)/θ of the differentiator at freq (in fs), H its real response."""
+    theta = 2 * math.pi * freq
+    response = 2 * sum(c * math.sin(i * theta) for i, c in enumerate(coef, start=1)) / float(1 << CF)
+    return response / theta
+
+
+def figures(y, tones):
+    """SFDR and SNDR of a coherent record, as dv/scripts/spectrum.py measures them."""
+    n = len(y)
+    power = np.abs(np.fft.rfft(np.asarray(y, dtype=np.float64))) ** 2
+    signal = sorted({min(round(f * n) % n, n - round(f * n) % n) for f, _, _ in tones})
+    other = np.ones(len(power), dtype=bool)
+    other[0] = False
+    other[signal] = False
+    sfdr = 10 * math.log10(power[signal].max() / power[other].max())
+    sndr = 10 * math.log10(power[signal].sum() / power[other].sum())
+    return sfdr, sndr
+
+
+def record_figures(args, coef, tones, delays, dt, first, exact=True):
+    """SFDR and SNDR of the output record of RECORD samples from sample first,
+    with the plant delays and the Δt of every channel (LSB 2^-19 T when exact,
+    T otherwise)."""
+    half = len(coef)
+    count = args.record + 8 * half
+    code, ovr = plant(first - 2 * half, count, args.m, args.in_w, tones, delays, args.noise, args.seed)
+    if exact:
+        y, _, _, _ = correct_bit(code, ovr, first - 2 * half, args.m, args.in_w, coef, dt, args.deriv2)
+    else:
+        y = correct_double(code, first - 2 * half, args.m, args.in_w, coef, dt, args.deriv2)
+    return figures(y[: args.record], tones)
+
+
 # BLOCK LOOP
 
 
@@ -438,6 +618,18 @@ def run(args):
     state_double = [0.0] * m
     block_start = 0
     rows = []
+    dtsat = 0
+    clamps = 0
+    gain = tone_gain(coef, tones[0][0]) if len(tones) == 1 else 1.0
+    if not getattr(args, "record", None):
+        args.record = 65536 if args.five_tone else 4096
+    sndr_every = getattr(args, "sndr_every", 0)
+    references = {}
+    if sndr_every:
+        zero = [0.0] * m
+        # The references start on a multiple of 65536 samples, in phase with every record
+        references["zero_skew"] = record_figures(args, coef, tones, zero, [0] * m, 1 << 16)
+        references["bypass"] = record_figures(args, coef, tones, plant_delays(skew, [0] * m, inl), [0] * m, 1 << 16)
     worst = dict(d=0.0, r=0.0, step=0.0, d_ratio=0.0, r_ratio=0.0, step_ratio=0.0)
     for block in range(args.blocks):
         # Acquire blocks, then track from block track_after on when it is given
@@ -501,11 +693,40 @@ def run(args):
         d_closed, r_closed, counts_closed = correlate(y_closed_win, good_win, acc_mask, m, exact=True)
         step_closed = solve_double(d_closed, r_closed, counts_closed, args.mu_k, m, n)
 
+        step_lim = getattr(args, "step_lim", STEP_LIM_RESET)
+        if step_lim and getattr(args, "step_lim_mode", "clamp") == "scale":
+            # Study option: the step vector shifted right as a whole until its largest entry fits
+            big = max(abs(v) for v in step_bit)
+            shift = 0
+            while (big >> shift) > step_lim:
+                shift += 1
+            if shift:
+                clamps += 1
+                step_bit = [(v + (1 << (shift - 1))) >> shift for v in step_bit]
+                step_closed = [v / float(1 << shift) for v in step_closed]
+        elif step_lim:
+            # The guard's step limit, ±STEP_LIM loop-state LSBs per channel
+            clamps += sum(abs(v) > step_lim for v in step_bit)
+            trim_bit.clamped = [abs(v) > step_lim for v in step_bit]
+            trim_double.clamped = [abs(v) > step_lim for v in step_closed]
+            step_bit = [max(-step_lim, min(step_lim, v)) for v in step_bit]
+            step_closed = [max(-step_lim, min(step_lim, v)) for v in step_closed]
+        dtsat += sum(sat_int(s + st, STATE_W) != s + st for s, st in zip(state, step_bit))
         state = [sat_int(s + st, STATE_W) for s, st in zip(state, step_bit)]
         state_double = [s + st for s, st in zip(state_double, step_closed)]
         if args.trim:
             state = trim_bit.update(state, mode)
             state_double = trim_double.update(state_double, mode)
+        fig_bit = fig_double = None
+        if sndr_every and ((block + 1) % sndr_every == 0 or block == args.blocks - 1):
+            # The record opens the next block, after this commit has landed
+            dt_next = [dt_from_state(v) for v in state]
+            fig_bit = record_figures(args, coef, tones, plant_delays(skew, trim_bit.code, inl), dt_next, block_start)
+            if np.all(np.isfinite(state_double)) and max(abs(v) for v in state_double) < 2.0**30:
+                fig_double = record_figures(
+                    args, coef, tones, plant_delays(skew, trim_double.code, inl),
+                    [v / float(1 << 25) for v in state_double], block_start, exact=False,
+                )
         # Skew left for the digital correction, relative to channel 1
         target_bit = plant_delays(skew, trim_bit.code, inl)
         target_double = plant_delays(skew, trim_double.code, inl)
@@ -527,12 +748,18 @@ def run(args):
                 step_bound=step_bound,
                 counts=counts,
                 sample_bound=e,
+                mode=mode,
+                gain=gain,
+                fig_bit=fig_bit,
+                fig_double=fig_double,
             )
         )
     worst["trim"] = dict(
         moves=trim_bit.moves, end_stops=trim_bit.end_stops, reverse_blocks=trim_bit.reverse_blocks,
-        reverse_moves=trim_bit.reverse_moves,
+        reverse_moves=trim_bit.reverse_moves, jumps=trim_bit.jumps, reverse_jumps=trim_bit.reverse_jumps,
+        dtsat=dtsat, clamps=clamps, events=trim_bit.events,
     )
+    worst["references"] = references
     return rows, worst, skew
 
 
@@ -552,6 +779,172 @@ def step_error_bound(d, r, d_bound, r_bound, mu_k, m, n, step_double):
         exact = abs(step_double[c - 1])
         worst = max(worst, upper - exact, exact - (num - num_err) * scale / (abs(r) + r_bound) * (1 - recip_error))
     return worst + 0.5
+
+
+# LOOP-GAIN PROBE
+
+
+def one_block_step(args, coef, n, tones, skew, dt_lsb):
+    """Double-precision step (T) and R'ss of one acquire block with plant skews skew (T) and Δt dt_lsb (2^-19 T)."""
+    m = args.m
+    half = len(coef)
+    length = 1 << args.llog
+    frames = length
+    count = frames * m + 1 + 2 * (2 * half + 1) + m
+    first = 1 << 20
+    code, _ = plant(first, count, m, args.in_w, tones, skew, 0.0, args.seed)
+    y = correct_double(code.astype(np.float64), first, m, args.in_w, coef, [v / float(1 << 19) for v in dt_lsb], args.deriv2)
+    start = first + 2 * half
+    # y index of a channel-M sample, so that frames start at channel 1
+    offset = (m - 1 - start) % m
+    y_win = y[offset : offset + frames * m + 1]
+    good = np.ones(len(y_win), dtype=bool)
+    d, r, counts = correlate(y_win, good, np.ones(frames, dtype=bool), m, exact=True)
+    step = solve_double(d, r, counts, args.mu_k, m, n)
+    return [v / float(1 << 25) for v in step], r
+
+
+def gain_probe(args):
+    """Measured gains of one block against the tone formulas, per frequency.
+
+    K·g: Δt step per unit of residual, from a small Δt on channel 2 at zero skew.
+    K:   Δt step per unit of plant skew, from a small skew on channel 2.
+    g = (K·g)/K, and the formulas θ/sinθ and H(θ)/θ beside them. With --skew,
+    the R'ss of the uncorrected plant relative to the zero-skew R'ss and the
+    first step of every channel over μ times its skew follow.
+    """
+    coef = load_coefficients(args.taps, args.coefficients)
+    n = n_matrix(args.m)
+    mu = 2.0 ** -args.mu_k
+    small = args.probe
+    print(" k/512   θ/sinθ   g(H)    K meas   Kg meas  g meas   R'ss(skew)/R'ss(0)  first step/(μ·skew) per channel")
+    for k in args.k:
+        f = k / 512
+        tones = [(f, args.amplitude, 0.0)]
+        theta = 2 * math.pi * f
+        zero = [0.0] * args.m
+        step_k, r0 = one_block_step(args, coef, n, tones, [0.0, small] + [0.0] * (args.m - 2), [0] * args.m)
+        dt_probe = [0, round(small * (1 << 19))] + [0] * (args.m - 2)
+        step_kg, _ = one_block_step(args, coef, n, tones, zero, dt_probe)
+        k_meas = step_k[1] / (mu * small)
+        kg_meas = -step_kg[1] / (mu * dt_probe[1] / float(1 << 19))
+        line = (f"{k:6d}  {theta / math.sin(theta):7.2f}  {tone_gain(coef, f):6.3f}  {k_meas:7.2f}  {kg_meas:7.2f}"
+                f"  {kg_meas / k_meas:6.3f}")
+        if args.skew_given:
+            step_s, rs = one_block_step(args, coef, n, tones, args.skew, [0] * args.m)
+            ratios = " ".join(f"{step_s[c] / (mu * args.skew[c]):+8.2f}" if args.skew[c] else "    -"
+                              for c in range(1, args.m))
+            line += f"  {rs / r0:18.3f}  {ratios}"
+        print(line)
+    return 0
+
+
+# GRID OF SINGLE-TONE POINTS
+
+# Case parameters of the grid presets: L, μ, acquire skew blocks, track blocks
+PRESETS = {
+    # sweep_ci_*: μ = 1/16, L = 4096, about 88 skew-phase blocks before the record
+    "sweep": dict(llog=12, mu_k=4, acquire=88, track=0),
+    # plan_reverse_move_*: μ = 1/32, L = 4096, about 48 skew blocks, then 41 track blocks
+    "reverse": dict(llog=12, mu_k=5, acquire=48, track=41),
+    # Every register at reset (L = 8192, μ = 1/64), acquire then track
+    "reset": dict(llog=13, mu_k=6, acquire=150, track=100),
+}
+
+
+def grid_point(job):
+    """Runs one (k, set) point of the grid and returns its summary."""
+    k, set_name, base = job
+    sys.path.insert(0, str(Path(__file__).resolve().parent))
+    import sweep  # noqa: E402  (the named skew sets of the sweep)
+
+    args = argparse.Namespace(**vars(base))
+    preset = PRESETS[base.preset]
+    args.llog = base.llog if base.llog_given else preset["llog"]
+    args.mu_k = base.mu_k if base.mu_k_given else preset["mu_k"]
+    acquire = preset["acquire"] if base.acquire_blocks is None else base.acquire_blocks
+    track = preset["track"] if base.track_blocks is None else base.track_blocks
+    args.blocks = acquire + track
+    args.mode = "acquire"
+    args.track_after = acquire if track else None
+    args.five_tone = False
+    args.freq = [k / 512]
+    args.phase = [0.0]
+    args.trim = True
+    if set_name == "zero":
+        # Zero plant skew and an ideal trim DAC: the loop's own bias
+        args.skew = [0.0] * args.m
+        args.inl_seed = 0
+        args.case_seed = 0
+    else:
+        args.skew = sweep.skew_set(set_name)
+        args.inl_seed = sweep.SET_SEEDS[set_name]
+        args.case_seed = sweep.case_seed(k, set_name)
+    args.sndr_every = 1
+    with np.errstate(over="ignore", invalid="ignore"):
+        rows, worst, _ = run(args)
+    refs = worst["references"]
+    sndr = [row["fig_bit"][1] for row in rows]
+    last = rows[-1]
+    codes = last["code_bit"]
+    # Effective residual of the digital correction: analog skew minus g·Δt
+    resid = max(abs(t - last["gain"] * d) for t, d in zip(last["target_bit"], last["dt_bit"]))
+    trim = worst["trim"]
+    tail = sndr[-10:]
+    return dict(
+        k=k, set=set_name, final=sndr[-1], tail_min=min(tail), zero=refs["zero_skew"][1],
+        bypass=refs["bypass"][1], codes=codes[1:], end_stops=trim["end_stops"], dtsat=trim["dtsat"],
+        jumps=trim["jumps"], reverse_jumps=trim["reverse_jumps"], moves=trim["moves"],
+        reverse_moves=trim["reverse_moves"], reverse_blocks=trim["reverse_blocks"], resid=resid,
+        gain=last["gain"], sndr=sndr, events=trim["events"],
+        max_code=max(max(abs(c) for c in row["code_bit"]) for row in rows),
+    )
+
+
+def run_grid(args):
+    """Final SNDR of single tones at k/512 fs on named skew sets, against zero skew and bypass."""
+    import concurrent.futures
+
+    jobs = [(k, name, args) for k in args.k for name in args.sets]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(grid_point, jobs))
+    print(f"{'point':9} {'g':>5} {'final':>6} {'min10':>6} {'zero':>6} {'bypass':>6} {'resid T':>8}"
+          f"  codes        maxc  jumps rev  moves rev blk  end sat  verdict")
+    passed = 0
+    for r in results:
+        within = r["final"] >= r["zero"] - 3.0 and r["final"] >= r["bypass"]
+        runaway = r["end_stops"] > 0 or r["dtsat"] > 0
+        verdict = ("within" if within else "MISS") + (" RUNAWAY" if runaway else "")
+        passed += within and not runaway
+        print(f"k{r['k']:03d}_{r['set']} {r['gain']:5.3f} {r['final']:6.2f} {r['tail_min']:6.2f}"
+              f" {r['zero']:6.2f} {r['bypass']:6.2f} {r['resid']:8.1e}"
+              f"  {' '.join(f'{c:+3d}' for c in r['codes']):12} {r['max_code']:4d}"
+              f"  {r['jumps']:5d} {r['reverse_jumps']:3d}  {r['moves']:5d} {r['reverse_moves']:3d}"
+              f" {r['reverse_blocks']:3d}  {r['end_stops']:3d} {r['dtsat']:3d}  {verdict}")
+        if args.events:
+            print("          moves (block, channel, move): "
+                  + " ".join(f"({b},{c + 1},{v:+d})" for b, c, v in r["events"]))
+        if args.trace:
+            print("          SNDR by block: " + " ".join(f"{v:.1f}" for v in r["sndr"]))
+    print(f"METRIC grid_within {passed} of {len(results)}")
+    if args.json:
+        Path(args.json).write_text(json.dumps(results, indent=1))
+    return 0 if passed == len(results) else 1
+
+
+def print_detail(rows, args):
+    """Per-block Δt, code, analog skew and effective residual of every channel, in trim LSBs."""
+    lsb = 512.0
+    print("block mode     " + "  ".join(f"ch{c + 1}: code   Δt(LSB)  skew(LSB)  resid(LSB)"
+                                      for c in range(1, args.m)) + "   SNDR")
+    for row in rows:
+        parts = []
+        for c in range(1, args.m):
+            dt = row["dt_bit"][c] * lsb
+            skew = row["target_bit"][c] * lsb
+            parts.append(f"{row['code_bit'][c]:+9d} {dt:+9.3f} {skew:+10.3f} {skew - row['gain'] * dt:+11.4f}")
+        fig = f"  {row['fig_bit'][1]:6.2f}" if row["fig_bit"] else ""
+        print(f"{row['block']:5d} {row['mode']:8}" + "  ".join(parts) + fig)
 
 
 def main():
@@ -577,23 +970,70 @@ def main():
     parser.add_argument("--acq-wait", type=int, default=8, help="ACQ_WAIT, acquire blocks before jumps")
     parser.add_argument("--trim-thr", type=int, default=512, help="TRIM_THR in Δt LSBs")
     parser.add_argument("--trim-count", type=int, default=4, help="TRIM_COUNT in blocks")
-    parser.add_argument("--trim-holdoff", type=int, default=255, help="TRIM_HOLDOFF in blocks")
+    parser.add_argument("--trim-holdoff", type=int, default=16, help="TRIM_HOLDOFF in blocks")
+    parser.add_argument("--acq-rule", choices=ACQ_RULES, default="bisect",
+                        help="acquire jump rule, bisect as specified (see the Trim class)")
+    parser.add_argument("--track-rule", choices=TRACK_RULES, default="latch",
+                        help="track reverse-move rule, latch as specified (see the Trim class)")
+    parser.add_argument("--step-lim", type=int, default=STEP_LIM_RESET,
+                        help=f"STEP_LIM in loop-state LSBs, 0 none (reset {STEP_LIM_RESET})")
+    parser.add_argument("--before", action="store_true",
+                        help="the rules before this change: --acq-rule legacy --track-rule legacy --step-lim 0")
+    parser.add_argument("--step-lim-mode", choices=["clamp", "scale"], default="clamp",
+                        help="clamp each channel (the guard's rule) or shift the whole step vector (study)")
+    parser.add_argument("--wait-clamp", type=int, default=0,
+                        help="study: 1 lets a clamped step restart the channel's acquire wait and block its jump")
     parser.add_argument("--inl-seed", type=int, default=0, help="INL seed of the trim command, 0 none")
     parser.add_argument("--case-seed", type=int, default=0, help="seed of the case, which the INL draw uses")
+    parser.add_argument("--detail", action="store_true",
+                        help="print per-block code, Δt, analog skew and residual per channel")
+    parser.add_argument("--sndr-every", type=int, default=0,
+                        help="SFDR and SNDR of the output every this many blocks (0: none)")
+    parser.add_argument("--record", type=int, help="samples of a figure record (4096, 65536 five-tone)")
+    parser.add_argument("--grid", action="store_true",
+                        help="run single tones at --k /512 fs on the named --sets of sweep.py")
+    parser.add_argument("--gain-probe", action="store_true",
+                        help="measure K, K·g and g of one block at every --k, and with --skew the R'ss collapse")
+    parser.add_argument("--probe", type=float, default=1e-3, help="probe skew and Δt of --gain-probe, T")
+    parser.add_argument("--k", type=int, nargs="*", default=[9, 97, 201, 241, 249, 250, 252])
+    parser.add_argument("--sets", nargs="*", default=["s00", "s01", "s02", "s03"],
+                        help="skew sets of sweep.py, or zero for no plant skew")
+    parser.add_argument("--preset", choices=sorted(PRESETS), default="sweep",
+                        help="grid case parameters: sweep (mu 1/16), reverse (1/32, then track), reset")
+    parser.add_argument("--acquire-blocks", type=int, help="grid: acquire skew blocks instead of the preset")
+    parser.add_argument("--track-blocks", type=int, help="grid: track blocks instead of the preset")
+    parser.add_argument("--events", action="store_true", help="grid: list every trim move")
+    parser.add_argument("--trace", action="store_true", help="grid: print the SNDR of every block")
+    parser.add_argument("-j", "--jobs", type=int, default=8)
     parser.add_argument("--json", help="write the per-block rows here")
     args = parser.parse_args()
+    if args.before:
+        args.acq_rule, args.track_rule, args.step_lim = "legacy", "legacy", 0
+    args.llog_given = "--llog" in sys.argv
+    args.mu_k_given = "--mu-k" in sys.argv
+    args.skew_given = "--skew" in sys.argv
+
+    if args.gain_probe:
+        return gain_probe(args)
+
+    if args.grid:
+        return run_grid(args)
 
     rows, worst, skew = run(args)
-    print("block  max|dd|/bound  |dR|/bound  |dstep|/bound   dt bit (T)  dt double (T)")
-    for row in rows:
-        print(
-            f"{row['block']:5d}  {row['d_diff']:10.4g}/{row['d_bound']:<10.4g}"
-            f" {row['r_diff']:9.4g}/{row['r_bound']:<10.4g}"
-            f" {row['step_diff']:7.3g}/{row['step_bound']:<8.3g}"
-            f" {' '.join(f'{v:+.6f}' for v in row['dt_bit'][1:])}"
-            f"  {' '.join(f'{v:+.6f}' for v in row['dt_double'][1:])}"
-            + (f"  codes {' '.join(str(c) for c in row['code_bit'][1:])}" if args.trim else "")
-        )
+    if args.detail:
+        print_detail(rows, args)
+    else:
+        print("block  max|dd|/bound  |dR|/bound  |dstep|/bound   dt bit (T)  dt double (T)")
+        for row in rows:
+            print(
+                f"{row['block']:5d}  {row['d_diff']:10.4g}/{row['d_bound']:<10.4g}"
+                f" {row['r_diff']:9.4g}/{row['r_bound']:<10.4g}"
+                f" {row['step_diff']:7.3g}/{row['step_bound']:<8.3g}"
+                f" {' '.join(f'{v:+.6f}' for v in row['dt_bit'][1:])}"
+                f"  {' '.join(f'{v:+.6f}' for v in row['dt_double'][1:])}"
+                + (f"  codes {' '.join(str(c) for c in row['code_bit'][1:])}" if args.trim else "")
+                + (f"  SFDR {row['fig_bit'][0]:.2f} SNDR {row['fig_bit'][1]:.2f}" if row["fig_bit"] else "")
+            )
     final_dt = max(abs(a - b) for a, b in zip(rows[-1]["dt_bit"], rows[-1]["dt_double"]))
     residual_bit = max(abs(a - s) for a, s in zip(rows[-1]["dt_bit"], rows[-1]["target_bit"]))
     residual_double = max(abs(a - s) for a, s in zip(rows[-1]["dt_double"], rows[-1]["target_double"]))
@@ -602,7 +1042,13 @@ def main():
         print(f"METRIC final_code_bit {' '.join(str(c) for c in rows[-1]['code_bit'])}")
         print(f"METRIC final_code_double {' '.join(str(c) for c in rows[-1]['code_double'])}")
         print(f"METRIC trim_moves {trim['moves']} end_stops {trim['end_stops']}"
-              f" reverse_blocks {trim['reverse_blocks']} reverse_moves {trim['reverse_moves']}")
+              f" reverse_blocks {trim['reverse_blocks']} reverse_moves {trim['reverse_moves']}"
+              f" jumps {trim['jumps']} reverse_jumps {trim['reverse_jumps']} dtsat {trim['dtsat']}")
+    if worst["references"]:
+        refs = worst["references"]
+        print(f"METRIC zero_skew_sfdr {refs['zero_skew'][0]:.2f} sndr {refs['zero_skew'][1]:.2f}")
+        print(f"METRIC bypass_sfdr {refs['bypass'][0]:.2f} sndr {refs['bypass'][1]:.2f}")
+        print(f"METRIC final_sfdr_bit {rows[-1]['fig_bit'][0]:.2f} sndr {rows[-1]['fig_bit'][1]:.2f}")
     print(f"METRIC worst_d_over_bound {worst['d_ratio']:.4g}")
     print(f"METRIC worst_r_over_bound {worst['r_ratio']:.4g}")
     print(f"METRIC worst_step_over_bound {worst['step_ratio']:.4g}")
