@@ -353,3 +353,130 @@ interface documents.
      - low
      - None. The five-tone target is still met, with less margin.
      - est_five_tone_m4.
+
+Closing the loops
+-----------------
+
+Running the closed loops over the sweep and the corner cases showed four
+faults that no review had found. Each was fixed in the specification first
+and then in the RTL and the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A single tone at 249/512 or 252/512 fs drives every trim code to an
+       end stop and leaves 5 to 12 dB of SNDR, below bypass. The loop settles
+       at Δt/g with a differentiator gain g of 0.3 to 0.5 there, so an
+       acquire jump overshoots by 1/g, and with a jump at every block the
+       analog path has a loop gain of μ·θ/sinθ, 2.2 at 249/512 and μ = 1/16.
+     - high
+     - A channel jumps only after ACQ_WAIT adapting blocks on its present
+       code, and after its first reversal every jump is at most half its
+       previous one. In track a second move back needs Δt two trim LSBs
+       past the threshold. STEP_LIM resets to two trim LSBs per block.
+     - sweep_ci_k249_s00 to s03 and plan_reverse_move_k252_s00 to s03, with
+       the bypass check.
+   * - A coherent single tone at 96, 112 or 224/512 fs keeps the gain loop
+       in a limit cycle of about ±35 gain LSBs per block, so the largest
+       scaled step never meets the gain threshold and acquire never reaches
+       its skew phase.
+     - high
+     - Settling is judged by the mean scaled step over a window of SETTLE_K
+       adapting commits, with a peak bound of 16 times the threshold.
+     - plan_gain_settle_k096, plan_gain_settle_k112, plan_gain_settle_k224
+       and plan_settle_moving_m4.
+   * - With a whole-output-LSB offset, plant offsets at the worst rounding
+       point leave errors of half an output LSB in the pattern that puts a
+       spur at fs/4 of −80.5 dBc against one five-tone carrier, above the
+       −85 dBc that the five-tone target needs.
+     - high
+     - The offset has four fractional bits and its loop six more.
+     - est_five_tone_ofs_m4.
+   * - The quiet check read channel 1 only, which in track sees one sample in
+       2M. A tone at fs/16 on M = 4 whose samples on channel 1 fall on zero
+       crossings made every track block quiet, so the tone was never
+       calibrated in track.
+     - medium
+     - The check takes the mean AC power of every channel in each half.
+     - est_track_fs16_m4 at the reset QUIET_THR and guard_quiet_fs16_m4.
+
+Review of the loop closure changes
+----------------------------------
+
+The offset format, the quiet check and the settle windows were reviewed as
+the plan was, by a reviewer who had only the requirements and the changed
+specification and interface documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - At a gain of exactly 1.0 the level stage rounds xs − offset/16 the
+       same way for every sample, so the offset's fraction never reaches the
+       output. Plant offset differences of −25.4, 23.5 and −17.6 output LSBs
+       leave errors of about half an output LSB and a spur at fs/4 of
+       −86.8 dBc, and other differences reach −79.1 dBc.
+     - high
+     - The rounding constant of the level stage is a dither from a 32-bit
+       LFSR, an odd number of 1/32 output LSB per lane and cycle.
+     - plan_offset_gain_one_m4.
+   * - The offset loop rests anywhere within 2^(k_off−1) offset LSBs, so at
+       k_off = 4 the fs/4 spur bound is −80.5 dBc again.
+     - medium
+     - The offset loop keeps six more bits, and KOFF is limited to 6.
+     - plan_offset_koff6_m4.
+   * - The quiet check floored the mean before squaring it. A noisy DC input
+       at 8192.8 output LSBs read 13132 LSB² of AC power and was not quiet,
+       and at −8192.8 the bias went the other way.
+     - high
+     - The check compares Σ(N_h·Q − S²) with M·QUIET_THR·N_h² exactly.
+     - guard_quiet_dc_noise_m4.
+   * - The quiet check divided by 2^(l−1) whatever frames a gap removed, so
+       one input gap on a DC input read 163440 LSB² and every loop adapted.
+     - high
+     - The check uses the half's own frame count N_h.
+     - guard_quiet_gap_m4.
+   * - SETTLE_K lowered below a window's running count ended the window
+       never, which stalled the offset phase.
+     - medium
+     - A window ends at the first commit whose count is at or above K, and
+       it is judged against the sum of the thresholds of its commits.
+     - plan_settle_k_change_m4.
+   * - A factory load inside the skew phase's window let the next window end
+       on the unmeasured set, so acquire could enter track on it. A rollback
+       and a change of mode carried stale partial sums the same way.
+     - medium
+     - A load or rollback commit counts in no window, and clears every
+       window and settled flag. A change of mode clears every window.
+     - plan_settle_load_m4.
+   * - On M = 4 in acquire, a tone at 0.125 fs (odd k) is not quiet and the
+       detectors reset off, so the reset configuration does not guard it.
+     - medium
+     - None in the design. The specification says DET_THR must be
+       programmed, because the quiet check does not stand in for the
+       detectors at odd k.
+     - The 0.125 fs cases, which program DET_THR.
+   * - Exact window sums need up to 48 bits per channel and loop, and
+       SETTLE_CFG.K was still described as settled blocks in a row.
+     - low
+     - A design may limit each scaled step to ±(16·THR + 1) before adding
+       it. The field is described as the window length.
+     - Not needed.
+   * - Eight rules could be read two ways: the step that is scaled, a load
+       commit in a window, a timeout at a window end, acquire requested
+       again in its offset phase, a threshold changed in mid-window, windows
+       across a mode change, half counts under exclusion, and when a count
+       reaches K.
+     - medium
+     - Each is now stated once in the specification (Freeze checks and
+       Power sequencing).
+     - The settle and quiet cases above.
