@@ -464,7 +464,7 @@ specification and interface documents.
      - None in the design. The specification says DET_THR must be
        programmed, because the quiet check does not stand in for the
        detectors at odd k.
-     - The 0.125 fs cases, which program DET_THR.
+     - guard_tone_fs8 and guard_tone_fs8_default, which program DET_THR.
    * - Exact window sums need up to 48 bits per channel and loop, and
        SETTLE_CFG.K was still described as settled blocks in a row.
      - low
