@@ -1,6 +1,7 @@
 // Antisymmetric FIR differentiator across the aggregate sample stream.
 module mth_deriv
   import mth_pkg::*;
+  import mth_deriv_coef_pkg::*;
 #(
     parameter int unsigned LANES    = 16,
     parameter int unsigned IN_W     = LVL_W,
@@ -16,9 +17,50 @@ module mth_deriv
   localparam int unsigned NB = (HALF + LANES - 1) / LANES;
   localparam int unsigned DLAT = NB + DERIV_PIPE;
 
-  // A rounded full-scale positive input reaches 2^(IN_W-IN_SHIFT-1), so the
-  // rounded sample keeps one more bit than the plain shift would give.
-  localparam int unsigned XW = (IN_SHIFT == 0) ? IN_W : IN_W - IN_SHIFT + 1;
+  // INPUT RANGE
+  // A shifted input is x' of the same table over LVL_W-bit levels, which
+  // stays well inside IN_W bits. Its rounded samples and their pair
+  // differences are sized from that range rather than from IN_W.
+
+  function automatic longint coef_sum();
+    longint sum = 0;
+    longint coef;
+    for (int unsigned i = 1; i <= HALF; i++) begin
+      coef = longint'(deriv_coef(TAPS, i));
+      sum += (coef < 0) ? -coef : coef;
+    end
+    return sum;
+  endfunction
+
+  function automatic longint first_stage_bound(bit negative);
+    longint span = coef_sum() * ((longint'(1) << LVL_W) - 1);
+    longint sum = (negative ? -span : span) + (longint'(1) << (DERIV_CF - 1));
+    return sum >>> DERIV_CF;
+  endfunction
+
+  function automatic longint rounded_bound(bit negative);
+    if (IN_SHIFT == 0)
+      return negative ? -(longint'(1) << (IN_W - 1)) : (longint'(1) << (IN_W - 1)) - 1;
+    return (first_stage_bound(negative) + ((longint'(1) << IN_SHIFT) >>> 1)) >>> IN_SHIFT;
+  endfunction
+
+  function automatic int unsigned signed_width(longint low, longint high);
+    int unsigned width = 1;
+    while (low < -(longint'(1) << (width - 1)) || high >= (longint'(1) << (width - 1))) width++;
+    return width;
+  endfunction
+
+  localparam longint X_LOW = rounded_bound(1'b1);
+  localparam longint X_HIGH = rounded_bound(1'b0);
+  function automatic int unsigned result_width(longint diff_max);
+    longint span = coef_sum() * diff_max;
+    longint low = (-span + (longint'(1) << (DERIV_CF - 1))) >>> DERIV_CF;
+    longint high = (span + (longint'(1) << (DERIV_CF - 1))) >>> DERIV_CF;
+    return signed_width(low, high);
+  endfunction
+
+  localparam int unsigned XW = signed_width(X_LOW, X_HIGH);
+  localparam longint DIFF_MAX = X_HIGH - X_LOW;
 
   // History holds the newest cycle plus everything back to HALF samples
   // before the oldest center sample. The window is its low WIN samples.
@@ -69,7 +111,8 @@ module mth_deriv
     end
 
     mth_deriv_lane #(
-        .XW  (XW),
+        .XW(XW),
+        .DIFF_MAX(DIFF_MAX),
         .TAPS(TAPS)
     ) u_lane (
         .i_clk(i_clk),
@@ -100,10 +143,24 @@ module mth_deriv
     $error("mth_deriv: window of %0d samples does not fit the history", WIN);
   end
 
-  // The sum of 2|C_i| stays below 2^17, so the output needs three bits over the
-  // rounded input's magnitude.
-  if (IN_W - IN_SHIFT + 3 > XD_W) begin : g_width_check
-    $error("mth_deriv: IN_W - IN_SHIFT = %0d leaves no headroom in XD_W", IN_W - IN_SHIFT);
+  // The pair differences cancel any offset common to the history, so this is
+  // the only check that the history holds the rounded samples themselves.
+  if (IN_SHIFT > 0) begin : g_round_check
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      logic signed [IN_W-1:0] sample;
+
+      assign sample = $signed(in_r[l]);
+
+      a_rounded :
+      assert property (@(posedge i_clk) !$isunknown(
+          sample
+      ) |-> rounded[l] == XW'((sample >>> IN_SHIFT) + IN_W'(sample[IN_SHIFT-1])));
+    end
+  end
+
+  // The skew stage reads x'' in its low X2_W bits.
+  if (IN_SHIFT > 0 && result_width(DIFF_MAX) > X2_W) begin : g_width_check
+    $error("mth_deriv: x'' needs %0d bits, more than X2_W", result_width(DIFF_MAX));
   end
 
 `endif

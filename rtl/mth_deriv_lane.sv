@@ -3,7 +3,8 @@ module mth_deriv_lane
   import mth_pkg::*;
   import mth_deriv_coef_pkg::*;
 #(
-    parameter int unsigned XW   = 18,  // input sample width
+    parameter int unsigned XW = 18,  // input sample width
+    parameter longint DIFF_MAX = (longint'(1) << XW) - 1,  // largest |x[n+i] - x[n-i]|
     parameter int unsigned TAPS = 23
 ) (
     input  logic                          i_clk,
@@ -14,7 +15,35 @@ module mth_deriv_lane
 
   localparam int unsigned HALF = (TAPS - 1) / 2;
   localparam int unsigned DW = XW + 1;  // pair difference
-  localparam int unsigned SUM_W = XD_W + DERIV_CF;  // product sum, kept modulo 2^SUM_W
+
+  // RESULT RANGE
+  // The result stays within the sum of |C_i| times DIFF_MAX, so the product
+  // sum is kept modulo 2^SUM_W and only its result bits are registered.
+
+  function automatic longint result_bound(bit negative);
+    longint span = 0;
+    longint coef;
+    for (int unsigned i = 1; i <= HALF; i++) begin
+      coef = longint'(deriv_coef(TAPS, i));
+      span += ((coef < 0) ? -coef : coef) * DIFF_MAX;
+    end
+    return ((negative ? -span : span) + (longint'(1) << (DERIV_CF - 1))) >>> DERIV_CF;
+  endfunction
+
+  function automatic int unsigned result_width();
+    int unsigned width = 1;
+    while (result_bound(
+        1'b1
+    ) < -(longint'(1) << (width - 1)) || result_bound(
+        1'b0
+    ) >= (longint'(1) << (width - 1))) begin
+      width++;
+    end
+    return width;
+  endfunction
+
+  localparam int unsigned RESULT_W = result_width();
+  localparam int unsigned SUM_W = RESULT_W + DERIV_CF;  // product sum, kept modulo 2^SUM_W
 
   // ROW TABLE
   // Rows 0 to DIGITS-1 hold one CSD digit each, and row DIGITS is a constant.
@@ -101,8 +130,8 @@ module mth_deriv_lane
   logic [TREE_ROWS-1:0][SUM_W-1:0] tree;
   logic [SUM_W-1:0] sum_r;
   logic [SUM_W-1:0] carry_r;
-  logic [XD_W-1:0] xd_nxt;
-  logic [XD_W-1:0] xd_r;
+  logic [RESULT_W-1:0] xd_nxt;
+  logic [RESULT_W-1:0] xd_r;
 
   // PAIR DIFFERENCES
   for (genvar i = 0; i < HALF; i++) begin : g_diff
@@ -155,16 +184,20 @@ module mth_deriv_lane
   end
 
   // FINAL ADD AND ROUNDING
-  assign xd_nxt = XD_W'((sum_r + carry_r) >> DERIV_CF);
+  assign xd_nxt = RESULT_W'((sum_r + carry_r) >> DERIV_CF);
 
   always_ff @(posedge i_clk) begin
     xd_r <= xd_nxt;
   end
 
-  assign o_xd = xd_r;
+  assign o_xd = XD_W'($signed(xd_r));
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  if (RESULT_W > XD_W) begin : g_width_check
+    $error("mth_deriv_lane: result of %0d bits does not fit XD_W", RESULT_W);
+  end
+
   // The tree must add up to the exact product sum of the same window.
   logic signed [SUM_W-1:0] tree_total;
   logic signed [SUM_W-1:0] expected_total;

@@ -5,6 +5,7 @@ package mth_pkg;
   localparam int unsigned OUT_W = 16;  // corrected sample
   localparam int unsigned LVL_W = 18;  // level-stage sample, output scale plus two headroom bits
   localparam int unsigned XD_W = 21;  // differentiator output
+  localparam int unsigned X2_W = 20;  // x'' range, below 2^19 for every table
   localparam int unsigned X2_IN_SHIFT = 3;  // x' is rounded by this shift before the x'' stage
   localparam int unsigned DERIV_CF = 14;  // fractional bits of the differentiator coefficients
   localparam int unsigned DT_W = 18;  // skew, LSB 2^-19 T
@@ -239,7 +240,7 @@ package mth_pkg;
   typedef struct packed {
     logic offset;
     logic gain;
-    logic skew;  // skew loop state and trim codes
+    logic skew;    // skew loop state and trim codes
   } mth_adapt_t;
 
   // Outcome of one commit, for sequencing, status and interrupts.

@@ -119,8 +119,39 @@ class Bench {
   std::unique_ptr<Vmth_deriv> top_;
 };
 
-int64_t input_max() { return (int64_t{1} << (IN_W - 1)) - 1; }
-int64_t input_min() { return -(int64_t{1} << (IN_W - 1)); }
+// Level samples are LVL_W bits wide. A shifted build reads x' of the same
+// table over level samples, so its input range is the first stage's output range.
+constexpr int LVL_W = 18;
+
+int64_t first_stage_extreme(const std::vector<int64_t>& coef, int sign) {
+  int64_t span = 0;
+  for (int64_t c : coef) span += std::abs(c) * ((int64_t{1} << LVL_W) - 1);
+  return floor_div_pow2(sign * span + (int64_t{1} << (CF - 1)), CF);
+}
+
+int64_t input_max(const std::vector<int64_t>& coef) {
+  return IN_SHIFT == 0 ? (int64_t{1} << (IN_W - 1)) - 1 : first_stage_extreme(coef, 1);
+}
+
+int64_t input_min(const std::vector<int64_t>& coef) {
+  return IN_SHIFT == 0 ? -(int64_t{1} << (IN_W - 1)) : first_stage_extreme(coef, -1);
+}
+
+// First-stage formula over a level stream, the input of a shifted build
+std::vector<int64_t> first_stage(const std::vector<int64_t>& coef, const std::vector<int64_t>& lvl) {
+  const int size = static_cast<int>(lvl.size());
+  std::vector<int64_t> xd(lvl.size(), 0);
+  for (int n = 0; n < size; ++n) {
+    int64_t sum = 0;
+    for (int i = 1; i <= HALF; ++i) {
+      const int64_t ahead = n + i < size ? lvl[n + i] : 0;
+      const int64_t behind = n - i >= 0 ? lvl[n - i] : 0;
+      sum += coef[i - 1] * (ahead - behind);
+    }
+    xd[n] = floor_div_pow2(sum + (int64_t{1} << (CF - 1)), CF);
+  }
+  return xd;
+}
 
 // IMPULSES
 
@@ -183,20 +214,51 @@ void test_impulse(tb::Checker& check, const std::vector<int64_t>& coef) {
 
 // RANDOM AND FULL-SCALE STREAMS
 
-void test_random(tb::Checker& check, Bench& bench, std::mt19937_64& rng) {
-  (void)check;
+void test_random(tb::Checker& check, Bench& bench, const std::vector<int64_t>& coef,
+                 std::mt19937_64& rng) {
   const int cycles = 3000;
+  const int64_t low = input_min(coef);
+  const int64_t high = input_max(coef);
   std::vector<int64_t> x(cycles * LANES);
-  for (auto& v : x) v = tb::sign_extend(rng(), IN_W);
+  for (auto& v : x) v = low + static_cast<int64_t>(rng() % static_cast<uint64_t>(high - low + 1));
   bench.run(x, "random");
 
   // Alternating full scale drives the largest sums of both signs
   std::vector<int64_t> edge(cycles * LANES);
   for (size_t n = 0; n < edge.size(); ++n) {
     const size_t phase = (n / (1 + (n / 5000) % 3)) % 2;
-    edge[n] = phase ? input_max() : input_min();
+    edge[n] = phase ? high : low;
   }
   bench.run(edge, "full scale");
+
+  // A shifted build also takes x' of random and alternating full-scale levels,
+  // as the x'' stage sees it, and the rounding is checked at every sample.
+  if (IN_SHIFT > 0) {
+    std::vector<int64_t> lvl(cycles * LANES);
+    for (auto& v : lvl) v = tb::sign_extend(rng(), LVL_W);
+    const std::vector<int64_t> xd = first_stage(coef, lvl);
+    check.expect(*std::max_element(xd.begin(), xd.end()) <= high &&
+                     *std::min_element(xd.begin(), xd.end()) >= low,
+                 "x' stream leaves the first stage's range");
+    bench.run(xd, "x' of random levels");
+
+    // Blocks of 2*HALF+1 levels that give the largest x' of either sign at
+    // their centres
+    const int64_t level_max = (int64_t{1} << (LVL_W - 1)) - 1;
+    const int64_t level_min = -(int64_t{1} << (LVL_W - 1));
+    const int span = 2 * HALF + 1;
+    for (size_t n = 0; n < lvl.size(); ++n) {
+      const int offset = static_cast<int>(n % span) - HALF;
+      const bool up = ((n / span) % 2 == 0) == (offset > 0);
+      const bool positive = offset == 0 || (coef[std::abs(offset) - 1] > 0) == up;
+      lvl[n] = positive ? level_max : level_min;
+    }
+    const std::vector<int64_t> extreme = first_stage(coef, lvl);
+    check.expect(*std::max_element(extreme.begin(), extreme.end()) == high &&
+                     *std::min_element(extreme.begin(), extreme.end()) == low,
+                 "full-scale levels do not reach the x' range");
+    bench.run(extreme, "x' of full-scale levels");
+  }
 }
 
 // ACCURACY
@@ -294,7 +356,7 @@ int main(int argc, char** argv) {
   test_impulse(check, coef);
   std::printf("impulse        %s\n", check.failures == 0 ? "pass" : "FAIL");
   const long after_impulse = check.failures;
-  test_random(check, bench, rng);
+  test_random(check, bench, coef, rng);
   std::printf("bit exact      %s\n", check.failures == after_impulse ? "pass" : "FAIL");
   const long after_random = check.failures;
   if (have_bound) {
