@@ -29,25 +29,16 @@ module mth_correct_skew
 
   localparam int unsigned LANES = 2 * M;
   localparam int unsigned PASS_DEPTH = SKEW_LAT - 1;  // stages ahead of the result register
-  localparam int unsigned XD_SPLIT = XD_W / 2;  // bits in the low operand half
-  localparam int unsigned XD_HIGH_W = XD_W - XD_SPLIT;
   localparam int unsigned C2_SCALE = 2;  // the x'' term is c2 * x2 / 4
 
-  // Product widths, from |dt| <= 2^17, c2 <= 2^19 and |x| <= 2^20.
-  localparam int unsigned XD_LOW_PRODUCT_W = DT_W + XD_SPLIT;  // |dt * low| < 2^27
-  localparam int unsigned XD_HIGH_PRODUCT_W = DT_W + XD_HIGH_W;  // |dt * high| <= 2^27
-  localparam int unsigned X2_LOW_PRODUCT_W = C2_W + XD_SPLIT;  // c2 * low < 2^29, unsigned
-  localparam int unsigned X2_HIGH_PRODUCT_W = C2_W + XD_HIGH_W - 1;  // -2^29 <= c2 * high < 2^29
-  localparam int unsigned HIGH_SUM_W = X2_HIGH_PRODUCT_W + 1;  // -2^30 <= x2 high - 4 xd high < 2^30
-  localparam int unsigned LOW_SUM_W = XD_LOW_PRODUCT_W + 1;  // -2^27 < x2 low / 4 - xd low < 2^28
-
-  // Result alignment. The sum is lvl * 2^19 - dt * xd + c2 * (-x2) / 4. The high
-  // partial sums carry a weight of 2^LOW_SHIFT, so the low sum only adds its
-  // bits from LOW_SHIFT up and the final add is done at that weight.
-  localparam int unsigned LOW_SHIFT = XD_SPLIT - C2_SCALE;
-  localparam int unsigned RESULT_SHIFT = DT_FRAC - LOW_SHIFT;
-  localparam int unsigned FINAL_W = HIGH_SUM_W + 1;  // |final| < 2^31
-  localparam int unsigned SCALED_W = FINAL_W - RESULT_SHIFT;
+  // Widths from |dt| <= 2^17, |xd| < 2^20, c2 <= 2^19, |x2| < 2^19 and |lvl| <= 2^17
+  localparam int unsigned XD_PRODUCT_W = DT_W + XD_W - 1;  // |dt * xd| < 2^37
+  localparam int unsigned X2_PRODUCT_W = C2_W + X2_W - 1;  // |c2 * x2| < 2^38
+  localparam int unsigned X2_QUARTER_W = X2_PRODUCT_W - C2_SCALE;
+  localparam int unsigned TERM_W = X2_PRODUCT_W;  // |x2 quarter - dt * xd| < 2^38
+  localparam int unsigned SHIFT_W = TERM_W - DT_FRAC;  // |rounded terms| < 2^19
+  localparam int unsigned SCALED_W = SHIFT_W;  // |lvl + rounded terms| < 2^19
+  localparam logic signed [TERM_W-1:0] ROUND_HALF = TERM_W'(1) << (DT_FRAC - 1);
   localparam logic signed [SCALED_W-1:0] OUT_MAX = SCALED_W'({1'b0, {(OUT_W - 1) {1'b1}}});
   localparam logic signed [SCALED_W-1:0] OUT_MIN = ~OUT_MAX;
 
@@ -56,7 +47,7 @@ module mth_correct_skew
   logic active_x2_en_r;
 
   logic [LANES-1:0][XD_W-1:0] xd_r;
-  logic [LANES-1:0][XD_W-1:0] x2_r;
+  logic [LANES-1:0][X2_W-1:0] x2_negated_r;
 
   logic [LANES-1:0][OUT_W-1:0] y_r;
   logic [LANES-1:0][OUT_W-1:0] y_nxt;
@@ -91,30 +82,20 @@ module mth_correct_skew
     logic signed [DT_W-1:0] dt_nxt;
     logic [C2_W-1:0] c2_r;
     logic [C2_W-1:0] c2_nxt;
-    logic signed [XD_LOW_PRODUCT_W-1:0] xd_low_r;
-    logic signed [XD_LOW_PRODUCT_W-1:0] xd_low_nxt;
-    logic signed [XD_HIGH_PRODUCT_W-1:0] xd_high_r;
-    logic signed [XD_HIGH_PRODUCT_W-1:0] xd_high_nxt;
-    logic [X2_LOW_PRODUCT_W-C2_SCALE-1:0] x2_quarter_r;
-    logic [X2_LOW_PRODUCT_W-C2_SCALE-1:0] x2_quarter_nxt;
-    logic signed [X2_HIGH_PRODUCT_W-1:0] x2_high_r;
-    logic signed [X2_HIGH_PRODUCT_W-1:0] x2_high_nxt;
-    logic signed [HIGH_SUM_W-1:0] high_sum_r;
-    logic signed [HIGH_SUM_W-1:0] high_sum_nxt;
-    logic signed [LOW_SUM_W-1:0] low_sum_r;
-    logic signed [LOW_SUM_W-1:0] low_sum_nxt;
-    logic signed [XD_SPLIT:0] xd_low_operand;
-    logic signed [XD_HIGH_W-1:0] xd_high_operand;
-    logic [XD_SPLIT-1:0] x2_low_operand;
-    logic signed [XD_HIGH_W-1:0] x2_high_operand;
+    logic signed [XD_PRODUCT_W-1:0] xd_product_r;
+    logic signed [XD_PRODUCT_W-1:0] xd_product_nxt;
+    logic signed [X2_QUARTER_W-1:0] x2_quarter_r;
+    logic signed [X2_QUARTER_W-1:0] x2_quarter_nxt;
+    logic signed [SHIFT_W-1:0] terms_r;
+    logic signed [SHIFT_W-1:0] terms_nxt;
+    logic signed [XD_W-1:0] xd_operand;
+    logic signed [X2_W-1:0] x2_operand;
     logic signed [C2_W:0] c2_operand;
-    logic signed [X2_LOW_PRODUCT_W-C2_SCALE:0] x2_quarter;
     // The floor of c2 * x2 / 4 drops the two low bits of this product.
     // verilator lint_off UNUSEDSIGNAL
-    logic [X2_LOW_PRODUCT_W-1:0] x2_low_product;
+    logic signed [X2_PRODUCT_W-1:0] x2_product;
     // verilator lint_on UNUSEDSIGNAL
-    logic signed [LVL_W+RESULT_SHIFT-1:0] level_weighted;
-    logic signed [FINAL_W-1:0] final_sum;
+    logic signed [TERM_W-1:0] terms;
     logic signed [SCALED_W-1:0] scaled;
     logic saturated;
 
@@ -141,41 +122,30 @@ module mth_correct_skew
       end
     end
 
-    // PARTIAL PRODUCTS
-    assign xd_low_operand = $signed({1'b0, xd_r[s][XD_SPLIT-1:0]});
-    assign xd_high_operand = $signed(xd_r[s][XD_W-1:XD_SPLIT]);
-    assign x2_low_operand = x2_r[s][XD_SPLIT-1:0];
-    assign x2_high_operand = $signed(x2_r[s][XD_W-1:XD_SPLIT]);
+    // PRODUCTS
+    assign xd_operand = $signed(xd_r[s]);
+    assign x2_operand = $signed(x2_negated_r[s]);
     assign c2_operand = $signed({1'b0, c2_r});
+    assign xd_product_nxt = XD_PRODUCT_W'(dt_r) * XD_PRODUCT_W'(xd_operand);
+    assign x2_product = X2_PRODUCT_W'(c2_operand) * X2_PRODUCT_W'(x2_operand);
+    assign x2_quarter_nxt = x2_product[X2_PRODUCT_W-1:C2_SCALE];
 
-    assign xd_low_nxt = XD_LOW_PRODUCT_W'(dt_r) * XD_LOW_PRODUCT_W'(xd_low_operand);
-    assign xd_high_nxt = XD_HIGH_PRODUCT_W'(dt_r) * XD_HIGH_PRODUCT_W'(xd_high_operand);
-    assign x2_low_product = X2_LOW_PRODUCT_W'(c2_r) * X2_LOW_PRODUCT_W'(x2_low_operand);
-    assign x2_quarter_nxt = x2_low_product[X2_LOW_PRODUCT_W-1:C2_SCALE];
-    assign x2_high_nxt = X2_HIGH_PRODUCT_W'(c2_operand) * X2_HIGH_PRODUCT_W'(x2_high_operand);
-
-    // PARTIAL SUMS
-    assign x2_quarter = $signed({1'b0, x2_quarter_r});
-    assign high_sum_nxt = HIGH_SUM_W'(x2_high_r) - (HIGH_SUM_W'(xd_high_r) <<< C2_SCALE);
-    assign low_sum_nxt = LOW_SUM_W'(x2_quarter) - LOW_SUM_W'(xd_low_r);
+    // ROUNDED TERMS
+    // lvl * 2^19 takes no part in the rounding, so the two product terms are
+    // rounded on their own and the level is added after the shift.
+    assign terms = TERM_W'(x2_quarter_r) - TERM_W'(xd_product_r) + ROUND_HALF;
+    assign terms_nxt = SHIFT_W'(terms >>> DT_FRAC);
 
     always_ff @(posedge i_clk) begin
       dt_r <= dt_nxt;
       c2_r <= c2_nxt;
-      xd_low_r <= xd_low_nxt;
-      xd_high_r <= xd_high_nxt;
+      xd_product_r <= xd_product_nxt;
       x2_quarter_r <= x2_quarter_nxt;
-      x2_high_r <= x2_high_nxt;
-      high_sum_r <= high_sum_nxt;
-      low_sum_r <= low_sum_nxt;
+      terms_r <= terms_nxt;
     end
 
-    // ROUND AND SATURATE
-    // The level enters at weight 2^RESULT_SHIFT with the rounding half below it.
-    assign level_weighted = {level_pipe_r[PASS_DEPTH-1][s], 1'b1, (RESULT_SHIFT - 1)'(0)};
-    assign final_sum = FINAL_W'(level_weighted) + FINAL_W'(high_sum_r) +
-        FINAL_W'(low_sum_r >>> LOW_SHIFT);
-    assign scaled = SCALED_W'(final_sum >>> RESULT_SHIFT);
+    // LEVEL AND SATURATION
+    assign scaled = SCALED_W'($signed(level_pipe_r[PASS_DEPTH-1][s])) + terms_r;
 
     always_comb begin
       saturated = 1'b1;
@@ -194,10 +164,10 @@ module mth_correct_skew
   // DATAPATH PIPELINE
   always_ff @(posedge i_clk) begin
     xd_r <= i_xd;
-    // The x'' term is subtracted. Negating x2 here, lane by lane and where
-    // |x2| < 2^20, gives floor(c2 * -x2 / 4) from the unsigned c2 products.
+    // The x'' term is subtracted. Negating x2 here gives floor(c2 * -x2 / 4)
+    // from the c2 product. The upper bits of i_x2 only repeat the sign.
     for (int lane = 0; lane < LANES; lane++) begin
-      x2_r[lane] <= DERIV2 ? -i_x2[lane] : '0;
+      x2_negated_r[lane] <= DERIV2 ? -i_x2[lane][X2_W-1:0] : '0;
     end
     y_r <= y_nxt;
     ovr_r <= ovr_nxt;
