@@ -26,10 +26,12 @@ module mth_correct_coef
 
   localparam int unsigned SQUARE_STEPS = 4;
   localparam int unsigned SQUARERS = M / SQUARE_STEPS;
+  localparam int unsigned MAG_W = DT_W - 1;  // |dt| - 1 for negative dt, else dt
   localparam int unsigned SQUARE_W = 2 * DT_W - 1;  // dt squared is at most 2^34
+  localparam int unsigned SQUARE_LOW = C2_SHIFT - 1;  // bits below the rounding half
+  localparam int unsigned KEPT_W = SQUARE_W - SQUARE_LOW;
   localparam int unsigned STEP_W = $clog2(SQUARE_STEPS + 1);
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
-  localparam logic [SQUARE_W-1:0] C2_HALF = SQUARE_W'(1) << (C2_SHIFT - 1);
 
   if (M % SQUARE_STEPS != 0) begin : g_bad_m
     $error("mth_correct_coef: M must be a multiple of %0d", SQUARE_STEPS);
@@ -44,8 +46,8 @@ module mth_correct_coef
   logic [STEP_W-1:0] steps_nxt;
   logic square_valid_r;
   logic square_valid_nxt;
-  logic [SQUARERS-1:0][SQUARE_W-1:0] square_r;
-  logic [SQUARERS-1:0][SQUARE_W-1:0] square_nxt;
+  logic [SQUARERS-1:0][KEPT_W-1:0] square_r;
+  logic [SQUARERS-1:0][KEPT_W-1:0] square_nxt;
   logic [SQUARERS-1:0][C2_W-1:0] c2_group;
 
   // STEP CONTROL
@@ -90,12 +92,29 @@ module mth_correct_coef
   end
 
   // SQUARERS
+  // A negative dt is squared as its complement a = |dt| - 1, and 2a + 1 is
+  // added back. Each pair of bits of a enters the sum once, at twice its
+  // weight, so the array has about half the rows of a multiplier. Only the
+  // bits from the rounding half up are kept, as no carry leaves the bits
+  // below when the half is added.
   for (genvar u = 0; u < SQUARERS; u++) begin : g_square
-    logic signed [SQUARE_W-1:0] dt_wide;
+    logic negative;
+    logic [MAG_W-1:0] magnitude;
+    logic [SQUARE_W-1:0] square;
 
-    assign dt_wide = SQUARE_W'($signed(dt_r[u]));
-    assign square_nxt[u] = dt_wide * dt_wide;
-    assign c2_group[u] = C2_W'((square_r[u] + C2_HALF) >> C2_SHIFT);
+    assign negative  = dt_r[u][DT_W-1];
+    assign magnitude = negative ? ~dt_r[u][MAG_W-1:0] : dt_r[u][MAG_W-1:0];
+
+    always_comb begin
+      square = negative ? SQUARE_W'({magnitude, 1'b1}) : '0;
+      for (int unsigned i = 0; i < MAG_W; i++) begin
+        square += {SQUARE_W{magnitude[i]}} &
+            ((SQUARE_W'(magnitude >> (i + 1)) << (2 * i + 2)) | (SQUARE_W'(1) << (2 * i)));
+      end
+    end
+
+    assign square_nxt[u] = square[SQUARE_W-1:SQUARE_LOW];
+    assign c2_group[u]   = C2_W'((square_r[u] + 1'b1) >> 1);
   end
 
   always_ff @(posedge i_clk) begin
