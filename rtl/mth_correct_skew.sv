@@ -29,16 +29,15 @@ module mth_correct_skew
 
   localparam int unsigned LANES = 2 * M;
   localparam int unsigned PASS_DEPTH = SKEW_LAT - 1;  // stages ahead of the result register
+  localparam int unsigned LEVEL_DEPTH = SKEW_LAT - 2;  // stages ahead of the sum register
   localparam int unsigned C2_SCALE = 2;  // the x'' term is c2 * x2 / 4
 
   // Widths from |dt| <= 2^17, |xd| < 2^20, c2 <= 2^19, |x2| < 2^19 and |lvl| <= 2^17
   localparam int unsigned XD_PRODUCT_W = DT_W + XD_W - 1;  // |dt * xd| < 2^37
   localparam int unsigned X2_PRODUCT_W = C2_W + X2_W - 1;  // |c2 * x2| < 2^38
   localparam int unsigned X2_QUARTER_W = X2_PRODUCT_W - C2_SCALE;
-  localparam int unsigned TERM_W = X2_PRODUCT_W;  // |x2 quarter - dt * xd| < 2^38
-  localparam int unsigned SHIFT_W = TERM_W - DT_FRAC;  // |rounded terms| < 2^19
-  localparam int unsigned SCALED_W = SHIFT_W;  // |lvl + rounded terms| < 2^19
-  localparam logic signed [TERM_W-1:0] ROUND_HALF = TERM_W'(1) << (DT_FRAC - 1);
+  localparam int unsigned SUM_W = X2_PRODUCT_W;  // |sum| < 2^36 + 2^37 + 2^36
+  localparam int unsigned SCALED_W = SUM_W - DT_FRAC;
   localparam logic signed [SCALED_W-1:0] OUT_MAX = SCALED_W'({1'b0, {(OUT_W - 1) {1'b1}}});
   localparam logic signed [SCALED_W-1:0] OUT_MIN = ~OUT_MAX;
 
@@ -55,7 +54,7 @@ module mth_correct_skew
   logic [LANES-1:0] ovr_nxt;
   mth_side_t side_r;
 
-  logic [PASS_DEPTH-1:0][LANES-1:0][LVL_W-1:0] level_pipe_r;
+  logic [LEVEL_DEPTH-1:0][LANES-1:0][LVL_W-1:0] level_pipe_r;
   logic [PASS_DEPTH-1:0][LANES-1:0] ovr_pipe_r;
   mth_side_t [PASS_DEPTH-1:0] side_pipe_r;
 
@@ -86,8 +85,8 @@ module mth_correct_skew
     logic signed [XD_PRODUCT_W-1:0] xd_product_nxt;
     logic signed [X2_QUARTER_W-1:0] x2_quarter_r;
     logic signed [X2_QUARTER_W-1:0] x2_quarter_nxt;
-    logic signed [SHIFT_W-1:0] terms_r;
-    logic signed [SHIFT_W-1:0] terms_nxt;
+    logic signed [SCALED_W-1:0] scaled_r;
+    logic signed [SCALED_W-1:0] scaled_nxt;
     logic signed [XD_W-1:0] xd_operand;
     logic signed [X2_W-1:0] x2_operand;
     logic signed [C2_W:0] c2_operand;
@@ -95,8 +94,8 @@ module mth_correct_skew
     // verilator lint_off UNUSEDSIGNAL
     logic signed [X2_PRODUCT_W-1:0] x2_product;
     // verilator lint_on UNUSEDSIGNAL
-    logic signed [TERM_W-1:0] terms;
-    logic signed [SCALED_W-1:0] scaled;
+    logic signed [LVL_W+DT_FRAC-1:0] level_weighted;
+    logic signed [SUM_W-1:0] sum;
     logic saturated;
 
     // OPERANDS
@@ -130,31 +129,29 @@ module mth_correct_skew
     assign x2_product = X2_PRODUCT_W'(c2_operand) * X2_PRODUCT_W'(x2_operand);
     assign x2_quarter_nxt = x2_product[X2_PRODUCT_W-1:C2_SCALE];
 
-    // ROUNDED TERMS
-    // lvl * 2^19 takes no part in the rounding, so the two product terms are
-    // rounded on their own and the level is added after the shift.
-    assign terms = TERM_W'(x2_quarter_r) - TERM_W'(xd_product_r) + ROUND_HALF;
-    assign terms_nxt = SHIFT_W'(terms >>> DT_FRAC);
+    // SUM AND ROUNDING
+    // The level enters at weight 2^DT_FRAC with the rounding half below it.
+    assign level_weighted = {level_pipe_r[LEVEL_DEPTH-1][s], 1'b1, (DT_FRAC - 1)'(0)};
+    assign sum = SUM_W'(level_weighted) + SUM_W'(x2_quarter_r) - SUM_W'(xd_product_r);
+    assign scaled_nxt = SCALED_W'(sum >>> DT_FRAC);
 
     always_ff @(posedge i_clk) begin
       dt_r <= dt_nxt;
       c2_r <= c2_nxt;
       xd_product_r <= xd_product_nxt;
       x2_quarter_r <= x2_quarter_nxt;
-      terms_r <= terms_nxt;
+      scaled_r <= scaled_nxt;
     end
 
-    // LEVEL AND SATURATION
-    assign scaled = SCALED_W'($signed(level_pipe_r[PASS_DEPTH-1][s])) + terms_r;
-
+    // SATURATION
     always_comb begin
       saturated = 1'b1;
-      if (scaled > OUT_MAX) begin
+      if (scaled_r > OUT_MAX) begin
         y_nxt[s] = OUT_W'(OUT_MAX);
-      end else if (scaled < OUT_MIN) begin
+      end else if (scaled_r < OUT_MIN) begin
         y_nxt[s] = OUT_W'(OUT_MIN);
       end else begin
-        y_nxt[s]  = OUT_W'(scaled);
+        y_nxt[s]  = OUT_W'(scaled_r);
         saturated = 1'b0;
       end
       ovr_nxt[s] = ovr_pipe_r[PASS_DEPTH-1][s] || saturated;
@@ -173,9 +170,11 @@ module mth_correct_skew
     ovr_r <= ovr_nxt;
     level_pipe_r[0] <= i_level;
     ovr_pipe_r[0] <= i_ovr;
-    for (int k = 1; k < PASS_DEPTH; k++) begin
+    for (int k = 1; k < LEVEL_DEPTH; k++) begin
       level_pipe_r[k] <= level_pipe_r[k-1];
-      ovr_pipe_r[k]   <= ovr_pipe_r[k-1];
+    end
+    for (int k = 1; k < PASS_DEPTH; k++) begin
+      ovr_pipe_r[k] <= ovr_pipe_r[k-1];
     end
   end
 
