@@ -326,3 +326,76 @@ mth_clk_gate
 
 A latch-based clock gate. Its enable is forced high while ``i_rst_n`` is low
 or ``i_test_mode`` is high.
+
+Correction path widths
+----------------------
+
+Every register and adder of the correction path is as wide as the range of
+its value, which follows from the input range and the coefficient tables
+rather than from the port widths. The ranges are:
+
+* lvl is saturated to 18 bits and every value can occur.
+* Σ|C_i| is at most 44,686 (31 taps), so |x'| ≤ 714,973 < 2^20 for every
+  table, and 21 bits are needed.
+* The x'' stage reads u = floor((x' + 4)/8), which lies within ±89,372 and
+  fits 18 bits. Its pair differences reach 178,744, so |x''| ≤ 487,509 <
+  2^19 and 20 bits suffice.
+* dt covers the whole 18-bit range. At dt = −2^17, c2 is exactly 2^19, so c2
+  keeps 20 unsigned bits.
+
+mth_deriv computes the rounded-input range and mth_deriv_lane the result
+range from the table at elaboration, so a shifted build (the x'' stage) is
+narrower than the first stage. An elaboration check stops a build whose x''
+range would not fit X2_W. The x'' output is sign-extended to XD_W at the
+port, and the skew stage reads its low X2_W bits.
+
+The widths are the same for every table. Per lane or per squarer:
+
+=============================  ======================  ======================  ==========================================
+Stage                          Before                  After                   Why
+=============================  ======================  ======================  ==========================================
+x' input and history           18                      18                      full lvl range
+x' pair difference             19                      19                      difference of two 18-bit samples
+x' sum and carry registers     2 × 35                  2 × 35                  21 result bits over 14 fractional bits
+x' output register             21                      21                      |x'| < 2^20
+x'' input register             21                      21                      x' range
+x'' rounded history            19                      18                      |u| ≤ 89,372
+x'' pair difference            20                      19                      |Δu| ≤ 178,744
+x'' sum and carry registers    2 × 35                  2 × 34                  |x''| < 2^19
+x'' output register            21                      20                      |x''| < 2^19
+skew x'' operand               21                      20                      |x''| < 2^19
+skew dt·x' product             18×11 and 18×11         one 18×21               one multiplier, no second sign row
+skew dt·x' registers           28 + 29                 38                      |dt·x'| < 2^37
+skew c2·x'' product            20×10 and 21×11         one 21×20               c2 takes a zero sign bit once
+skew c2·x'' registers          28 + 30                 37                      |c2·x''| < 2^38, two LSBs floored
+skew sum registers             31 + 29                 20                      rounded sum, |y before saturation| < 2^19
+skew last stage                32-bit add of three     saturation only         the level joins the sum stage
+skew level pipeline            3 × 18                  2 × 18                  the level joins one stage earlier
+c2 squarer                     35×35 signed multiply   17-bit folded squarer   each bit pair of |dt| enters once
+c2 square register             35                      21                      no carry leaves the bits below 2^14
+c2 rounding add                35                      21                      as the square register
+=============================  ======================  ======================  ==========================================
+
+The skew stage stays exact because lvl·2^19 is a multiple of 2^19. The two
+product terms and the level are summed at full width with the rounding half,
+and only the bits from 2^19 up are kept, which is the specification's y
+before saturation. The x'' term is formed from −x'' (negated as x'' enters
+the stage), so floor(c2·(−x'')/4) gives −ceil(c2·x''/4) by dropping two bits.
+
+The squarer works on a = |dt| − 1 for negative dt (the bitwise complement)
+and a = dt otherwise, so a has 17 bits. It sums a_i·2^(2i) and
+a_i·a_j·2^(i+j+1) for i < j, about half the partial products of a
+multiplier, and adds 2a + 1 when dt is negative. Because c2 adds 2^14 before
+the shift by 15, no carry can leave bits 0 to 13, and c2 is
+floor((square[34:14] + 1)/2).
+
+The differentiators have no bits to give back in the first stage. Every
+digit row is already as wide as the pair difference, with the sign handled
+by the constant row, and all 35 sum bits carry information. The low 14 bits
+of the sum and carry registers only produce the carry into bit 14, and
+resolving that carry before the register would save 27 flops per lane at
+the cost of a 14-bit carry path in the tree stage, which we have not made.
+
+Each stage keeps its cycle. The two whole products now share the second
+skew cycle, with an 18×21 and a 21×20 multiplier in place of four half
+products, which makes it the longest cycle of the skew stage.

@@ -81,6 +81,10 @@ units. Rows m07 and m14 left the table because the rework of mth_guard_bank
 removed their lines, and m09 because the estimation attribute in
 mth_ingress now comes from the block configuration instead of the mode.
 
+The level term of the skew stage was rewritten when the level moved into
+the sum stage, and m29 now carries the new line with the same fault (the
+rounding half plus one), since the line has the same role.
+
 Running
 -------
 
@@ -129,23 +133,13 @@ text and its test.
 Waivers and proofs
 ------------------
 
-We waive two rows that we believe are equivalent at the ports of the block.
-
-* m28 changes the rounding add of the x'' stage input (IN_SHIFT = 3) into a
-  subtraction. floor((x − 4)/8) is exactly floor((x + 4)/8) − 1 for every x,
-  and neither value leaves the XW-bit range, so every history sample drops by
-  exactly 1. Each lane forms the pair differences x[n+i] − x[n−i] before any
-  other arithmetic, so the offset cancels and o_xd does not change. An
-  equivalence check of the whole unit with SymbiYosys was tried and stopped
-  after about two minutes each, before it reached any depth worth stating,
-  so the argument is not proved.
-* m46 loads the half sums of squares of mth_gainoff in cycles with no frame
-  as well. In those cycles the register is rewritten with the value it
-  already holds, so nothing changes. Yosys equiv_make, equiv_simple -seq 5
-  and equiv_induct proved the mutated unit equal to the unchanged one at
-  M = 4, 8 and 16, run by hand outside the mutation script, which has no
-  runner for that flow. A SymbiYosys miter with abc pdr did not finish in
-  six minutes.
+We waive one row, m46, which we believe is equivalent at the ports of the
+block. It loads the half sums of squares of mth_gainoff in cycles with no
+frame as well. In those cycles the register is rewritten with the value it
+already holds, so nothing changes. Yosys equiv_make, equiv_simple -seq 5 and
+equiv_induct proved the mutated unit equal to the unchanged one at M = 4, 8
+and 16, run by hand outside the mutation script, which has no runner for
+that flow. A SymbiYosys miter with abc pdr did not finish in six minutes.
 
 Three rows are proved equivalent by the script's proof runner, each with a
 miter in dv/mutants/proofs that instantiates the unchanged and the mutated
@@ -174,6 +168,13 @@ Each proof file was also run on a copy with a real fault in place of the
 mutant (m37 with another pass count, m39 with m50's fault, m44 with m51's
 fault), and each of those differed, so the miters are not vacuous.
 
+m28 changes the rounding add of the x'' stage input (IN_SHIFT = 3) into a
+subtraction. floor((x − 4)/8) is exactly floor((x + 4)/8) − 1, so every
+history sample drops by 1, the pair differences cancel the offset and o_xd
+does not change. The assertion a_rounded in mth_deriv checks every sample
+that enters the history against floor(x/8) plus bit 2 of x, so the mutant
+fails unit:deriv_l8_w21_s3_t31 at its first clock.
+
 m04 (the clock gate output tied to the clock) does not change the outputs,
 because the gate only stops the x'' stage while its enable is off and the
 enable rises a full settle interval before the x'' term is used. It is killed
@@ -201,4 +202,4 @@ with other jobs.
 
 Not run: mutants of the top level, the packages and the generated tables,
 the unit-test configurations other than the ones named in the table, and a
-completed formal proof of m28 or m46.
+completed formal proof of m46.

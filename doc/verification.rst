@@ -8,8 +8,8 @@ run in lockstep, and every cycle the harness compares ``o_valid``,
 ``o_pslverr`` with the model. The first mismatch ends the test with the cycle,
 the port, the lane, the expected and the seen value.
 
-The differentiator and the correlator and solver pair also have unit
-testbenches under dv/unit. This note covers the top-level environment and the
+The differentiator, the skew stage and the correlator and solver pair also
+have unit testbenches under dv/unit. This note covers the top-level environment and the
 datapath tests.
 
 Environment
@@ -249,9 +249,9 @@ runners can share build/dv.
 
 The runner also builds and runs the unit testbenches through
 dv/unit/run_unit.py, one configuration per test named
-``unit_CONFIGURATION``. The ci suite runs the three xcorr_solve
-configurations and one deriv configuration per LANES, each matching a
-differentiator of a ci build:
+``unit_CONFIGURATION``. The ci suite runs the xcorr_solve, guard, guard_det
+and skew configurations and one deriv configuration per LANES, each matching
+a differentiator of a ci build:
 
 =========================  =====  =====================
 Configuration              LANES  Matches

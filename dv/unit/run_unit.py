@@ -91,6 +91,27 @@ for lanes, in_w, in_shift, taps in DERIV_BUILDS:
         )
     )
 
+# Skew stage against the model's lane arithmetic
+for m, deriv2 in ((4, 1), (8, 1), (16, 1), (4, 0)):
+    CONFIGS.append(
+        dict(
+            name=f"skew_m{m}" + ("" if deriv2 else "_nox2"),
+            bench="skew",
+            top="mth_correct_skew",
+            packages=["mth_pkg.sv"],
+            params={"M": m, "DERIV2": deriv2},
+            defines={"TB_M": m, "TB_DERIV2": deriv2},
+            sources=[RTL / "mth_correct_skew.sv"],
+            cpp=[
+                UNIT / "skew" / "tb_skew.cpp",
+                MODEL / "mth_model.cpp",
+                MODEL / "mth_est_model.cpp",
+                MODEL / "mth_loop_model.cpp",
+                MODEL / "mth_model_coef.cpp",
+            ],
+        )
+    )
+
 
 def coefficient_document(taps):
     """Table row, largest relative error and rounding margin for TAPS from the coefficient document."""
