@@ -330,9 +330,10 @@ or ``i_test_mode`` is high.
 Correction path widths
 ----------------------
 
-Every register and adder of the correction path is as wide as the range of
-its value, which follows from the input range and the coefficient tables
-rather than from the port widths. The ranges are:
+The registers and adders of the differentiators, the skew stage and the c2
+squarer are as wide as the range of their values, which follows from the
+input range and the coefficient tables rather than from the port widths. The
+ranges are:
 
 * lvl is saturated to 18 bits and every value can occur.
 * Σ|C_i| is at most 44,686 (31 taps), so |x'| ≤ 714,973 < 2^20 for every
@@ -376,10 +377,9 @@ c2 square register             35                      21                      n
 c2 rounding add                35                      21                      as the square register
 =============================  ======================  ======================  ==========================================
 
-The skew stage stays exact because lvl·2^19 is a multiple of 2^19. The two
-product terms and the level are summed at full width with the rounding half,
-and only the bits from 2^19 up are kept, which is the specification's y
-before saturation. The x'' term is formed from −x'' (negated as x'' enters
+The skew stage sums the two products and the level at full width with the
+rounding half and keeps the bits from 2^19 up, which is the specification's
+y before saturation, so no bit is dropped before the rounding. The x'' term is formed from −x'' (negated as x'' enters
 the stage), so floor(c2·(−x'')/4) gives −ceil(c2·x''/4) by dropping two bits.
 
 The squarer works on a = |dt| − 1 for negative dt (the bitwise complement)
@@ -394,7 +394,8 @@ digit row is already as wide as the pair difference, with the sign handled
 by the constant row, and all 35 sum bits carry information. The low 14 bits
 of the sum and carry registers only produce the carry into bit 14, and
 resolving that carry before the register would save 27 flops per lane at
-the cost of a 14-bit carry path in the tree stage, which we have not made.
+the cost of a 14-bit carry path in the tree stage. We have not done this,
+because the tree stage is the longest path of the differentiator.
 
 Each stage keeps its cycle. The two whole products now share the second
 skew cycle, with an 18×21 and a 21×20 multiplier in place of four half
