@@ -83,7 +83,11 @@ mth_ingress now comes from the block configuration instead of the mode.
 
 The level term of the skew stage was rewritten when the level moved into
 the sum stage, and m29 now carries the new line with the same fault (the
-rounding half plus one), since the line has the same role.
+rounding half plus one), since the line has the same role. The sum is now
+formed at full width, so the fault adds 2^−19 of an output LSB instead of
+2^−11 and changes about one sample in 2^19. hold_factory_default no longer
+catches it, and its test is the skew unit testbench (unit:skew_m4), which
+drives the rounding boundaries directly.
 
 Running
 -------
