@@ -357,12 +357,14 @@ Stage                          Before                  After                   W
 =============================  ======================  ======================  ==========================================
 x' input and history           18                      18                      full lvl range
 x' pair difference             19                      19                      difference of two 18-bit samples
-x' sum and carry registers     2 × 35                  2 × 35                  21 result bits over 14 fractional bits
+x' sum and carry registers     2 × 35                  2 × 21 + 1              fraction reduced to its carry
+x' final add                   35                      21                      the fraction carry enters as carry-in
 x' output register             21                      21                      |x'| < 2^20
 x'' input register             21                      21                      x' range
 x'' rounded history            19                      18                      |u| ≤ 89,372
 x'' pair difference            20                      19                      |Δu| ≤ 178,744
-x'' sum and carry registers    2 × 35                  2 × 34                  |x''| < 2^19
+x'' sum and carry registers    2 × 35                  2 × 20 + 1              |x''| < 2^19, fraction to its carry
+x'' final add                  35                      20                      as in the x' stage
 x'' output register            21                      20                      |x''| < 2^19
 skew x'' operand               21                      20                      |x''| < 2^19
 skew dt·x' product             18×11 and 18×11         one 18×21               one multiplier, no second sign row
@@ -389,13 +391,12 @@ multiplier, and adds 2a + 1 when dt is negative. Because c2 adds 2^14 before
 the shift by 15, no carry can leave bits 0 to 13, and c2 is
 floor((square[34:14] + 1)/2).
 
-The differentiators have no bits to give back in the first stage. Every
-digit row is already as wide as the pair difference, with the sign handled
-by the constant row, and all 35 sum bits carry information. The low 14 bits
-of the sum and carry registers only produce the carry into bit 14, and
-resolving that carry before the register would save 27 flops per lane at
-the cost of a 14-bit carry path in the tree stage. We have not done this,
-because the tree stage is the longest path of the differentiator.
+In the differentiators every digit row is already as wide as the pair
+difference, with the sign handled by the constant row, so the tree itself
+has no bits to give back. The 14 fractional columns of its two output rows
+only produce the carry into bit 14. They are added in the tree cycle, and
+the carry-save register holds the result bits of both rows and that carry.
+The tree cycle stays the longest of the differentiator.
 
 Each stage keeps its cycle. The two whole products now share the second
 skew cycle, with an 18×21 and a 21×20 multiplier in place of four half

@@ -128,8 +128,10 @@ module mth_deriv_lane
 
   logic [HALF-1:0][DW-1:0] diff;
   logic [TREE_ROWS-1:0][SUM_W-1:0] tree;
-  logic [SUM_W-1:0] sum_r;
-  logic [SUM_W-1:0] carry_r;
+  logic [DERIV_CF:0] fraction_sum;
+  logic [RESULT_W-1:0] sum_r;
+  logic [RESULT_W-1:0] carry_r;
+  logic fraction_carry_r;
   logic [RESULT_W-1:0] xd_nxt;
   logic [RESULT_W-1:0] xd_r;
 
@@ -178,13 +180,19 @@ module mth_deriv_lane
   end
 
   // CARRY-SAVE REGISTER
+  // The fractional columns are added before the register and only their
+  // carry is kept, so both rows are registered from bit DERIV_CF up.
+  assign fraction_sum = (DERIV_CF + 1)'(tree[LAST][DERIV_CF-1:0]) +
+      (DERIV_CF + 1)'(tree[LAST+1][DERIV_CF-1:0]);
+
   always_ff @(posedge i_clk) begin
-    sum_r   <= tree[LAST];
-    carry_r <= tree[LAST+1];
+    sum_r <= tree[LAST][SUM_W-1:DERIV_CF];
+    carry_r <= tree[LAST+1][SUM_W-1:DERIV_CF];
+    fraction_carry_r <= fraction_sum[DERIV_CF];
   end
 
-  // FINAL ADD AND ROUNDING
-  assign xd_nxt = RESULT_W'((sum_r + carry_r) >> DERIV_CF);
+  // FINAL ADD
+  assign xd_nxt = sum_r + carry_r + RESULT_W'(fraction_carry_r);
 
   always_ff @(posedge i_clk) begin
     xd_r <= xd_nxt;
