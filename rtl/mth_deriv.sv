@@ -50,8 +50,6 @@ module mth_deriv
     return width;
   endfunction
 
-  localparam longint X_LOW = rounded_bound(1'b1);
-  localparam longint X_HIGH = rounded_bound(1'b0);
   function automatic int unsigned result_width(longint diff_max);
     longint span = coef_sum() * diff_max;
     longint low = (-span + (longint'(1) << (DERIV_CF - 1))) >>> DERIV_CF;
@@ -59,6 +57,8 @@ module mth_deriv
     return signed_width(low, high);
   endfunction
 
+  localparam longint X_LOW = rounded_bound(1'b1);
+  localparam longint X_HIGH = rounded_bound(1'b0);
   localparam int unsigned XW = signed_width(X_LOW, X_HIGH);
   localparam longint DIFF_MAX = X_HIGH - X_LOW;
 

@@ -31,14 +31,10 @@ module mth_deriv_lane
   endfunction
 
   function automatic int unsigned result_width();
+    longint low = result_bound(1'b1);
+    longint high = result_bound(1'b0);
     int unsigned width = 1;
-    while (result_bound(
-        1'b1
-    ) < -(longint'(1) << (width - 1)) || result_bound(
-        1'b0
-    ) >= (longint'(1) << (width - 1))) begin
-      width++;
-    end
+    while (low < -(longint'(1) << (width - 1)) || high >= (longint'(1) << (width - 1))) width++;
     return width;
   endfunction
 
