@@ -81,6 +81,14 @@ units. Rows m07 and m14 left the table because the rework of mth_guard_bank
 removed their lines, and m09 because the estimation attribute in
 mth_ingress now comes from the block configuration instead of the mode.
 
+The level term of the skew stage was rewritten when the level moved into
+the sum stage, and m29 now carries the new line with the same fault (the
+rounding half plus one), since the line has the same role. The sum is now
+formed at full width, so the fault adds 2^−19 of an output LSB instead of
+2^−11 and changes about one sample in 2^19. hold_factory_default no longer
+catches it, and its test is the skew unit testbench (unit:skew_m4), which
+drives the rounding boundaries directly.
+
 Running
 -------
 
@@ -129,16 +137,8 @@ text and its test.
 Waivers and proofs
 ------------------
 
-We waive one row that we believe is equivalent at the ports of the block.
-
-* m28 changes the rounding add of the x'' stage input (IN_SHIFT = 3) into a
-  subtraction. floor((x − 4)/8) is exactly floor((x + 4)/8) − 1 for every x,
-  and neither value leaves the XW-bit range, so every history sample drops by
-  exactly 1. Each lane forms the pair differences x[n+i] − x[n−i] before any
-  other arithmetic, so the offset cancels and o_xd does not change. An
-  equivalence check of the whole unit with SymbiYosys was tried and stopped
-  after about two minutes each, before it reached any depth worth stating,
-  so the argument is not proved.
+No row is waived. m28 is killed by an assertion (below), and m46 left the
+table with the code it mutated.
 
 Three rows are proved equivalent by the script's proof runner, each with a
 miter in dv/mutants/proofs that instantiates the unchanged and the mutated
@@ -166,6 +166,13 @@ like the others, and the proofs show that no test can catch them.
 Each proof file was also run on a copy with a real fault in place of the
 mutant (m37 with another pass count, m39 with m50's fault, m44 with m51's
 fault), and each of those differed, so the miters are not vacuous.
+
+m28 changes the rounding add of the x'' stage input (IN_SHIFT = 3) into a
+subtraction. floor((x − 4)/8) is exactly floor((x + 4)/8) − 1, so every
+history sample drops by 1, the pair differences cancel the offset and o_xd
+does not change. The assertion a_rounded in mth_deriv checks every sample
+that enters the history against floor(x/8) plus bit 2 of x, so the mutant
+fails unit:deriv_l8_w21_s3_t31 at its first clock.
 
 m04 (the clock gate output tied to the clock) does not change the outputs,
 because the gate only stops the x'' stage while its enable is off and the
@@ -204,4 +211,4 @@ with other jobs.
 
 Not run: mutants of the top level, the packages and the generated tables,
 the unit-test configurations other than the ones named in the table, and a
-completed formal proof of m28.
+completed equivalence proof of any row by eqy or mcy.
