@@ -14,6 +14,7 @@ mth_solve.sv
 mth_gainoff.sv
 mth_guard_det_scale.sv
 mth_guard_det_mac.sv
+mth_guard_det_quiet.sv
 mth_guard_det.sv
 mth_trim.sv
 mth_guard_bank.sv

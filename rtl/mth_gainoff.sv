@@ -15,6 +15,7 @@ module mth_gainoff
     output logic      [    M-1:0][ STAT_SUM_W-1:0] o_alt,
     output logic      [    M-1:0][  STAT_SQ_W-1:0] o_sq,
     output logic      [CNT_W-1:0]                  o_frames,
+    output logic      [CNT_W-1:0]                  o_half_frames,
     output logic      [    M-1:0][ STAT_SUM_W-1:0] o_half_sum,
     output logic      [    M-1:0][  STAT_SQ_W-1:0] o_half_sq,
     output logic                                   o_step_done,
@@ -123,6 +124,7 @@ module mth_gainoff
   logic                                                sq_edge_r;
   logic [           M-1:0][ STAT_SUM_W-1:0]            half_sum_r;
   logic [           M-1:0][  STAT_SQ_W-1:0]            half_sq_r;
+  logic [       CNT_W-1:0]                             half_frames_r;
 
   // BLOCK REGISTERS
   logic                                                done_r;
@@ -322,8 +324,9 @@ module mth_gainoff
 
   // FIRST-HALF SNAPSHOTS
   // The running sums are copied where the window's second half reaches each
-  // accumulator, the linear sums a cycle before the squares. The second
-  // half is the block sum minus this copy, formed by mth_guard_det.
+  // accumulator, the linear sums and the frame count a cycle before the
+  // squares. The second half is the block sum minus this copy, formed by
+  // mth_guard_det.
   assign sum_edge = prod_late_r && !pair_late_r;
 
   always_ff @(posedge i_clk) begin
@@ -336,9 +339,11 @@ module mth_gainoff
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      half_sum_r <= '0;
+      half_sum_r    <= '0;
+      half_frames_r <= '0;
     end else if (sum_edge) begin
-      half_sum_r <= sum_acc_r;
+      half_sum_r    <= sum_acc_r;
+      half_frames_r <= frames_acc_r;
     end
   end
 
@@ -502,6 +507,7 @@ module mth_gainoff
   assign o_alt = blk_alt_r;
   assign o_sq = blk_sq_r;
   assign o_frames = blk_frames_r;
+  assign o_half_frames = half_frames_r;
   assign o_half_sum = half_sum_r;
   assign o_half_sq = half_sq_r;
   assign o_step_done = step_done_r;
@@ -559,6 +565,9 @@ module mth_gainoff
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_edge_r |-> !flush_r && !done_r);
   a_frames_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frames <= CNT_W'(1 << LLOG_MAX));
+  a_half_frames_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_half_frames <= CNT_W'(1 << (LLOG_MAX - 1)));
   for (genvar group = 0; group < GROUPS; group++) begin : g_hold
     a_operands_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !inc_nxt[group] |=> $stable(

@@ -14,6 +14,7 @@ module mth_guard_det
     input  logic        [    M-1:0][ STAT_SQ_W-1:0] i_half_sq,
     input  logic        [ACC_W-1:0]                 i_r,
     input  logic        [CNT_W-1:0]                 i_frames,
+    input  logic        [CNT_W-1:0]                 i_half_frames,
     input  logic        [    M-1:0][     CNT_W-1:0] i_cnt,
     input  mth_cfg_t                                i_prev_cfg,
     output logic                                    o_done,
@@ -43,16 +44,7 @@ module mth_guard_det
   localparam int unsigned DONE_LATENCY = TICK_FINISH + 2;
   localparam int unsigned START_CYCLE_MAX = LAT_MAX + 40;  // latest o_stat_done in the block
 
-  // QUIET CHECK WIDTHS
-  // Each half holds at most L/2 frames of a channel, which bounds both terms.
   localparam int unsigned QUIET_PASSES = 2;
-  localparam int unsigned QUIET_STAGES = 5;  // select, difference, shift, square, term
-  localparam int unsigned HSQ_LO_W = STAT_SQ_W / 2;
-  localparam int unsigned HSQ_HI_W = STAT_SQ_W - HSQ_LO_W;
-  localparam int unsigned HMEAN_W = OUT_W;
-  localparam int unsigned HPOW_W = 2 * OUT_W - 1;
-  localparam int unsigned AC_W = 2 * OUT_W;
-  localparam int unsigned AC_SUM_W = AC_W + CHAN_W;
 
   // OFFSET CHECK WIDTHS
   localparam int unsigned DIFF_W = STAT_SUM_W + 1;
@@ -105,29 +97,9 @@ module mth_guard_det
   logic                           sel_count;
 
   // QUIET INPUT
-  logic        [QUIET_STAGES-1:0] hq_valid_r;
-  logic        [QUIET_STAGES-2:0] hq_first_r;  // up to the sum stage
-  logic        [QUIET_STAGES-1:0] hq_last_r;
-  logic        [      LLOG_W-1:0] hq_shift;
-  logic        [  STAT_SUM_W-1:0] hq_sum_minuend;
-  logic        [  STAT_SUM_W-1:0] hq_sum_subtrahend;
-  logic        [   STAT_SQ_W-1:0] hq_sq_minuend;
-  logic        [   STAT_SQ_W-1:0] hq_sq_subtrahend;
-  logic        [  STAT_SUM_W-1:0] hq_sum_r;
-  logic        [    HSQ_LO_W-1:0] hq_sq_lo_r;
-  logic                           hq_borrow_r;
-  logic        [    HSQ_HI_W-1:0] hq_minuend_hi_r;
-  logic        [    HSQ_HI_W-1:0] hq_subtrahend_hi_r;
-  logic        [  STAT_SUM_W-1:0] hq_mean_full;
-  logic        [   STAT_SQ_W-1:0] hq_pow_full;
-  logic        [     HMEAN_W-1:0] hq_mean_r;
-  logic        [   STAT_SQ_W-1:0] hq_sq_r;
-  logic        [      HPOW_W-1:0] hq_mean_sq_r;
-  logic        [      HPOW_W-1:0] hq_pow_r;
-  logic        [        AC_W-1:0] hq_term_r;
-  logic        [    AC_SUM_W-1:0] ac_sum_r;
-  logic        [    AC_SUM_W-1:0] ac_mean;
-  logic                           quiet_r;
+  logic                           quiet;
+  logic                           quiet_done;
+  logic                           quiet_busy;
 
   // OFFSET PLAUSIBILITY
   logic        [     LIMIT_W-1:0] limit_r;
@@ -264,76 +236,27 @@ module mth_guard_det
   assign sel_count = sel_valid_r && (sel_pass_r == PASS_W'(PASSES - 1));
 
   // QUIET INPUT
-  // AC_h = floor(sum over c of (floor(Q_c,h / 2^(l-1)) - floor(S_c,h / 2^(l-1))^2) / M),
-  // one channel per cycle with the first half in pass 0 and the second in
-  // pass 1. The second-half sums are the block sums minus the snapshots.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hq_valid_r <= '0;
-      hq_first_r <= '0;
-      hq_last_r  <= '0;
-    end else begin
-      hq_valid_r <= {hq_valid_r[QUIET_STAGES-2:0], sel_quiet};
-      hq_first_r <= {hq_first_r[QUIET_STAGES-3:0], sel_quiet && (sel_chan_r == '0)};
-      hq_last_r  <= {hq_last_r[QUIET_STAGES-2:0], sel_quiet && (sel_chan_r == CHAN_W'(M - 1))};
-    end
-  end
-
-  always_comb begin
-    hq_sum_minuend    = sel_half_sum_r;
-    hq_sum_subtrahend = '0;
-    hq_sq_minuend     = sel_half_sq_r;
-    hq_sq_subtrahend  = '0;
-    if (sel_pass_r[0]) begin
-      hq_sum_minuend    = sel_sum_r;
-      hq_sum_subtrahend = sel_half_sum_r;
-      hq_sq_minuend     = sel_sq_r;
-      hq_sq_subtrahend  = sel_half_sq_r;
-    end
-  end
-
-  // The 48-bit difference resolves its upper half a cycle later.
-  always_ff @(posedge i_clk) begin
-    if (sel_quiet) begin
-      hq_sum_r <= hq_sum_minuend - hq_sum_subtrahend;
-      {hq_borrow_r, hq_sq_lo_r} <= {1'b0, hq_sq_minuend[HSQ_LO_W-1:0]}
-          - {1'b0, hq_sq_subtrahend[HSQ_LO_W-1:0]};
-      hq_minuend_hi_r <= hq_sq_minuend[STAT_SQ_W-1:HSQ_LO_W];
-      hq_subtrahend_hi_r <= hq_sq_subtrahend[STAT_SQ_W-1:HSQ_LO_W];
-    end
-  end
-
-  assign hq_shift = l_log2_r - LLOG_W'(1);
-  assign hq_mean_full = $signed(hq_sum_r) >>> hq_shift;
-  assign hq_pow_full = hq_sq_r >> hq_shift;
-
-  always_ff @(posedge i_clk) begin
-    if (hq_valid_r[0]) begin
-      hq_mean_r <= hq_mean_full[HMEAN_W-1:0];
-      hq_sq_r   <= {hq_minuend_hi_r - hq_subtrahend_hi_r - HSQ_HI_W'(hq_borrow_r), hq_sq_lo_r};
-    end
-    if (hq_valid_r[1]) begin
-      hq_mean_sq_r <= HPOW_W'($signed(hq_mean_r) * $signed(hq_mean_r));
-      hq_pow_r     <= hq_pow_full[HPOW_W-1:0];
-    end
-    if (hq_valid_r[2]) begin
-      hq_term_r <= AC_W'(hq_pow_r) - AC_W'(hq_mean_sq_r);
-    end
-    if (hq_valid_r[3]) begin
-      ac_sum_r <= (hq_first_r[3] ? '0 : ac_sum_r) + AC_SUM_W'($signed(hq_term_r));
-    end
-  end
-
-  // The next half's first term overwrites the sum in the cycle of this compare.
-  assign ac_mean = $signed(ac_sum_r) >>> CHAN_W;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      quiet_r <= 1'b0;
-    end else if (hq_valid_r[4] && hq_last_r[4]) begin
-      if ($signed(ac_mean) < $signed(AC_SUM_W'({1'b0, quiet_thr_r}))) quiet_r <= 1'b1;
-    end
-  end
+  mth_guard_det_quiet #(
+      .M(M)
+  ) u_quiet (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i_start),
+      .i_on         (quiet_on),
+      .i_thr        (quiet_thr_r),
+      .i_frames     (i_frames),
+      .i_half_frames(i_half_frames),
+      .i_valid      (sel_quiet),
+      .i_half       (sel_pass_r[0]),
+      .i_chan       (sel_chan_r),
+      .i_sum        (sel_sum_r),
+      .i_sq         (sel_sq_r),
+      .i_half_sum   (sel_half_sum_r),
+      .i_half_sq    (sel_half_sq_r),
+      .o_quiet      (quiet),
+      .o_done       (quiet_done),
+      .o_busy       (quiet_busy)
+  );
 
   // OFFSET PLAUSIBILITY
   always_ff @(posedge i_clk) begin
@@ -528,7 +451,7 @@ module mth_guard_det
       freeze_r   <= '0;
       out_hits_r <= '0;
     end else if (finish) begin
-      freeze_r.quiet           <= quiet_r;
+      freeze_r.quiet           <= quiet;
       freeze_r.det_odd         <= |(mac_hits & M'({(M / 2) {2'b01}}));
       freeze_r.det_even        <= |(mac_hits & M'({(M / 2) {2'b10}}));
       freeze_r.ofs_implausible <= ofs_r;
@@ -554,13 +477,6 @@ module mth_guard_det
     $error("mth_guard_det: o_done is not ready before DECIDE_CYCLE");
   end
 
-  // value keeps its sign when cut to width bits
-  function automatic logic fits_signed(logic [STAT_SUM_W-1:0] value, int unsigned width);
-    logic [STAT_SUM_W-1:0] top;
-    top = STAT_SUM_W'($signed(value) >>> (width - 1));
-    return top == '0 || top == '1;
-  endfunction
-
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
   a_done_latency :
@@ -576,6 +492,10 @@ module mth_guard_det
       i_half_sum
   ) && $stable(
       i_half_sq
+  ) && $stable(
+      i_frames
+  ) && $stable(
+      i_half_frames
   ));
   a_late_inputs_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -589,28 +509,15 @@ module mth_guard_det
       busy_r |-> l_log2_r >= LLOG_W'(LLOG_MIN) && l_log2_r <= LLOG_W'(LLOG_MAX));
   a_finish_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> !mac_busy && !rcmp_valid_r
-      && hq_valid_r == '0 && !dabs_valid_r);
+      && !quiet_busy && !dabs_valid_r);
+  a_finish_after_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish && quiet_on |-> quiet_done);
   a_finish_after_energy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) finish && det_on |-> $past(
       mac_hit_valid
   ));
   a_finish_after_rss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> rss_done_r);
-  a_halves_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hq_valid_r[3] && !hq_first_r[3] |-> $past(
-      hq_valid_r[3]
-  ));
-
-  // The narrow terms rely on every window half holding at most L/2 frames
-  // of a channel.
-  a_half_mean_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hq_valid_r[0] |-> fits_signed(
-      hq_mean_full, HMEAN_W
-  ));
-  a_half_power_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hq_valid_r[1] |-> hq_pow_full >> HPOW_W == '0);
   a_hold_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freeze.hold == 1'b0);
 

@@ -89,6 +89,7 @@ module mth_top
   logic [CNT_W-1:0] stat_frames;
   logic [M-1:0][STAT_SUM_W-1:0] stat_half_sum;
   logic [M-1:0][STAT_SQ_W-1:0] stat_half_sq;
+  logic [CNT_W-1:0] stat_half_frames;
   logic gainoff_done;
   logic [M-1:0][OFS_W-1:0] ofs_step;
   logic [M-1:0][GAIN_STEP_W-1:0] gain_step;
@@ -328,6 +329,7 @@ module mth_top
       .o_alt(stat_alt),
       .o_sq(stat_sq),
       .o_frames(stat_frames),
+      .o_half_frames(stat_half_frames),
       .o_half_sum(stat_half_sum),
       .o_half_sq(stat_half_sq),
       .o_step_done(gainoff_done),
@@ -347,6 +349,7 @@ module mth_top
       .i_half_sum(stat_half_sum),
       .i_half_sq(stat_half_sq),
       .i_frames(stat_frames),
+      .i_half_frames(stat_half_frames),
       .i_r(blk_r),
       .i_cnt(blk_cnt),
       .i_prev_cfg(prev_cfg),

@@ -58,6 +58,7 @@ for m in (4, 8, 16):
                 RTL / "mth_gainoff.sv",
                 RTL / "mth_guard_det_scale.sv",
                 RTL / "mth_guard_det_mac.sv",
+                RTL / "mth_guard_det_quiet.sv",
                 RTL / "mth_guard_det.sv",
                 UNIT / "guard_det" / "mth_guard_det_tb.sv",
             ],

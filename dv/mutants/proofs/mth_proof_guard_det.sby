@@ -5,7 +5,7 @@ mode prove
 abc scorr; pdr
 
 [script]
-read_slang -D SYNTHESIS mth_pkg.sv mth_guard_det_scale.sv mth_guard_det_mac.sv mth_guard_det.sv mth_guard_det_gold.sv mth_proof_guard_det.sv --top mth_proof_guard_det
+read_slang -D SYNTHESIS mth_pkg.sv mth_guard_det_scale.sv mth_guard_det_mac.sv mth_guard_det_quiet.sv mth_guard_det.sv mth_guard_det_gold.sv mth_proof_guard_det.sv --top mth_proof_guard_det
 prep -top mth_proof_guard_det
 # Out-of-range selects read as x, and the AIGER model takes no x, so they
 # read as zero in both copies.
@@ -20,6 +20,7 @@ setundef -zero -init
 rtl/mth_pkg.sv
 rtl/mth_guard_det_scale.sv
 rtl/mth_guard_det_mac.sv
+rtl/mth_guard_det_quiet.sv
 rtl/mth_guard_det.sv
 mth_guard_det_gold.sv build/gold/mth_guard_det.sv
 dv/mutants/proofs/mth_proof_guard_det.sv

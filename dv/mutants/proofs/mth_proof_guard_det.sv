@@ -14,6 +14,7 @@ module mth_proof_guard_det
     input logic     [    M-1:0][ STAT_SQ_W-1:0] i_half_sq,
     input logic     [ACC_W-1:0]                 i_r,
     input logic     [CNT_W-1:0]                 i_frames,
+    input logic     [CNT_W-1:0]                 i_half_frames,
     input logic     [    M-1:0][     CNT_W-1:0] i_cnt,
     input mth_cfg_t                             i_prev_cfg
 );
@@ -39,6 +40,7 @@ module mth_proof_guard_det
       .i_half_sq(i_half_sq),
       .i_r(i_r),
       .i_frames(i_frames),
+      .i_half_frames(i_half_frames),
       .i_cnt(i_cnt),
       .i_prev_cfg(i_prev_cfg),
       .o_done(gold_done),
@@ -59,6 +61,7 @@ module mth_proof_guard_det
       .i_half_sq(i_half_sq),
       .i_r(i_r),
       .i_frames(i_frames),
+      .i_half_frames(i_half_frames),
       .i_cnt(i_cnt),
       .i_prev_cfg(i_prev_cfg),
       .o_done(mut_done),
