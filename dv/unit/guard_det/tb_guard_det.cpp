@@ -102,7 +102,17 @@ struct Config {
   uint32_t plaus = 0;
 };
 
-enum Scenario { PLAIN = 0, QUIET_HALF, RAIL, DEAD_CHANNEL, EXTRA, SCENARIOS };
+enum Scenario {
+  PLAIN = 0,
+  QUIET_HALF,
+  RAIL,
+  DEAD_CHANNEL,
+  EXTRA,
+  NOISY_DC,
+  EMPTY_HALF,
+  FULL_SCALE,
+  SCENARIOS
+};
 
 Block make_block(bool est, int scenario) {
   Block block;
@@ -110,6 +120,7 @@ Block make_block(bool est, int scenario) {
   block.track = below(3) == 0;
   block.l = 10 + static_cast<int>(below(3));
   if (below(6) == 0) block.l = 13;
+  if (scenario == FULL_SCALE) block.l = 16;
   const int length = 1 << block.l;
   const int window = block.track ? length : length / 2;
 
@@ -137,6 +148,14 @@ Block make_block(bool est, int scenario) {
   const bool rail_opposite = below(2);
   const double first_scale = scenario == DEAD_CHANNEL ? (below(2) ? 0.0 : 0.0002) : 1.0;
 
+  // A DC level with a fraction and little noise, of either sign
+  const double dc_level = (unit_interval() - 0.5) * 60000;
+  const int empty_half = scenario == EMPTY_HALF ? static_cast<int>(below(2)) : -1;
+
+  // Rail samples, each channel at the negative rail or with its own share of positive ones
+  double rail_share[M];
+  for (int c = 0; c < M; c++) rail_share[c] = below(2) ? 0.0 : unit_interval();
+
   int gap_left = 0;
   long frame = 0;
   const int total = SETTLE + window;
@@ -156,6 +175,7 @@ Block make_block(bool est, int scenario) {
 
     // Track accumulates group 0 in the first half and group 1 in the second.
     const bool late = in_window && w >= window / 2;
+    if (in_window && (late ? 1 : 0) == empty_half) cycle.clean = false;
     cycle.acc0 = in_window && !(block.track && late);
     cycle.acc1 = in_window && !(block.track && !late);
     cycle.late = late;
@@ -172,6 +192,8 @@ Block make_block(bool est, int scenario) {
         if (quiet_half >= 0 && in_window && (late ? 1 : 0) == quiet_half) v = 1234 + 5 * c;
         if (c == rail_channel) v = rail_value;
         if (c == 0 && rail_channel > 0 && rail_opposite) v = -rail_value;
+        if (scenario == NOISY_DC) v = dc_level + (unit_interval() - 0.5) * 2;
+        if (scenario == FULL_SCALE) v = unit_interval() < rail_share[c] ? 32767 : -32768;
         long sample = std::lround(v);
         if (sample > 32767) sample = 32767;
         if (sample < -32768) sample = -32768;
@@ -193,6 +215,7 @@ struct Expect {
   i128 half_sum[M][2];
   i128 half_sq[M][2];
   int64_t frames = 0;
+  int64_t half_frames[2] = {0, 0};
   int64_t ofs_step[M];
   int64_t gain_step[M];
   int freeze = 0;
@@ -211,6 +234,7 @@ void statistics(const Block& block, Expect& expect) {
     for (int h = 0; h < 2; h++) expect.half_sum[c][h] = expect.half_sq[c][h] = 0;
   }
   expect.frames = 0;
+  expect.half_frames[0] = expect.half_frames[1] = 0;
   for (size_t t = 0; t < block.cycles.size(); t++) {
     // A reset in the window clears everything accumulated before its end.
     if (block.reset_at >= 0 && static_cast<int>(t) <= block.reset_at + 1) continue;
@@ -222,6 +246,7 @@ void statistics(const Block& block, Expect& expect) {
       for (int c = 0; c < M; c++) whole = whole && !cycle.ovr[g * M + c];
       if (!whole) continue;
       expect.frames++;
+      expect.half_frames[cycle.late]++;
       for (int c = 0; c < M; c++) {
         const i128 y = cycle.y[g * M + c];
         expect.sum[c] += y;
@@ -253,13 +278,30 @@ void proposals(const Config& config, Expect& expect) {
   }
 }
 
-i128 ac_power(const Expect& expect, int l, int h) {
+// N_h times the summed AC power of half h, sum of N_h Q_c,h - S_c,h^2
+i128 ac_total(const Expect& expect, int h) {
+  const i128 frames = expect.half_frames[h];
   i128 total = 0;
-  for (int c = 0; c < M; c++) {
-    const i128 mean = floor_shift(expect.half_sum[c][h], l - 1);
-    total += floor_shift(expect.half_sq[c][h], l - 1) - mean * mean;
+  for (int c = 0; c < M; c++)
+    total += frames * expect.half_sq[c][h] - expect.half_sum[c][h] * expect.half_sum[c][h];
+  return total;
+}
+
+bool half_quiet(const Expect& expect, uint32_t threshold, int h) {
+  const i128 frames = expect.half_frames[h];
+  return frames == 0 || ac_total(expect, h) < M * static_cast<i128>(threshold) * frames * frames;
+}
+
+// Smallest floor of the mean AC power over the halves that hold frames, -1 when none do
+i128 ac_floor_min(const Expect& expect) {
+  i128 least = -1;
+  for (int h = 0; h < 2; h++) {
+    const i128 frames = expect.half_frames[h];
+    if (frames == 0) continue;
+    const i128 mean = ac_total(expect, h) / (M * frames * frames);
+    if (least < 0 || mean < least) least = mean;
   }
-  return floor_shift(total, LOG2M);
+  return least;
 }
 
 i128 detector_energy(const Expect& expect, int l, int k) {
@@ -286,8 +328,8 @@ void freeze_checks(const Config& config, Expect& expect) {
   int freeze = 0;
 
   // QUIET INPUT
-  const i128 ac_min = std::min(ac_power(expect, l, 0), ac_power(expect, l, 1));
-  if (config.quiet != 0 && ac_min < static_cast<i128>(config.quiet)) freeze |= 1 << QUIET;
+  if (config.quiet != 0 && (half_quiet(expect, config.quiet, 0) || half_quiet(expect, config.quiet, 1)))
+    freeze |= 1 << QUIET;
 
   // CRITICAL FREQUENCIES
   const i128 limit =
@@ -335,7 +377,8 @@ void freeze_checks(const Config& config, Expect& expect) {
 void pick_thresholds(Config& config, Expect& expect, bool negative_rss) {
   const int l = config.l;
 
-  const i128 ac_min = std::min(ac_power(expect, l, 0), ac_power(expect, l, 1));
+  // One below, on and one above the floor of the smaller mean AC power
+  const i128 ac_min = ac_floor_min(expect);
   switch (below(6)) {
     case 0:
       config.quiet = 0;
@@ -570,6 +613,9 @@ class Bench {
     }
     check_.expect(static_cast<int64_t>(top_->o_frames) == expect.frames, "N %lld, expected %lld",
                   static_cast<long long>(top_->o_frames), static_cast<long long>(expect.frames));
+    check_.expect(static_cast<int64_t>(top_->o_half_frames) == expect.half_frames[0],
+                  "N_0 %lld, expected %lld", static_cast<long long>(top_->o_half_frames),
+                  static_cast<long long>(expect.half_frames[0]));
     check_.expect(cycle_ - expect.last_cycle <= STAT_LATENCY,
                   "o_stat_done %ld cycles after the last window cycle", cycle_ - expect.last_cycle);
   }
