@@ -188,6 +188,8 @@ void TopModel::reset() {
 
   // Samples before reset count as the level stage's response to zero input
   // with the reset set, which is zero.
+  // The dither LFSR holds 1 in the first cycle with reset released
+  lfsr_ = 1;
   stream_.clear();
   const int depth = 4 * b_.nb() + 2;
   for (int i = depth; i >= 1; --i) stream_.push_back(zero_aligned(time_ + 1 - i));
@@ -233,12 +235,20 @@ int32_t TopModel::applied_dt(int ch, int64_t frame) const {
 
 // LANE ARITHMETIC
 
-int32_t TopModel::level(int32_t x, int32_t offset, uint32_t gain, bool* sat) const {
+int32_t TopModel::level(int32_t x, int32_t offset, uint32_t gain, int r, bool* sat) const {
   const int64_t xs = int64_t{x} * (int64_t{1} << (16 - b_.in_w));
-  const int64_t v = floor_shift((xs * 16 - offset) * int64_t{gain} + (int64_t{1} << 25), 26);
+  const int64_t v = floor_shift((xs * 16 - offset) * int64_t{gain} + int64_t{r} * (1 << 21), 26);
   const int64_t s = sat_bits(v, 18);
   *sat = s != v;
   return static_cast<int32_t>(s);
+}
+
+uint32_t TopModel::lfsr_next(uint32_t s) { return (s >> 1) ^ ((s & 1) ? 0x80200003u : 0u); }
+
+int TopModel::dither(uint32_t s, int lane) {
+  auto bit = [s](int i) { return static_cast<int>((s >> (i % 32)) & 1); };
+  const int u = 8 * bit(lane + 24) + 4 * bit(lane + 16) + 2 * bit(lane + 8) + bit(lane);
+  return 2 * u + 1;
 }
 
 uint32_t TopModel::c2_of(int32_t dt) {
@@ -337,7 +347,7 @@ void TopModel::form_aligned(int64_t time) {
     const bool identity = cfg.mode == kBypass;
     bool sat = false;
     a.lvl[s] = level(valid ? raw[s] : 0, identity ? 0 : cs.offset, identity ? kGainOne : cs.gain,
-                     &sat);
+                     dither(lfsr_, s), &sat);
     a.lvl_sat[s] = sat;
   }
   stream_.push_back(std::move(a));
@@ -1152,6 +1162,7 @@ void TopModel::clock(const PortIn& in) {
   while (inputs_.size() > 6) inputs_.pop_front();
 
   ++time_;
+  lfsr_ = lfsr_next(lfsr_);
   form_aligned(time_);
   filter_step();
   while (!out_.empty() && out_.begin()->first < time_) out_.erase(out_.begin());

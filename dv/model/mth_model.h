@@ -123,7 +123,10 @@ class TopModel {
   const std::vector<int32_t>& coefficients() const { return coef_; }
 
   // Arithmetic of one lane, exposed for the model self-check.
-  int32_t level(int32_t x, int32_t offset, uint32_t gain, bool* sat) const;
+  int32_t level(int32_t x, int32_t offset, uint32_t gain, int r, bool* sat) const;
+  // Dither LFSR step and the rounding constant r of an aligned lane
+  static uint32_t lfsr_next(uint32_t s);
+  static int dither(uint32_t s, int lane);
   static uint32_t c2_of(int32_t dt);
   static int32_t skew(int32_t lvl, int32_t dt, uint32_t c2, int32_t xd, int32_t x2, bool* sat);
 
@@ -241,6 +244,7 @@ class TopModel {
   Build b_;
   std::vector<int32_t> coef_;
   int64_t time_ = 0;
+  uint32_t lfsr_ = 1;  // dither state of the newest aligned cycle
 
   // Register file
   int ctrl_mode_ = kBypass;

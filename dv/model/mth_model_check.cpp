@@ -59,11 +59,26 @@ void check_arithmetic(const mth::Build& b) {
     const int32_t ofs = static_cast<int32_t>(rng() % (1u << 20)) - (1 << 19);
     const uint32_t gain = static_cast<uint32_t>(rng() % (1u << 24));
     bool sat = false;
-    const int32_t lvl = m.level(x, ofs, gain, &sat);
+    const int r = 2 * static_cast<int>(rng() % 16) + 1;
+    const int32_t lvl = m.level(x, ofs, gain, r, &sat);
     const double exact = (std::ldexp(x, 16 - b.in_w) - ofs / 16.0) * gain / 4194304.0;
-    const double clamped = std::fmin(131071.0, std::fmax(-131072.0, exact));
-    check(std::fabs(lvl - clamped) <= 0.5 + 1e-9, "level stage rounding");
-    check(sat == (exact >= 131071.5 || exact < -131072.5), "level stage saturation flag");
+    const double dithered = std::floor(exact + r / 32.0);
+    const double clamped = std::fmin(131071.0, std::fmax(-131072.0, dithered));
+    check(lvl == clamped, "level stage rounding");
+    check(sat == (dithered > 131071.0 || dithered < -131072.0), "level stage saturation flag");
+
+    // Over the 16 dither values the sum is round(16 exact)
+    int64_t total = 0;
+    bool any_sat = false;
+    for (int u = 0; u < 16; ++u) {
+      bool s = false;
+      total += m.level(x, ofs, gain, 2 * u + 1, &s);
+      any_sat = any_sat || s;
+    }
+    if (!any_sat) check(total == std::floor(16.0 * exact + 0.5), "level stage dither mean");
+    bool bypass_sat = false;
+    check(m.level(x, 0, mth::kGainOne, r, &bypass_sat) == std::ldexp(x, 16 - b.in_w),
+          "level stage is exact at offset 0 and gain 1.0");
 
     const int32_t dt = static_cast<int32_t>(rng() % (1u << 18)) - (1 << 17);
     const uint32_t c2 = mth::TopModel::c2_of(dt);
