@@ -79,10 +79,15 @@ int leading_one(unsigned __int128 v) {
 }
 
 int32_t offset_step(int64_t sum_c, int64_t sum_1, int llog, int k_off) {
-  const int sh = llog + k_off - 4;
+  const int sh = llog + k_off - 10;
   const __int128 diff = static_cast<__int128>(sum_c) - sum_1;
+  if (sh == 0) return static_cast<int32_t>(sat_signed(diff, kOfsStateW));
   const __int128 q = (diff + (static_cast<__int128>(1) << (sh - 1))) >> sh;
-  return static_cast<int32_t>(sat_signed(q, 20));
+  return static_cast<int32_t>(sat_signed(q, kOfsStateW));
+}
+
+int32_t offset_of_state(int64_t state) {
+  return static_cast<int32_t>(sat_signed((static_cast<__int128>(state) + 32) >> 6, 20));
 }
 
 int32_t gain_step(int64_t sq_1, int64_t sq_c, int k_gain) {

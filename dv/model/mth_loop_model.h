@@ -19,7 +19,7 @@ struct LoopCfg {
   bool trim_en = false;
   int settle_k = 4;
   int timeout = 64;
-  int settle_ofs = 16;
+  int settle_ofs = 1024;
   int settle_gain = 256;
   int settle_skew = 65536;
   int32_t quiet_thr = 256;  // signed
@@ -69,7 +69,10 @@ class StatModel {
 };
 
 // PROPOSALS
+constexpr int kOfsStateW = 26;  // offset loop state, 2^-10 output LSB
 int32_t offset_step(int64_t sum_c, int64_t sum_1, int llog, int k_off);
+// Applied offset of an offset loop state
+int32_t offset_of_state(int64_t state);
 int32_t gain_step(int64_t sq_1, int64_t sq_c, int k_gain);
 int leading_one(unsigned __int128 v);
 

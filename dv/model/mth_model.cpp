@@ -636,7 +636,7 @@ void TopModel::write_loop_reg(uint32_t addr, uint32_t v) {
   LoopCfg& l = shadow_.loop;
   switch (addr) {
     case kLoopCfg:
-      l.k_off = v & 15;
+      l.k_off = std::min(6u, v & 15);
       l.k_gain = std::max(2u, (v >> 4) & 15);
       l.duty = (v >> 8) & 7;
       l.auto_track = (v >> 12) & 1;
@@ -921,7 +921,9 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   uint32_t moved = 0;
   for (int c = 1; c < m; ++c) {
     if (adapt[kLoopOffset]) {
-      next[c].offset = static_cast<int32_t>(sat_bits(int64_t{old[c].offset} + ofs_step[c], 20));
+      next[c].ofs_state =
+          static_cast<int32_t>(sat_bits(int64_t{old[c].ofs_state} + ofs_step[c], kOfsStateW));
+      next[c].offset = offset_of_state(next[c].ofs_state);
     }
     if (adapt[kLoopGain]) {
       const int64_t g = int64_t{old[c].gain} + gain_inc[c];
@@ -944,6 +946,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   if (load) {
     for (int c = 0; c < m; ++c) {
       bank_[c].offset = fact_[c].offset;
+      bank_[c].ofs_state = fact_[c].offset * 64;
       bank_[c].gain = fact_[c].gain;
       bank_[c].state = fact_[c].dt * 64;
       bank_[c].code = fact_[c].code;

@@ -161,7 +161,8 @@ class TopModel {
   };
 
   struct Bank {
-    int32_t offset = 0;
+    int32_t offset = 0;     // applied, from ofs_state
+    int32_t ofs_state = 0;
     uint32_t gain = kGainOne;
     int32_t state = 0;
     int32_t code = 0;

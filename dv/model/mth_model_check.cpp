@@ -215,13 +215,24 @@ void check_loop_arithmetic() {
     check(mth::twiddle(j) == table[j], "twiddle entry " + std::to_string(j));
   }
 
-  // Offset step in 1/16 output LSB: l = 13, k_off = 2, so the divisor is 2^11
-  check(mth::offset_step(3 * 2048 + 1024, 0, 13, 2) == 4, "offset step 3.5 rounds up to 4");
-  check(mth::offset_step(0, 3 * 2048 + 1024, 13, 2) == -3, "offset step -3.5 rounds up to -3");
-  check(mth::offset_step(1000 + 3 * 2048 + 1023, 1000, 13, 2) == 3, "offset step below a half");
-  check(mth::offset_step(int64_t{600000} << 11, 0, 13, 2) == 524287, "offset step saturates");
-  check(mth::offset_step(0, int64_t{600000} << 11, 13, 2) == -524288, "offset step saturates low");
-  check(mth::offset_step(int64_t{1} << 13, 0, 10, 0) == 1 << 7, "offset step at the shortest shift");
+  // Offset step in loop-state LSBs: l = 13, k_off = 2, so the divisor is 2^5
+  check(mth::offset_step(3 * 32 + 16, 0, 13, 2) == 4, "offset step 3.5 rounds up to 4");
+  check(mth::offset_step(0, 3 * 32 + 16, 13, 2) == -3, "offset step -3.5 rounds up to -3");
+  check(mth::offset_step(1000 + 3 * 32 + 15, 1000, 13, 2) == 3, "offset step below a half");
+  check(mth::offset_step(int64_t{40000000} << 5, 0, 13, 2) == (1 << 25) - 1,
+        "offset step saturates");
+  check(mth::offset_step(0, int64_t{40000000} << 5, 13, 2) == -(1 << 25),
+        "offset step saturates low");
+  check(mth::offset_step(12345, 0, 10, 0) == 12345, "offset step at a shift of zero");
+  check(mth::offset_step(int64_t{1} << 40, 0, 10, 0) == (1 << 25) - 1,
+        "offset step saturates at a shift of zero");
+  check(mth::offset_step(3 * 64 + 32, 0, 10, 6) == 4, "offset step at k_off 6");
+  check(mth::offset_of_state(31) == 0 && mth::offset_of_state(32) == 1 &&
+            mth::offset_of_state(-33) == -1 && mth::offset_of_state(-32) == 0,
+        "applied offset rounds the state");
+  check(mth::offset_of_state((1 << 25) - 1) == (1 << 19) - 1 &&
+            mth::offset_of_state(-(1 << 25)) == -(1 << 19),
+        "applied offset at the state ends");
 
   // Gain step: Q_1 = 2^40, k_gain = 3, so s = 40 + 3 - 22 = 21
   const int64_t q1 = int64_t{1} << 40;
