@@ -29,6 +29,7 @@ void StatModel::clear(StatSums* s) const {
   s->sq.assign(m_, 0);
   s->frames = 0;
   for (int h = 0; h < 2; ++h) {
+    s->half_frames[h] = 0;
     s->half_sum[h].assign(m_, 0);
     s->half_sq[h].assign(m_, 0);
   }
@@ -59,6 +60,7 @@ bool StatModel::cycle(const int32_t* y, const uint8_t* ovr, const TapSide& side)
       run_.half_sq[h][c] += v * v;
     }
     ++run_.frames;
+    ++run_.half_frames[h];
   }
 
   if (!side.blk_last) return false;
@@ -142,16 +144,18 @@ Checks freeze_checks(int m, const StatSums& s, const BlockSums& x, int llog,
                      const LoopCfg& cfg) {
   Checks out;
 
-  // Quiet input, the mean AC power per channel of each half
+  // Quiet input, exact mean AC power per channel of each half
   for (int h = 0; h < 2; ++h) {
+    const __int128 n = s.half_frames[h];
     __int128 total = 0;
     for (int c = 0; c < m; ++c) {
-      const __int128 mean = s.half_sum[h][c] >> (llog - 1);
-      total += (s.half_sq[h][c] >> (llog - 1)) - mean * mean;
+      const __int128 sum = s.half_sum[h][c];
+      total += n * s.half_sq[h][c] - sum * sum;
     }
-    out.ac[h] = static_cast<int64_t>(total >> log2_of(m));
+    out.ac[h] = total;
+    out.quiet_half[h] = n == 0 || total < static_cast<__int128>(m) * cfg.quiet_thr * n * n;
   }
-  out.why.quiet = cfg.quiet_thr != 0 && std::min(out.ac[0], out.ac[1]) < cfg.quiet_thr;
+  out.why.quiet = cfg.quiet_thr != 0 && (out.quiet_half[0] || out.quiet_half[1]);
 
   // Critical frequencies
   __int128 total = 0;

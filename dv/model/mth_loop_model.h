@@ -50,6 +50,7 @@ struct StatSums {
   int64_t frames = 0;        // N
   std::vector<int64_t> half_sum[2];  // S_c,h
   std::vector<int64_t> half_sq[2];   // Q_c,h
+  int64_t half_frames[2] = {0, 0};   // N_h
 };
 
 class StatModel {
@@ -96,7 +97,8 @@ struct Checks {
   uint32_t hits = 0;  // bit k-1 for k
   std::vector<__int128> energy;  // E'_k, entry k-1
   int64_t power = 0;  // P'
-  int64_t ac[2] = {0, 0};
+  __int128 ac[2] = {0, 0};  // sum over c of N_h Q_c,h - S_c,h^2
+  bool quiet_half[2] = {false, false};
 };
 
 // TW[j] = round(256 cos(pi j / 16))

@@ -262,6 +262,7 @@ void check_loop_arithmetic() {
   s.sq = {amp * amp * frames, 3 * amp * amp * frames, amp * amp * frames, 3 * amp * amp * frames};
   s.frames = frames;
   for (int h = 0; h < 2; ++h) {
+    s.half_frames[h] = frames / 2;
     s.half_sum[h] = {amp * frames / 2, amp * frames / 2, amp * frames / 2, amp * frames / 2};
     s.half_sq[h].assign(4, amp * amp * frames / 2);
   }
@@ -301,7 +302,7 @@ void check_loop_arithmetic() {
   s.frames = frames;
 
   // Quiet input: every channel has mean 1000 and mean square 10^6 in each
-  // half, so AC is zero
+  // half, so the AC sum is zero
   check(hit.ac[0] == 0 && hit.ac[1] == 0, "AC power of a constant");
   cfg.quiet_thr = 1;
   check(mth::freeze_checks(4, s, x, 10, cfg).why.quiet, "quiet below a threshold of 1");
@@ -311,32 +312,54 @@ void check_loop_arithmetic() {
   check(!mth::freeze_checks(4, s, x, 10, cfg).why.quiet, "QUIET_THR compares signed");
 
   // Channel 1 constant and channels 2 to 4 at an AC power of 400 in both
-  // halves give AC = floor(3 400 / 4) = 300
+  // halves, so the mean over the channels is 300
+  const int64_t n = frames / 2;
   mth::StatSums one = s;
   for (int h = 0; h < 2; ++h) {
-    one.half_sum[h] = {amp * frames / 2, 0, 0, 0};
-    one.half_sq[h] = {amp * amp * frames / 2, 400 * frames / 2, 400 * frames / 2, 400 * frames / 2};
+    one.half_sum[h] = {amp * n, 0, 0, 0};
+    one.half_sq[h] = {amp * amp * n, 400 * n, 400 * n, 400 * n};
   }
   cfg.quiet_thr = 300;
   mth::Checks busy = mth::freeze_checks(4, one, x, 10, cfg);
-  check(busy.ac[0] == 300 && busy.ac[1] == 300, "AC power is the mean over the channels");
+  check(busy.ac[0] == static_cast<__int128>(1200) * n * n && busy.ac[1] == busy.ac[0],
+        "AC sum of three channels");
   check(!busy.why.quiet, "not quiet when only channel 1 is constant");
   cfg.quiet_thr = 301;
   check(mth::freeze_checks(4, one, x, 10, cfg).why.quiet, "quiet above the mean AC power");
 
   // Every channel constant in the second half
   for (int c = 1; c < 4; ++c) {
-    one.half_sum[1][c] = amp * frames / 2;
-    one.half_sq[1][c] = amp * amp * frames / 2;
+    one.half_sum[1][c] = amp * n;
+    one.half_sq[1][c] = amp * amp * n;
   }
   cfg.quiet_thr = 1;
   mth::Checks late = mth::freeze_checks(4, one, x, 10, cfg);
-  check(late.ac[0] == 300 && late.ac[1] == 0 && late.why.quiet, "quiet in the second half");
+  check(!late.quiet_half[0] && late.quiet_half[1] && late.why.quiet, "quiet in the second half");
 
-  // Floors: a mean of -1/512 squares to 1, and the sum -1 divides to -1
-  one.half_sum[1] = {-1, 0, 0, 0};
-  one.half_sq[1] = {1, 0, 0, 0};
-  check(mth::freeze_checks(4, one, x, 10, cfg).ac[1] == -1, "AC power rounds down");
+  // Codes alternating between two levels have an AC power of 1/4, which a
+  // floor of the half means would read as 0 or as 1
+  mth::StatSums pair = s;
+  for (int h = 0; h < 2; ++h) {
+    for (int c = 0; c < 4; ++c) {
+      pair.half_sum[h][c] = 8192 * n + n / 2;
+      pair.half_sq[h][c] = 8192 * 8192 * n + 8192 * n + n / 2;
+    }
+  }
+  mth::Checks dc = mth::freeze_checks(4, pair, x, 10, cfg);
+  check(dc.ac[0] == n * n && dc.why.quiet, "two alternating codes read quiet");
+
+  // A gap removes frames from one half, and the test stays exact
+  one.half_frames[1] = n - 3;
+  for (int c = 0; c < 4; ++c) {
+    one.half_sum[1][c] = -8191 * (n - 3);
+    one.half_sq[1][c] = 8191 * 8191 * (n - 3);
+  }
+  check(mth::freeze_checks(4, one, x, 10, cfg).ac[1] == 0, "constant half with fewer frames");
+  one.half_frames[1] = 0;
+  one.half_sum[1].assign(4, 0);
+  one.half_sq[1].assign(4, 0);
+  cfg.quiet_thr = -5;
+  check(mth::freeze_checks(4, one, x, 10, cfg).why.quiet, "a half without frames is quiet");
 
   // Plausible offsets, |S_c - S_1| > OFS_PLAUS 2^l with channel 3 at 2 A
   // from channel 1, and R'ss
