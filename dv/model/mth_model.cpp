@@ -745,6 +745,7 @@ TopModel::Cfg TopModel::sequence(uint32_t* hw_set) {
   }
   if (mode != kAcquire) phase = kPhaseNone;
   if (phase != blk_cfg_.phase) phase_count_ = 0;
+  if (mode != blk_cfg_.mode) clear_settle();
 
   // Duty cycle of track
   track_index_ = c.track_entry ? 0 : (track_index_ + 1) & 127;
@@ -771,9 +772,9 @@ void TopModel::clear_settle() {
   for (int i = 0; i < 3; ++i) {
     settle_count_[i] = 0;
     settle_sum_[i].assign(b_.m, 0);
-    settle_peak_[i] = false;
+    settle_budget_[i] = 0;
+    settle_mark_[i] = false;
   }
-  settle_clamp_ = false;
 }
 
 // Block-end work of the block that ended, written at the end of block
@@ -993,12 +994,18 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   }
 
   // Settle windows, on steps scaled by the inverse step size. Only a block of
-  // the present mode and phase counts, so not the one before an entry.
+  // the present mode and phase counts, so not the one before an entry. A
+  // load or a rollback writes a set that no block has measured, so it
+  // restarts every window and clears every flag.
   const bool present = ended.mode == blk_cfg_.mode && ended.phase == blk_cfg_.phase &&
                        !blk_cfg_.acquire_entry;
   const int shift[3] = {lc.k_off, lc.k_gain, ended.muk};
   const int64_t threshold[3] = {lc.settle_ofs, lc.settle_gain, lc.settle_skew};
   const int window_blocks = std::max(1, lc.settle_k);
+  if (load || rollback) {
+    clear_settle();
+    for (bool& s : settled_) s = false;
+  }
   for (int i = 0; i < 3; ++i) {
     if (!adapt[i] || !present) continue;
     for (int c = 1; c < m; ++c) {
@@ -1007,20 +1014,21 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
                                             : skew_step[c];
       const int64_t scaled = step * (int64_t{1} << shift[i]);
       settle_sum_[i][c] += scaled;
-      if (std::llabs(scaled) > 16 * threshold[i]) settle_peak_[i] = true;
+      if (std::llabs(scaled) > 16 * threshold[i]) settle_mark_[i] = true;
     }
-    if (i == kLoopSkew && clamp != 0) settle_clamp_ = true;
+    if (i == kLoopSkew && clamp != 0) settle_mark_[i] = true;
+    settle_budget_[i] += threshold[i];
     if (++settle_count_[i] < window_blocks) continue;
 
-    bool small = !settle_peak_[i] && !(i == kLoopSkew && settle_clamp_);
+    bool small = !settle_mark_[i];
     for (int c = 1; c < m; ++c) {
-      if (std::llabs(settle_sum_[i][c]) > int64_t{window_blocks} * threshold[i]) small = false;
+      if (std::llabs(settle_sum_[i][c]) > settle_budget_[i]) small = false;
     }
     settled_[i] = small;
     settle_count_[i] = 0;
     settle_sum_[i].assign(m, 0);
-    settle_peak_[i] = false;
-    if (i == kLoopSkew) settle_clamp_ = false;
+    settle_budget_[i] = 0;
+    settle_mark_[i] = false;
   }
 
   // Phase counter and timeout

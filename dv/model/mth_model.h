@@ -275,8 +275,8 @@ class TopModel {
   int track_index_ = 0;
   int settle_count_[3] = {0, 0, 0};   // adapting commits of the window
   std::vector<int64_t> settle_sum_[3];  // per channel, scaled steps of the window
-  bool settle_peak_[3] = {false, false, false};  // a scaled step above 16 THR
-  bool settle_clamp_ = false;
+  int64_t settle_budget_[3] = {0, 0, 0};  // THR summed over the window's commits
+  bool settle_mark_[3] = {false, false, false};  // a scaled step above 16 THR or a clamp
   bool settled_[3] = {false, false, false};
   int phase_count_ = 0;
   bool timed_out_[3] = {false, false, false};
