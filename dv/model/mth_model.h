@@ -123,7 +123,10 @@ class TopModel {
   const std::vector<int32_t>& coefficients() const { return coef_; }
 
   // Arithmetic of one lane, exposed for the model self-check.
-  int32_t level(int32_t x, int32_t offset, uint32_t gain, bool* sat) const;
+  int32_t level(int32_t x, int32_t offset, uint32_t gain, int r, bool* sat) const;
+  // Dither LFSR step and the rounding constant r of an aligned lane
+  static uint32_t lfsr_next(uint32_t s);
+  static int dither(uint32_t s, int lane);
   static uint32_t c2_of(int32_t dt);
   static int32_t skew(int32_t lvl, int32_t dt, uint32_t c2, int32_t xd, int32_t x2, bool* sat);
 
@@ -158,7 +161,8 @@ class TopModel {
   };
 
   struct Bank {
-    int32_t offset = 0;
+    int32_t offset = 0;     // applied, from ofs_state
+    int32_t ofs_state = 0;
     uint32_t gain = kGainOne;
     int32_t state = 0;
     int32_t code = 0;
@@ -241,6 +245,7 @@ class TopModel {
   Build b_;
   std::vector<int32_t> coef_;
   int64_t time_ = 0;
+  uint32_t lfsr_ = 1;  // dither state of the newest aligned cycle
 
   // Register file
   int ctrl_mode_ = kBypass;
@@ -270,8 +275,8 @@ class TopModel {
   int track_index_ = 0;
   int settle_count_[3] = {0, 0, 0};   // adapting commits of the window
   std::vector<int64_t> settle_sum_[3];  // per channel, scaled steps of the window
-  bool settle_peak_[3] = {false, false, false};  // a scaled step above 16 THR
-  bool settle_clamp_ = false;
+  int64_t settle_budget_[3] = {0, 0, 0};  // THR summed over the window's commits
+  bool settle_mark_[3] = {false, false, false};  // a scaled step above 16 THR or a clamp
   bool settled_[3] = {false, false, false};
   int phase_count_ = 0;
   bool timed_out_[3] = {false, false, false};
