@@ -160,10 +160,11 @@ operand registers that hold while the block is not accumulating.
 
 The half sums have no accumulators of their own. When the first frame of
 the window's second half reaches the linear accumulators, their running S_c
-are copied into the snapshot registers, and a cycle later, when it reaches
-the square accumulators, so are the Q_c. The snapshots therefore load once
-per estimation block and hold S_c,0 and Q_c,0. The second half is the block
-sum minus the snapshot, which mth_guard_det forms. The offset step takes the
+and the frame count are copied into the snapshot registers, and a cycle
+later, when it reaches the square accumulators, so are the Q_c. The
+snapshots therefore load once per estimation block and hold S_c,0, Q_c,0
+and N_0. The second half is the block sum minus the snapshot, which
+mth_guard_det forms. The offset step takes the
 shift l + k_off − 4, because the offset carries four fractional bits.
 
 ==============  ===  ================  ==========================================
@@ -178,6 +179,7 @@ o_sum           out  M×STAT_SUM_W      S_c, channel 1 in entry 0
 o_alt           out  M×STAT_SUM_W      A_c
 o_sq            out  M×STAT_SQ_W       Q_c
 o_frames        out  CNT_W             N
+o_half_frames   out  CNT_W             N_0, whole frames of the first half
 o_half_sum      out  M×STAT_SUM_W      S_c,0, channel 1 in entry 0
 o_half_sq       out  M×STAT_SQ_W       Q_c,0
 o_step_done     out  1                 proposals valid, before DECIDE_CYCLE
@@ -205,16 +207,55 @@ DET_THR is not zero. It reads ``i_r`` and ``i_cnt`` from 4M cycles after
 ``i_start`` until ``o_done``, which holds because mth_xcorr's block
 registers are updated in the same cycle as ``o_stat_done``.
 
-The quiet check takes one term per cycle through a single pipeline: the
-half sums (the snapshot in pass 0, the block sum minus the snapshot in
-pass 1), the shift by l − 1, one 16-bit squarer for the mean, the term
-floor(Q_c,h/2^(l−1)) − mean², and a signed sum over the channels. The 48-bit
-difference of the second half resolves its upper 24 bits a cycle after the
-lower ones. After the last channel of a half the sum, shifted right by
-log2 M, is compared with QUIET_THR. The 2M terms take 2M cycles plus six
-cycles of pipeline, so at M = 16 the last compare is made 38 cycles after
-``i_start``. The operand registers of the quiet check load only while
-QUIET_THR is not zero.
+The quiet check sits in the submodule mth_guard_det_quiet and is exact.
+We test the rule of the specification in an equivalent form that needs
+fewer products. With X_h = Σ_c Q_c,h − M·QUIET_THR·N_h, half h is quiet when
+N_h is zero, when X_h is negative, or when N_h·X_h < Σ_c S_c,h². This is the
+specification's inequality with both sides rearranged, so no rounding
+enters.
+
+The channel walk hands over one channel per cycle, the first half in pass 0
+and the second in pass 1. The pipeline then runs as follows:
+
+* The half sums are formed (the snapshot, or the block sum minus the
+  snapshot). The 48-bit difference resolves its upper 24 bits a cycle after
+  the lower ones, in the cycle that takes |S_c,h|.
+* |S_c,h| is below 2^32, because a half holds at most 2^15 frames. Its upper
+  and lower 16 bits give three 16×16 products, hi², hi·lo and lo², so
+  S² = hi²·2^32 + hi·lo·2^17 + lo².
+* Each half has its own accumulators for the three products
+  (32 + log2 M bits each) and for Q_c,h (48 + log2 M bits). The pieces of S²
+  are summed apart, so no add in the walk is wider than the Q sum.
+* After the last channel of a half, X_h and Σhi²·2^32 + Σlo² are formed, and
+  a cycle later Σhi·lo·2^17 is added.
+
+Each half owns one serial multiplier (mth_guard_det_scale, 16-bit N_h times a
+64-bit operand in four 16-bit chunks, with registered inputs and a registered
+product). Its first run forms QUIET_THR·N_h and starts the cycle after
+``i_start``, so it has ended before the half's sums are complete. Its second
+run forms N_h·X_h and starts as soon as X_h is known. The compare with
+Σ S_c,h² follows when that run ends. The cycles from ``i_start`` to the
+quiet result are 2M + 14:
+
+===  =================  ================
+M    quiet result       ``o_done``
+===  =================  ================
+4    22                 33
+8    30                 55
+16   46                 99
+===  =================  ================
+
+The latency of ``o_done`` is set by the detectors, so the quiet check
+leaves it unchanged.
+
+For timing at 320 MHz every product has registered inputs and outputs, and
+the wide adds stand alone between registers: the Q sum (52 bits at M = 16),
+X_h (53 bits), the hi·lo add (51 bits) and the final compare (80 bits).
+Every other add is at most 36 bits. With about 1.1 ns for a 32-bit add and
+1.5 ns for a 16×16 product at the slow corner these paths are estimated well
+inside the 3.125 ns period (an estimate, not a synthesis result). The operand
+registers load only while QUIET_THR is not zero, the multipliers run only
+then, and the frame counts load once at ``i_start``.
 
 ==============  ===  ================  ==========================================
 Port            Dir  Type              Meaning
@@ -223,6 +264,7 @@ i_start         in   1                 ``o_stat_done`` of mth_gainoff
 i_sum ..        in   from mth_gainoff  o_sum, o_alt, o_sq, o_half_sum, o_half_sq
 i_half_sq                              (M entries each)
 i_frames        in   CNT_W             N of the same block (from mth_gainoff)
+i_half_frames   in   CNT_W             N_0 of the same block (from mth_gainoff)
 i_r             in   ACC_W             R'ss of the same block (from mth_xcorr)
 i_cnt           in   M×CNT_W           correlator counts (from mth_xcorr)
 i_prev_cfg      in   mth_cfg_t         configuration of the block that ended
@@ -256,6 +298,30 @@ o_busy          out  1                 a lane or squarer stage holds work
 ``i_thr_start`` comes at walk tick M + 3, and the threshold must be ready
 before the first energy reaches its compare (an assertion checks it).
 ``o_hit_valid`` and ``o_busy`` serve the assertions of mth_guard_det.
+
+The ports of mth_guard_det_quiet:
+
+==============  ===  ================  ==========================================
+Port            Dir  Type              Meaning
+==============  ===  ================  ==========================================
+i_start         in   1                 loads N_0 and N_1 = N − N_0, clears the
+                                       result
+i_on            in   1                 QUIET_THR is not zero, from the cycle
+                                       after ``i_start``
+i_thr           in   QUIET_W           QUIET_THR of the block that ended
+i_frames        in   CNT_W             N
+i_half_frames   in   CNT_W             N_0
+i_valid         in   1                 a channel's sums are on the inputs below
+i_half          in   1                 window half of the channel
+i_chan          in   log2 M            channel of the sums
+i_sum, i_sq     in   from mth_gainoff  S_c and Q_c of the block
+i_half_sum,     in   from mth_gainoff  S_c,0 and Q_c,0
+i_half_sq
+o_quiet         out  1                 either half is quiet, valid with o_done
+o_done          out  1                 both halves are decided, until the next
+                                       ``i_start``
+o_busy          out  1                 a stage or a multiplier holds work
+==============  ===  ================  ==========================================
 
 mth_guard and mth_guard_bank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
