@@ -19,7 +19,7 @@ struct LoopCfg {
   bool trim_en = false;
   int settle_k = 4;
   int timeout = 64;
-  int settle_ofs = 16;
+  int settle_ofs = 1024;
   int settle_gain = 256;
   int settle_skew = 65536;
   int32_t quiet_thr = 256;  // signed
@@ -50,6 +50,7 @@ struct StatSums {
   int64_t frames = 0;        // N
   std::vector<int64_t> half_sum[2];  // S_c,h
   std::vector<int64_t> half_sq[2];   // Q_c,h
+  int64_t half_frames[2] = {0, 0};   // N_h
 };
 
 class StatModel {
@@ -69,7 +70,10 @@ class StatModel {
 };
 
 // PROPOSALS
+constexpr int kOfsStateW = 26;  // offset loop state, 2^-10 output LSB
 int32_t offset_step(int64_t sum_c, int64_t sum_1, int llog, int k_off);
+// Applied offset of an offset loop state
+int32_t offset_of_state(int64_t state);
 int32_t gain_step(int64_t sq_1, int64_t sq_c, int k_gain);
 int leading_one(unsigned __int128 v);
 
@@ -93,7 +97,8 @@ struct Checks {
   uint32_t hits = 0;  // bit k-1 for k
   std::vector<__int128> energy;  // E'_k, entry k-1
   int64_t power = 0;  // P'
-  int64_t ac[2] = {0, 0};
+  __int128 ac[2] = {0, 0};  // sum over c of N_h Q_c,h - S_c,h^2
+  bool quiet_half[2] = {false, false};
 };
 
 // TW[j] = round(256 cos(pi j / 16))

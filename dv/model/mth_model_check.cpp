@@ -59,11 +59,26 @@ void check_arithmetic(const mth::Build& b) {
     const int32_t ofs = static_cast<int32_t>(rng() % (1u << 20)) - (1 << 19);
     const uint32_t gain = static_cast<uint32_t>(rng() % (1u << 24));
     bool sat = false;
-    const int32_t lvl = m.level(x, ofs, gain, &sat);
+    const int r = 2 * static_cast<int>(rng() % 16) + 1;
+    const int32_t lvl = m.level(x, ofs, gain, r, &sat);
     const double exact = (std::ldexp(x, 16 - b.in_w) - ofs / 16.0) * gain / 4194304.0;
-    const double clamped = std::fmin(131071.0, std::fmax(-131072.0, exact));
-    check(std::fabs(lvl - clamped) <= 0.5 + 1e-9, "level stage rounding");
-    check(sat == (exact >= 131071.5 || exact < -131072.5), "level stage saturation flag");
+    const double dithered = std::floor(exact + r / 32.0);
+    const double clamped = std::fmin(131071.0, std::fmax(-131072.0, dithered));
+    check(lvl == clamped, "level stage rounding");
+    check(sat == (dithered > 131071.0 || dithered < -131072.0), "level stage saturation flag");
+
+    // Over the 16 dither values the sum is round(16 exact)
+    int64_t total = 0;
+    bool any_sat = false;
+    for (int u = 0; u < 16; ++u) {
+      bool s = false;
+      total += m.level(x, ofs, gain, 2 * u + 1, &s);
+      any_sat = any_sat || s;
+    }
+    if (!any_sat) check(total == std::floor(16.0 * exact + 0.5), "level stage dither mean");
+    bool bypass_sat = false;
+    check(m.level(x, 0, mth::kGainOne, r, &bypass_sat) == std::ldexp(x, 16 - b.in_w),
+          "level stage is exact at offset 0 and gain 1.0");
 
     const int32_t dt = static_cast<int32_t>(rng() % (1u << 18)) - (1 << 17);
     const uint32_t c2 = mth::TopModel::c2_of(dt);
@@ -200,13 +215,24 @@ void check_loop_arithmetic() {
     check(mth::twiddle(j) == table[j], "twiddle entry " + std::to_string(j));
   }
 
-  // Offset step in 1/16 output LSB: l = 13, k_off = 2, so the divisor is 2^11
-  check(mth::offset_step(3 * 2048 + 1024, 0, 13, 2) == 4, "offset step 3.5 rounds up to 4");
-  check(mth::offset_step(0, 3 * 2048 + 1024, 13, 2) == -3, "offset step -3.5 rounds up to -3");
-  check(mth::offset_step(1000 + 3 * 2048 + 1023, 1000, 13, 2) == 3, "offset step below a half");
-  check(mth::offset_step(int64_t{600000} << 11, 0, 13, 2) == 524287, "offset step saturates");
-  check(mth::offset_step(0, int64_t{600000} << 11, 13, 2) == -524288, "offset step saturates low");
-  check(mth::offset_step(int64_t{1} << 13, 0, 10, 0) == 1 << 7, "offset step at the shortest shift");
+  // Offset step in loop-state LSBs: l = 13, k_off = 2, so the divisor is 2^5
+  check(mth::offset_step(3 * 32 + 16, 0, 13, 2) == 4, "offset step 3.5 rounds up to 4");
+  check(mth::offset_step(0, 3 * 32 + 16, 13, 2) == -3, "offset step -3.5 rounds up to -3");
+  check(mth::offset_step(1000 + 3 * 32 + 15, 1000, 13, 2) == 3, "offset step below a half");
+  check(mth::offset_step(int64_t{40000000} << 5, 0, 13, 2) == (1 << 25) - 1,
+        "offset step saturates");
+  check(mth::offset_step(0, int64_t{40000000} << 5, 13, 2) == -(1 << 25),
+        "offset step saturates low");
+  check(mth::offset_step(12345, 0, 10, 0) == 12345, "offset step at a shift of zero");
+  check(mth::offset_step(int64_t{1} << 40, 0, 10, 0) == (1 << 25) - 1,
+        "offset step saturates at a shift of zero");
+  check(mth::offset_step(3 * 64 + 32, 0, 10, 6) == 4, "offset step at k_off 6");
+  check(mth::offset_of_state(31) == 0 && mth::offset_of_state(32) == 1 &&
+            mth::offset_of_state(-33) == -1 && mth::offset_of_state(-32) == 0,
+        "applied offset rounds the state");
+  check(mth::offset_of_state((1 << 25) - 1) == (1 << 19) - 1 &&
+            mth::offset_of_state(-(1 << 25)) == -(1 << 19),
+        "applied offset at the state ends");
 
   // Gain step: Q_1 = 2^40, k_gain = 3, so s = 40 + 3 - 22 = 21
   const int64_t q1 = int64_t{1} << 40;
@@ -236,6 +262,7 @@ void check_loop_arithmetic() {
   s.sq = {amp * amp * frames, 3 * amp * amp * frames, amp * amp * frames, 3 * amp * amp * frames};
   s.frames = frames;
   for (int h = 0; h < 2; ++h) {
+    s.half_frames[h] = frames / 2;
     s.half_sum[h] = {amp * frames / 2, amp * frames / 2, amp * frames / 2, amp * frames / 2};
     s.half_sq[h].assign(4, amp * amp * frames / 2);
   }
@@ -275,7 +302,7 @@ void check_loop_arithmetic() {
   s.frames = frames;
 
   // Quiet input: every channel has mean 1000 and mean square 10^6 in each
-  // half, so AC is zero
+  // half, so the AC sum is zero
   check(hit.ac[0] == 0 && hit.ac[1] == 0, "AC power of a constant");
   cfg.quiet_thr = 1;
   check(mth::freeze_checks(4, s, x, 10, cfg).why.quiet, "quiet below a threshold of 1");
@@ -285,32 +312,54 @@ void check_loop_arithmetic() {
   check(!mth::freeze_checks(4, s, x, 10, cfg).why.quiet, "QUIET_THR compares signed");
 
   // Channel 1 constant and channels 2 to 4 at an AC power of 400 in both
-  // halves give AC = floor(3 400 / 4) = 300
+  // halves, so the mean over the channels is 300
+  const int64_t n = frames / 2;
   mth::StatSums one = s;
   for (int h = 0; h < 2; ++h) {
-    one.half_sum[h] = {amp * frames / 2, 0, 0, 0};
-    one.half_sq[h] = {amp * amp * frames / 2, 400 * frames / 2, 400 * frames / 2, 400 * frames / 2};
+    one.half_sum[h] = {amp * n, 0, 0, 0};
+    one.half_sq[h] = {amp * amp * n, 400 * n, 400 * n, 400 * n};
   }
   cfg.quiet_thr = 300;
   mth::Checks busy = mth::freeze_checks(4, one, x, 10, cfg);
-  check(busy.ac[0] == 300 && busy.ac[1] == 300, "AC power is the mean over the channels");
+  check(busy.ac[0] == static_cast<__int128>(1200) * n * n && busy.ac[1] == busy.ac[0],
+        "AC sum of three channels");
   check(!busy.why.quiet, "not quiet when only channel 1 is constant");
   cfg.quiet_thr = 301;
   check(mth::freeze_checks(4, one, x, 10, cfg).why.quiet, "quiet above the mean AC power");
 
   // Every channel constant in the second half
   for (int c = 1; c < 4; ++c) {
-    one.half_sum[1][c] = amp * frames / 2;
-    one.half_sq[1][c] = amp * amp * frames / 2;
+    one.half_sum[1][c] = amp * n;
+    one.half_sq[1][c] = amp * amp * n;
   }
   cfg.quiet_thr = 1;
   mth::Checks late = mth::freeze_checks(4, one, x, 10, cfg);
-  check(late.ac[0] == 300 && late.ac[1] == 0 && late.why.quiet, "quiet in the second half");
+  check(!late.quiet_half[0] && late.quiet_half[1] && late.why.quiet, "quiet in the second half");
 
-  // Floors: a mean of -1/512 squares to 1, and the sum -1 divides to -1
-  one.half_sum[1] = {-1, 0, 0, 0};
-  one.half_sq[1] = {1, 0, 0, 0};
-  check(mth::freeze_checks(4, one, x, 10, cfg).ac[1] == -1, "AC power rounds down");
+  // Codes alternating between two levels have an AC power of 1/4, which a
+  // floor of the half means would read as 0 or as 1
+  mth::StatSums pair = s;
+  for (int h = 0; h < 2; ++h) {
+    for (int c = 0; c < 4; ++c) {
+      pair.half_sum[h][c] = 8192 * n + n / 2;
+      pair.half_sq[h][c] = 8192 * 8192 * n + 8192 * n + n / 2;
+    }
+  }
+  mth::Checks dc = mth::freeze_checks(4, pair, x, 10, cfg);
+  check(dc.ac[0] == n * n && dc.why.quiet, "two alternating codes read quiet");
+
+  // A gap removes frames from one half, and the test stays exact
+  one.half_frames[1] = n - 3;
+  for (int c = 0; c < 4; ++c) {
+    one.half_sum[1][c] = -8191 * (n - 3);
+    one.half_sq[1][c] = 8191 * 8191 * (n - 3);
+  }
+  check(mth::freeze_checks(4, one, x, 10, cfg).ac[1] == 0, "constant half with fewer frames");
+  one.half_frames[1] = 0;
+  one.half_sum[1].assign(4, 0);
+  one.half_sq[1].assign(4, 0);
+  cfg.quiet_thr = -5;
+  check(mth::freeze_checks(4, one, x, 10, cfg).why.quiet, "a half without frames is quiet");
 
   // Plausible offsets, |S_c - S_1| > OFS_PLAUS 2^l with channel 3 at 2 A
   // from channel 1, and R'ss
