@@ -335,16 +335,29 @@ model is easy to get wrong.
 * Trim codes change at a factory load, a rollback and a trim move, each
   through the same commit, and the model keeps the Δt of every frame for the
   handoff check.
+* The dither LFSR is 1 in the aligned cycle formed in the first cycle with
+  ``i_rst_n`` high and steps once in every later cycle. An aligned cycle takes
+  the state of the cycle in which it leaves ingress, which is the input cycle
+  of its lane plus 2 + DLY. Invalid and off cycles are dithered as well,
+  because their zeros pass through the level stage and reach the x' and x''
+  of valid neighbours.
+* The bank keeps the 26-bit offset loop state, and the applied offset, the
+  readback and the records hold round(state/64). A factory load writes
+  offset·64.
 * A settle window adds each channel's proposed step (the skew step after its
   clamp) times 2^k, the same step that the commit adds to the state, not the
-  change left after the state's saturation.
+  change left after the state's saturation. Each counted commit adds the THR
+  of its block to the window budget.
+* A commit with a load or a rollback clears the windows and the settled
+  flags after the commit's own loops have been skipped, and a boundary whose
+  block mode differs from the last clears the windows only.
 * A commit counts towards a settle window and the phase counter only when
   the block it reports on has the mode and phase of the current block and the
   current block is not the first after an acquire entry. A phase change
   therefore drops the last commit of the old phase from the old phase's
   loop, and a track entry drops the last acquire block.
-* The quiet check sums the channels' AC powers in 128 bits and divides by M
-  with a floor, so a small negative sum reads −1.
+* The quiet check counts the whole frames of each half (N_h) and compares
+  Σ(N_h·Q_c,h − S_c,h²) with M·QUIET_THR·N_h² in 128 bits.
 
 Test plan
 ---------
@@ -417,9 +430,11 @@ on. A capture requested in block j shows the set of block j+1's commit.
 
 Where a case needs exact values, it builds them from the specification.
 DC input on one channel, with gain 1.0, zero Δt and zero R'ss, makes every
-offset step round(16·d·L/2^(l + k_off)) offset LSBs, with d the channel's
-level-stage output in whole output LSBs (DC input does not dither the
-rounding of the offset's fraction), and silent input gives zero steps, so
+offset step round(1024·d·L/2^(l + k_off)) offset state LSBs, with d the
+mean of the channel's level-stage output over the block (exact while the
+applied offset is a multiple of 16 offset LSBs, otherwise the dither
+averages the fraction to within a small fraction of an output LSB), and
+silent input gives zero steps, so
 the phase sequence follows from SETTLE_K and TIMEOUT alone. A factory load just before a frozen stretch
 makes the last-good set equal to the FACT registers, so the RB registers
 and ``o_trim_code`` are compared with them bit for bit. A load in track
@@ -500,6 +515,28 @@ guard_overrange_burst            bursts of 10 to 200 cycles on channel 3 in eith
 guard_config_mid_block           k_off, L and QUIET_THR written mid-block on DC
                                  input: exact offset readback (in offset LSBs)
                                  after each commit shows the latched values
+guard_quiet_dc_noise_m4          a DC level of ±8192.8 output LSBs with noise,
+                                 codes alternating, in the second window half:
+                                 quiet freeze of that block only (COUNT0)
+guard_quiet_gap_m4               exact DC with a one-cycle input gap in the
+                                 second window half (N_h below L/2): quiet
+                                 freeze, not clipped
+plan_offset_gain_one_m4          five tones, every plant gain 1.0 and plant
+                                 offsets half an output LSB from whole output
+                                 LSBs (−25.5, +23.5, −17.5), offset phase only:
+                                 every gain exactly 1.0, RB_OFFSET exactly −408,
+                                 376 and −280, so the fs/4 spur is within the
+                                 specification's bound for q = 1/16 LSB
+plan_offset_koff6_m4             the same, stepping k_off up to 6, and a KOFF
+                                 write of 9 reading 6
+plan_settle_k_change_m4          DC offset loop at k_off 6 with SETTLE_K 8 cut
+                                 to 4 while the window holds four commits: the
+                                 window ends at its sixth commit and settles on
+                                 its budget of six THR, above four THR
+plan_settle_load_m4              silent input with AUTO: a factory load after
+                                 the first commit of the skew window clears the
+                                 flags and windows, and track starts four
+                                 commits after the load on the loaded set
 seq_timeout_m4                   exact offset step sequence with TIMEOUT 8: TOFS
                                  and TOUT at the eighth commit, the second settle
                                  window above K·THR, the phase continuing,
@@ -545,8 +582,8 @@ regs_reset_loops_m4              reset alone in the window and in the settle
                                  in the first cycle after each
 ===============================  ==================================================
 
-The three changes of the specification to the offset format, the quiet
-check and the settle rule are covered as follows.
+The changes of the specification to the offset format, the level-stage
+dither, the quiet check and the settle rule are covered as follows.
 
 ==========================  ===============================================
 Rule                        Cases
@@ -555,7 +592,6 @@ Offset with four            model_check (level stage, offset step),
 fractional bits             est_five_tone_ofs_m4, guard_config_mid_block,
                             seq_timeout_m4, plan_offset_convergence,
                             regs_pstrb_default (FACT_OFFSET width and sign),
-                            regs_reset_default (SETTLE_THR.OFS of 16),
                             hold_factory_*, saturation_*
 Quiet check on the mean     model_check, guard_quiet_fs16_m4,
 AC power of every channel   guard_quiet_dc_m4, est_track_fs16_m4 (at the
@@ -565,6 +601,21 @@ Settle windows              plan_gain_settle_k096, _k112, _k224 (window
                             below the peak bound), seq_timeout_m4 (window
                             ends and timeout), plan_offset_plausible (a
                             flag held until its window ends)
+Level-stage dither          model_check (dither rounding, its mean over the
+                            16 values, bypass exact), plan_offset_gain_one_m4,
+                            plan_offset_koff6_m4, est_five_tone_ofs_m4,
+                            and every case with a gain other than 1.0
+Offset loop state           model_check (offset step and applied offset),
+                            plan_offset_gain_one_m4, plan_offset_koff6_m4
+                            (KOFF clamp), regs_loop_pstrb_default (KOFF
+                            above 6), regs_reset_default (SETTLE_THR.OFS
+                            of 1024), seq_timeout_m4, guard_config_mid_block
+Exact quiet check           model_check (alternating codes, a half with
+                            fewer frames or none), guard_quiet_dc_noise_m4,
+                            guard_quiet_gap_m4, guard_quiet_dc_m4
+Settle budget, loads and    plan_settle_k_change_m4 (window end at count
+rollbacks                   ≥ K, budget), plan_settle_load_m4 (a load
+                            clears the flags and windows), seq_timeout_m4
 ==========================  ===============================================
 
 Gate-level simulation
