@@ -103,12 +103,12 @@ gls:
 	GLS_NETLIST="$(GLS_NETLIST)" dv/gls/run_gls.sh
 
 # POWER
-# OpenSTA on the netlist of make synth MTH_BUILD=m4, with register activity
-# from the five-tone case in track. POWER_DIR and POWER_SYN_DIR override the
-# output and synthesis folders.
+# Five-tone port trace of the unit instances in track, replayed into the
+# routed netlist of each unit, then OpenSTA per unit. POWER_PNR_DIR names the
+# folder of the unit layouts, POWER_DIR the output folder.
 .PHONY: power
 power:
-	@$(call need,$(PYTHON) verilator sta)
+	@$(call need,$(PYTHON) verilator iverilog vvp sta)
 	@$(need_flow)
 	POWER_LIBS="$$($(FLOW_MAKE) MTH_BUILD=m4 print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  dv/power/run_power.sh

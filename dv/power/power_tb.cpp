@@ -1,4 +1,5 @@
-// Activity run for the power figure, with the plant driving mth_top into track.
+// Five-tone run into track, then a recorded run from a factory load of the converged set.
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -15,15 +16,7 @@
 #include "tb_port.h"
 #include "verilated.h"
 
-// The SAIF build records activity. A VCD build only writes the declarations,
-// whose bit ranges the SAIF leaves out.
-#if VM_TRACE_VCD
 #include "verilated_vcd_c.h"
-using TraceFile = VerilatedVcdC;
-#else
-#include "verilated_saif_c.h"
-using TraceFile = VerilatedSaifC;
-#endif
 
 #ifndef MTH_M
 #error "MTH_M and MTH_IN_W come from the build's file list"
@@ -44,10 +37,23 @@ const std::map<std::string, uint32_t> kRegisters = {
     {"DET_CFG", 0x044},     {"OFS_PLAUS", 0x048},   {"STEP_LIM", 0x04C},
     {"DRIFT_LIM", 0x050},   {"WINDOW_CFG", 0x054},  {"TRIM_CFG", 0x058},
     {"SEQ_STATUS", 0x05C}};
+constexpr uint32_t kCmd = 0x00C;
+constexpr uint32_t kCtrl = 0x008;
 constexpr uint32_t kStatus = 0x010;
 constexpr uint32_t kSeqStatus = 0x05C;
 constexpr uint32_t kModeTrack = 3;
 constexpr uint32_t kEstBit = 13;
+constexpr uint32_t kCaptPending = 1u << 2;
+constexpr uint32_t kFactBase = 0x200;
+constexpr uint32_t kReadbackBase = 0x300;
+
+// Channel set as the FACT registers take it
+struct Coefficients {
+  uint32_t offset;
+  uint32_t gain;
+  uint32_t dt;
+  uint32_t code;
+};
 
 struct Error : std::runtime_error {
   explicit Error(const std::string& s) : std::runtime_error(s) {}
@@ -161,9 +167,9 @@ class Bench {
     return read;
   }
 
-  // SAIF WINDOW
+  // PORT TRACE
   void open_trace(const std::string& path) {
-    trace_ = std::make_unique<TraceFile>();
+    trace_ = std::make_unique<VerilatedVcdC>();
     dut_->trace(trace_.get(), 99);
     trace_->open(path.c_str());
   }
@@ -177,7 +183,7 @@ class Bench {
   mth::Plant plant_;
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vmth_top> dut_;
-  std::unique_ptr<TraceFile> trace_;
+  std::unique_ptr<VerilatedVcdC> trace_;
   int64_t cycle_ = 0;
   bool rst_n_ = false;
   bool psel_ = false;
@@ -260,64 +266,109 @@ void apply_plant(const Settings& s, mth::Plant& p) {
   }
 }
 
-int run(const std::string& case_path, const std::string& trace_path, int window_blocks,
-        int settle_blocks, int acquire_limit, bool declarations) {
-  const Settings s = read_case(case_path);
+struct Timing {
+  int64_t track_block;
+  int64_t acquire_block;
+  int duty;
+};
+
+uint32_t written(const Settings& s, const std::string& name) {
+  for (const auto& [addr, data] : s.writes) {
+    if (addr == kRegisters.at(name)) return data;
+  }
+  throw Error("the case does not write " + name);
+}
+
+Timing timing(const Settings& s) {
+  const int64_t length = int64_t{1} << (written(s, "CONFIG") & 0x1F);
+  const int duty = static_cast<int>((written(s, "LOOP_CFG") >> 8) & 7);
+  std::printf("INFO L %lld, DUTY %d, track block %lld cycles\n", static_cast<long long>(length),
+              duty, static_cast<long long>(512 + length));
+  return {512 + length, 512 + length / 2, duty};
+}
+
+uint32_t mode(Bench& bench) { return (bench.apb(false, kStatus, 0) >> 4) & 7; }
+
+bool estimating(Bench& bench) { return (bench.apb(false, kSeqStatus, 0) >> kEstBit) & 1; }
+
+// CONVERGED SET
+// The RB registers take the live set at block cycle 320 of the block after
+// the one that clears CAPTP.
+std::vector<Coefficients> capture(Bench& bench, const Timing& t) {
+  bench.apb(true, kCmd, 0x4);
+  const int64_t limit = bench.now() + 2 * t.track_block;
+  while (bench.apb(false, kStatus, 0) & kCaptPending) {
+    if (bench.now() > limit) throw Error("capture not served within two blocks");
+    bench.run(64);
+  }
+  bench.run(t.track_block / 2);
+  std::vector<Coefficients> set(MTH_M);
+  for (int c = 0; c < MTH_M; ++c) {
+    const uint32_t base = kReadbackBase + 16 * c;
+    const int64_t state = static_cast<int64_t>(tbport::sext(bench.apb(false, base + 8, 0), 24));
+    const int64_t dt = std::clamp<int64_t>((state + 32) >> 6, -(1 << 17), (1 << 17) - 1);
+    set[c] = {bench.apb(false, base, 0) & 0xFFFFF, bench.apb(false, base + 4, 0) & 0xFFFFFF,
+              static_cast<uint32_t>(dt) & 0x3FFFF, bench.apb(false, base + 12, 0) & 0x7F};
+    std::printf("INFO channel %d offset 0x%05x gain 0x%06x dt 0x%05x code 0x%02x\n", c + 1,
+                set[c].offset, set[c].gain, set[c].dt, set[c].code);
+  }
+  return set;
+}
+
+std::vector<Coefficients> converge(const Settings& s, const Timing& t, int acquire_limit) {
   Bench bench(s.seed);
   apply_plant(s, bench.plant());
-
-  // SETUP
   bench.reset(s.reset_cycles);
-  if (declarations) {
-    bench.open_trace(trace_path);
-    bench.run(1);
-    bench.close_trace();
-    return 0;
-  }
   for (const auto& [addr, data] : s.writes) bench.apb(true, addr, data);
-  const auto written = [&](const std::string& name) {
-    for (const auto& [addr, data] : s.writes) {
-      if (addr == kRegisters.at(name)) return data;
-    }
-    throw Error("the case does not write " + name);
-  };
-  const int64_t length = int64_t{1} << (written("CONFIG") & 0x1F);
-  const int duty = static_cast<int>((written("LOOP_CFG") >> 8) & 7);
-  if (window_blocks <= 0) window_blocks = 1 << duty;
-  const int64_t track_block = 512 + length;
-  const int64_t acquire_block = 512 + length / 2;
-  std::printf("INFO L %lld, DUTY %d, track block %lld cycles\n", static_cast<long long>(length),
-              duty, static_cast<long long>(track_block));
-
-  // ACQUIRE TO TRACK
   int polls = 0;
-  while (((bench.apb(false, kStatus, 0) >> 4) & 7) != kModeTrack) {
+  while (mode(bench) != kModeTrack) {
     if (++polls > acquire_limit) {
       throw Error("no track block within " + std::to_string(acquire_limit) + " acquire blocks");
     }
-    bench.run(acquire_block);
+    bench.run(t.acquire_block);
   }
-  const int64_t track_seen = bench.now();
-  std::printf("INFO track at cycle %lld\n", static_cast<long long>(track_seen));
+  std::printf("INFO track at cycle %lld\n", static_cast<long long>(bench.now()));
+  bench.run(4 * t.track_block);
+  return capture(bench, t);
+}
 
-  // Start the window at the rise of an estimation block, found with reads of
-  // SEQ_STATUS 256 cycles apart, once the loops had some track blocks.
-  bench.run(settle_blocks * track_block);
-  const auto estimating = [&] { return (bench.apb(false, kSeqStatus, 0) >> kEstBit) & 1; };
-  const int64_t search_end = bench.now() + 20 * track_block;
-  bool previous = estimating();
-  while (true) {
-    if (bench.now() > search_end) throw Error("no estimation block within 20 track blocks");
-    bench.run(256);
-    const bool current = estimating();
-    if (current && !previous) break;
-    previous = current;
-  }
-
-  // RECORDED WINDOW
-  const int64_t window = window_blocks * track_block;
-  const int64_t start = bench.now();
+// RECORDED RUN
+// A fresh block from reset takes the converged set by a factory load and
+// goes straight to track. The trace covers the whole run, because the
+// netlist replay starts from reset as well.
+int record(const Settings& s, const Timing& t, const std::vector<Coefficients>& set,
+           const std::string& trace_path, int window_blocks, int settle_blocks) {
+  Bench bench(s.seed);
+  apply_plant(s, bench.plant());
   bench.open_trace(trace_path);
+  bench.reset(s.reset_cycles);
+  for (const auto& [addr, data] : s.writes) {
+    if (addr != kCmd && addr != kCtrl) bench.apb(true, addr, data);
+  }
+  for (int c = 0; c < MTH_M; ++c) {
+    const uint32_t base = kFactBase + 16 * c;
+    bench.apb(true, base, set[c].offset);
+    bench.apb(true, base + 4, set[c].gain);
+    bench.apb(true, base + 8, set[c].dt);
+    bench.apb(true, base + 12, set[c].code);
+  }
+  bench.apb(true, kCmd, 0x3);
+  bench.apb(true, kCtrl, kModeTrack);
+
+  const int64_t entry_limit = bench.now() + 3 * t.track_block;
+  while (mode(bench) != kModeTrack) {
+    if (bench.now() > entry_limit) throw Error("track not entered within three blocks");
+    bench.run(256);
+  }
+  std::printf("INFO track from the load at cycle %lld\n", static_cast<long long>(bench.now()));
+
+  // Any 2^DUTY consecutive track blocks hold exactly one estimation block and
+  // the work on its results, so the window needs no alignment.
+  bench.run(settle_blocks * t.track_block);
+
+  if (window_blocks <= 0) window_blocks = 1 << t.duty;
+  const int64_t window = window_blocks * t.track_block;
+  const int64_t start = bench.now();
   bench.run(window);
   bench.close_trace();
   std::printf("INFO window cycles %lld to %lld (%d track blocks)\n",
@@ -327,13 +378,14 @@ int run(const std::string& case_path, const std::string& trace_path, int window_
   // The duty period after the window starts with its one estimation block,
   // which two reads half a block apart must see.
   int estimates = 0;
-  for (int i = 0; i < 2 << duty; ++i) {
-    estimates += estimating();
-    bench.run(track_block / 2 - 4);
+  for (int i = 0; i < 2 << t.duty; ++i) {
+    estimates += estimating(bench);
+    bench.run(t.track_block / 2 - 4);
   }
-  std::printf("INFO estimating reads after the window %d of %d\n", estimates, 2 << duty);
+  std::printf("INFO estimating reads after the window %d of %d\n", estimates, 2 << t.duty);
   if (estimates != 2) throw Error("the duty period after the window is not one estimation block");
-  if (((bench.apb(false, kStatus, 0) >> 4) & 7) != kModeTrack) throw Error("track was left");
+  if (mode(bench) != kModeTrack) throw Error("track was left");
+  std::printf("METRIC window_start %lld\n", static_cast<long long>(start));
   std::printf("METRIC window_cycles %lld\n", static_cast<long long>(window));
   return 0;
 }
@@ -342,24 +394,25 @@ int run(const std::string& case_path, const std::string& trace_path, int window_
 
 int main(int argc, char** argv) {
   std::string case_path;
-  std::string trace_path = "power.saif";
+  std::string trace_path = "ports.vcd";
   int window_blocks = 0;
-  int settle_blocks = 4;
+  int settle_blocks = 1;
   int acquire_limit = 700;
-  bool declarations = false;
   for (int i = 1; i < argc; ++i) {
     const std::string a = argv[i];
     if (a == "--trace" && i + 1 < argc) trace_path = argv[++i];
     else if (a == "--blocks" && i + 1 < argc) window_blocks = std::atoi(argv[++i]);
     else if (a == "--settle" && i + 1 < argc) settle_blocks = std::atoi(argv[++i]);
     else if (a == "--acquire-limit" && i + 1 < argc) acquire_limit = std::atoi(argv[++i]);
-    else if (a == "--declarations") declarations = true;
     else if (a.rfind("+", 0) == 0) continue;
     else case_path = a;
   }
   try {
     if (case_path.empty()) throw Error("no case file");
-    run(case_path, trace_path, window_blocks, settle_blocks, acquire_limit, declarations);
+    const Settings s = read_case(case_path);
+    const Timing t = timing(s);
+    const std::vector<Coefficients> set = converge(s, t, acquire_limit);
+    record(s, t, set, trace_path, window_blocks, settle_blocks);
   } catch (const std::exception& e) {
     std::printf("FAIL: %s\n", e.what());
     return 1;

@@ -1,14 +1,14 @@
 #!/usr/bin/env bash
-# Five-tone activity run in track and the OpenSTA power report of the M = 4 netlist.
+# Five-tone port trace in track, netlist replay of every routed unit and OpenSTA per unit.
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 out=${POWER_DIR:-$root/build/power}
-syn=${POWER_SYN_DIR:-$root/build/syn/m4}
+pnr=${POWER_PNR_DIR:-$root/build/pnr}
 case_file=${POWER_CASE:-$root/dv/tests/cases/est_five_tone_m4.case}
+jobs=${POWER_JOBS:-4}
 flist=$root/rtl/mth_m4.f
-results=$syn/results/asap7/mth_top/base
-period_ps=3125
+script=$root/dv/power/unit_power.py
 
 fail() {
   echo "power: error: $*" >&2
@@ -16,18 +16,18 @@ fail() {
 }
 
 # INPUTS
+for tool in verilator iverilog vvp sta python3; do
+  command -v $tool >/dev/null || fail "$tool is not on PATH"
+done
 [ -n "${POWER_LIBS:-}" ] || fail "POWER_LIBS names no Liberty file"
 for lib in $POWER_LIBS; do
   [ -f "$lib" ] || fail "no Liberty file $lib"
 done
-netlist=""
-for name in 1_synth.v 1_2_yosys.v; do
-  if [ -f "$results/$name" ]; then
-    netlist=$results/$name
-    break
-  fi
-done
-[ -n "$netlist" ] || fail "no netlist in $results, run make synth MTH_BUILD=m4 first"
+[ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set, so the ASAP7 cell models cannot be found"
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+models=("$cells"/*RVT*.v)
+[ -f "${models[0]}" ] && [ -f "$cells/empty.v" ] || fail "no ASAP7 RVT cell models in $cells"
+[ -d "$pnr" ] || fail "no layout folder $pnr"
 [ -f "$case_file" ] || fail "no case file $case_file"
 param() { sed -n "s/^-G$1=\([0-9]*\).*/\1/p" "$flist"; }
 m=$(param M)
@@ -35,48 +35,101 @@ in_w=$(param IN_W)
 [ -n "$m" ] && [ -n "$in_w" ] || fail "$flist does not set M and IN_W"
 mkdir -p "$out"
 
-# SIMULATION BUILDS
-# The flags of the test runner plus tracing, names with a leading underscore
-# included. The SAIF build records the activity. The VCD build only gives the
-# declared bit ranges, which the SAIF leaves out.
-build() {
-  local folder=$1
-  shift
-  echo "power: building $folder"
-  mkdir -p "$folder"
+# RTL PORT TRACE
+# Only the ports of the unit instances are traced. POWER_KEEP_TRACE=1 takes
+# the trace of an earlier run of the same case.
+rtl=$out/rtl
+if [ "${POWER_KEEP_TRACE:-0}" = 1 ] && grep -qx PASS "$rtl/sim.log" 2>/dev/null && [ -s "$rtl/ports.vcd" ]; then
+  echo "power: keeping the port trace of the earlier run"
+else
+  rm -rf "$rtl"
+  mkdir -p "$rtl"
+  python3 "$script" vlt --flist "$flist" --out "$rtl/ports.vlt"
+  echo "power: building the RTL testbench"
   verilator --cc --exe --build -O3 --assert --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style "$@" --trace-underscore \
-    -F "$flist" --Mdir "$folder" -o power_tb -j 4 \
+    -Wno-fatal -Wno-lint -Wno-style --trace "$rtl/ports.vlt" \
+    -F "$flist" --Mdir "$rtl/obj" -o power_tb -j 4 \
     -CFLAGS "-O1 -std=c++17 -DMTH_M=$m -DMTH_IN_W=$in_w -I$root/dv/tb -I$root/dv/plant" \
-    "$root/dv/power/power_tb.cpp" "$root/dv/plant/mth_plant.cpp" >"$folder/build.log" 2>&1 ||
-    fail "testbench build failed, see $folder/build.log"
+    "$root/dv/power/power_tb.cpp" "$root/dv/plant/mth_plant.cpp" >"$rtl/build.log" 2>&1 ||
+    fail "testbench build failed, see $rtl/build.log"
+  start=$SECONDS
+  status=0
+  "$rtl/obj/power_tb" "$case_file" --trace "$rtl/ports.vcd" >"$rtl/sim.log" || status=$?
+  cat "$rtl/sim.log"
+  [ $status -eq 0 ] && grep -qx PASS "$rtl/sim.log" || fail "RTL run failed, see $rtl/sim.log"
+  echo "power: RTL run took $((SECONDS - start)) s"
+fi
+metric() { sed -n "s/^METRIC $1 \([0-9]*\)$/\1/p" "$rtl/sim.log"; }
+window_start=$(metric window_start)
+window_cycles=$(metric window_cycles)
+block=$(sed -n 's/^INFO .*track block \([0-9]*\) cycles$/\1/p' "$rtl/sim.log")
+[ -n "$window_start" ] && [ -n "$window_cycles" ] && [ -n "$block" ] ||
+  fail "the RTL run reported no window"
+
+# STIMULUS PER INSTANCE
+units=$out/units
+rm -rf "$units"
+mkdir -p "$units"
+start=$SECONDS
+python3 "$script" stimulus --flist "$flist" --vcd "$rtl/ports.vcd" --pnr "$pnr" \
+  --start "$window_start" --cycles "$window_cycles" --out "$units" ||
+  fail "no stimulus from $rtl/ports.vcd"
+echo "power: stimulus took $((SECONDS - start)) s"
+
+# REPLAY AND POWER
+# One replay binary per layout unit, run once per instance of it. The
+# instance VCD is removed once OpenSTA has read it, because a data path unit
+# writes several GB.
+while read -r name path unit state; do
+  [ "$state" = present ] || continue
+  [ -f "$units/$unit.vvp" ] && continue
+  echo "power: compiling the replay of $unit"
+  iverilog -g2012 -o "$units/$unit.vvp" -s replay_tb "$units/$name/replay_tb.v" \
+    "$(cat "$units/$name/netlist")" "${models[@]}" "$cells/empty.v" >"$units/$unit.compile.log" 2>&1 ||
+    fail "replay of $unit does not compile, see $units/$unit.compile.log"
+done <"$units/instances.txt"
+
+replay() {
+  local name=$1 unit=$2 folder=$units/$1
+  cd "$folder"
+  local start=$SECONDS
+  if ! vvp -n "$units/$unit.vvp" >replay.log 2>&1 || ! grep -q '^replay: cycles' replay.log; then
+    echo "power: $name replay failed, see $folder/replay.log"
+    return 0
+  fi
+  if [ ! -s unit.vcd ]; then
+    echo "power: $name replay wrote no VCD"
+    return 0
+  fi
+  local replay_time=$((SECONDS - start)) vcd_bytes
+  vcd_bytes=$(stat -c %s unit.vcd)
+  sed -n 's/^replay: \(.*\)$/\1/p' replay.log | tail -1 | xargs -n 2 >replay.fields
+  local window pulses
+  window=$(sed -n 's/^window //p' replay.fields)
+  pulses=$(sed -n 's/^pulses //p' replay.fields)
+  start=$SECONDS
+  MTH_POWER_LIBS="$POWER_LIBS" MTH_POWER_NETLIST="$(cat netlist)" MTH_POWER_UNIT="$unit" \
+    MTH_POWER_SDC="$root/syn/constraints.sdc" MTH_POWER_VCD="$folder/unit.vcd" \
+    MTH_POWER_SCOPE=replay_tb/dut MTH_POWER_RESULT="$folder/power.part" \
+    MTH_POWER_WINDOW="$window" MTH_POWER_PULSES="$pulses" \
+    sta -no_init -no_splash -exit "$root/syn/power.tcl" >sta.log 2>&1 || {
+    echo "power: $name OpenSTA failed, see $folder/sta.log"
+    return 0
+  }
+  rm -f unit.vcd
+  cat replay.fields >>power.part
+  echo "vcd_bytes $vcd_bytes" >>power.part
+  mv power.part power.txt
+  echo "power: $name replay $replay_time s, OpenSTA $((SECONDS - start)) s"
 }
-build "$out/sim" --trace-saif
-build "$out/vcd" --trace
-"$out/vcd/power_tb" "$case_file" --declarations --trace "$out/declarations.vcd" >"$out/declarations.log" ||
-  fail "declarations run failed, see $out/declarations.log"
+export -f replay
+export units root POWER_LIBS
 
-# ACTIVITY
-start=$(date +%s)
-status=0
-"$out/sim/power_tb" "$case_file" --trace "$out/five_tone.saif" >"$out/sim.log" || status=$?
-cat "$out/sim.log"
-[ $status -eq 0 ] && grep -qx PASS "$out/sim.log" || fail "activity run failed, see $out/sim.log"
-cycles=$(sed -n 's/^METRIC window_cycles \([0-9]*\)$/\1/p' "$out/sim.log")
-[ -n "$cycles" ] || fail "the activity run reported no window"
-echo "power: simulation took $(($(date +%s) - start)) s"
+start=$SECONDS
+awk '$4 == "present" {print $1, $3}' "$units/instances.txt" |
+  xargs -P "$jobs" -n 2 bash -c 'replay "$0" "$1"'
+echo "power: replay and OpenSTA took $((SECONDS - start)) s"
 
-python3 "$root/dv/power/saif_activity.py" "$out/five_tone.saif" --period-ps $period_ps \
-  --cycles "$cycles" --declarations "$out/declarations.vcd" --out "$out/activity.txt"
-
-# POWER
-start=$(date +%s)
-MTH_POWER_LIBS="$POWER_LIBS" MTH_POWER_NETLIST="$netlist" \
-  MTH_POWER_SDC="$root/syn/constraints.sdc" MTH_POWER_ACTIVITY="$out/activity.txt" \
-  MTH_POWER_SUMMARY="$out/summary.txt" \
-  sta -no_init -no_splash -exit "$root/syn/power.tcl" >"$out/sta.log" 2>&1 ||
-  fail "OpenSTA failed, see $out/sta.log"
-[ -s "$out/summary.txt" ] || fail "OpenSTA wrote no summary, see $out/sta.log"
-grep -q "^groups_share " "$out/summary.txt" || fail "summary has no group shares"
-echo "power: OpenSTA took $(($(date +%s) - start)) s on $netlist"
-cat "$out/summary.txt"
+# SUMMARY
+python3 "$script" summary --work "$units" --start "$window_start" --cycles "$window_cycles" \
+  --block "$block" --out "$out/summary.txt"
