@@ -701,83 +701,107 @@ Power
 -----
 
 The power target is a share: in track at DUTY = 4, the estimator, solver,
-guard and trim logic may draw at most 10 % of the block's power. Until the
-block is routed we take the figure on the synthesized M = 4 netlist with
-OpenSTA ``report_power``, at the WC corner of the flow's ASAP7 NLDM libraries
-and with the clock of syn/constraints.sdc. ``make power`` runs it on the
-output of ``make synth MTH_BUILD=m4``.
+guard and trim logic may draw at most 10 % of the block's power. The block is
+too large to lay out whole, so we measure it one layout unit at a time. Every
+unit instance of mth_top gets the activity of its own ports in the five-tone
+case, replayed into the routed netlist of its unit, and OpenSTA
+``report_power`` then works from the activity of every net of that netlist
+rather than from propagated estimates. ``make power`` runs the whole chain
+and writes build/power/summary.txt.
 
 =========================  ====================================================
 Part                       Contents
 =========================  ====================================================
 dv/power/power_tb.cpp      driver of mth_top with the plant and APB, no model,
-                           writes the trace of the recorded window
-dv/power/saif_activity.py  toggles per cycle and duty of every simulated bit
-dv/power/run_power.sh      builds, activity run, table and OpenSTA run
-syn/power.tcl              annotation, report_power and the group sums
+                           converging run and recorded run
+dv/power/unit_power.py     unit instances, trace configuration, per-instance
+                           stimulus and replay bench, summary table
+dv/power/run_power.sh      RTL run, replays in Icarus and one OpenSTA run per
+                           instance
+syn/power.tcl              design, parasitics, VCD annotation and report_power
+                           of one unit
 =========================  ====================================================
 
-Activity
-~~~~~~~~
+Units
+~~~~~
+
+The sum runs over the instances below, at the parameters of the M = 4 build.
+A unit instantiated N times counts N times, each with its own activity.
+POWER_PNR_DIR names the folder with one ``make pnr MTH_UNIT=<unit>`` result
+per unit (build/pnr by default), and the routed netlist is 6_final.v of that
+result.
+
+=================================  ==================  ========================
+Instance under mth_top             Layout unit         Group
+=================================  ==================  ========================
+u_xcorr                            mth_xcorr           estimator
+u_gainoff                          mth_gainoff         estimator
+u_guard_det                        mth_guard_det       estimator
+u_solve                            mth_solve           solver
+u_guard (with its state bank)      mth_guard           guard
+u_trim                             mth_trim            trim
+u_pwrseq                           mth_pwrseq          sequencer
+u_regs                             mth_regs            rest of the block
+u_ingress                          mth_ingress         rest of the block
+u_correct.u_coef, u_level, u_skew  mth_correct_coef,   rest of the block
+                                   _level, _skew
+u_deriv.g_lane[0..7].u_lane        mth_deriv_lane      rest of the block
+g_deriv2.u_deriv2.g_lane[0..7]     mth_deriv_lane      rest of the block
+=================================  ==================  ========================
+
+The share is the sum of the first seven rows (the estimator, solver, guard
+and trim logic together with the sequencer that gates their clocks) over the
+sum of all instances. The sum leaves out the wiring between the units, the
+clock tree above them, the three clock gates of mth_top, the level, x' and
+sideband delay lines and output register that mth_correct keeps around its
+three parts, and the input and history registers of both mth_deriv.
+
+Recorded run
+~~~~~~~~~~~~
 
 The driver takes the plant settings and register writes of
-est_five_tone_m4.case (five tones, L = 8192, DUTY = 4, auto track, trim on)
-and lets acquire enter track by itself. Four track blocks later it reads
-SEQ_STATUS.EST every 256 cycles, and from the start of the next estimation
-block it records 2^DUTY track blocks (139,264 cycles) of SAIF. The window
-therefore holds one estimation block with its commit, and the run fails
-unless the duty period after it again shows exactly one.
+est_five_tone_m4.case (five tones, L = 8192, DUTY = 4, auto track, trim on).
+A first run from reset lets acquire enter track by itself, waits four track
+blocks, captures the live set with CMD.CAPT and reads it back from the RB
+registers. A second run from reset, with the same plant and writes, puts that
+set into the FACT registers (Δt is the loop state rounded to 18 bits), issues
+CMD.LOAD with CMD.COMMIT and requests track. One track block after the entry
+it records 2^DUTY track blocks (139,264 cycles). Any 16 consecutive track
+blocks hold one estimation block and the work on its result, and the run
+fails unless the duty period after the window again shows exactly one.
 
-OpenSTA's read_saif and read_vcd annotate leaf pins only, so an RTL trace
-matches nothing inside a synthesized netlist apart from the ports. We
-annotate by name instead:
+Verilator traces only the ports of the unit instances (a generated
+``tracing_off``/``tracing_on -scope`` file), from reset to the end of the
+window, because a netlist replay cannot start from the middle of a run. The
+trace of the second run is about 1.6 GB.
 
-* every flop output takes the activity of its register bit, found by
-  stripping the cell type suffix from the flop name
-  (``state_r[3]$_SDFF_PN0_``),
-* every data input port and every net that kept an RTL name takes the
-  activity of that bit,
-* the clock keeps its SDC waveform.
+Replay
+~~~~~~
 
-Verilator's SAIF counts vector bits from zero, while the netlist uses the
-declared index (``above_r[3:1]``), so a one-cycle VCD of the same build
-supplies the ranges. OpenSTA propagates the annotated activity through the
-combinational cells and the clock gates. It treats the inputs of every cell
-as independent, so combinational activity is an estimate, and the clock
-gates take their enable duty from the simulated registers.
+For every instance with a routed netlist, unit_power.py takes from the trace
+the inputs of each cycle at the low clock phase, whether the unit's clock
+pulsed after the edge (the estimator units, the guard, the trim unit and the
+x'' lanes sit behind clock gates), and the RTL outputs. An instance whose
+ports differ in width from its unit's netlist is not replayed and fails. The
+Icarus bench drives the netlist with the ASAP7 cell models from reset, at zero
+delay, and in every window cycle compares the netlist outputs with the RTL
+outputs. One differing or unknown output fails the instance. The bench dumps
+every net and cell pin of the netlist for the window only.
+
+OpenSTA then reads the WC libraries, the netlist, syn/constraints.sdc with
+the clock propagated, 6_final.spef of the layout if the flow wrote one, and
+the VCD with ``read_vcd -scope replay_tb/dut``. Every cell pin must take its
+activity from the VCD. OpenSTA takes the activity of clock network pins from
+the clock definition and not from the VCD, so for a unit behind a clock gate
+the script redefines core_clock with the mean period of the replayed pulses
+(window length over pulses), high for half the SDC period. Without that the
+clock tree and flop clock pins of a gated unit would count at 320 MHz.
+
+A missing routed netlist, a replay that fails or writes no VCD, an OpenSTA run
+that fails or reports fewer fields, an unannotated pin or an output mismatch
+each fail ``make power``. The table still lists the instances that ran.
 
 Result
 ~~~~~~
 
-The run of the RTL as it stood when this note was written annotated 21,295
-of 21,409 flops, all 161 input bits and 3,517 named nets. The 114 flops left
-over, among them the counters of mth_regs_status, which synthesis flattened
-into u_regs without its instance name, were propagated. In all, 2.4 % of the
-netlist's pins are annotated and the rest are propagated. The estimator
-group is u_xcorr, u_gainoff and u_guard_det, and the guard group includes
-its state bank.
-
-==============================  ===========  =========  =============
-Power (W)                       All cells    Share      Flops only
-==============================  ===========  =========  =============
-Estimator                       1.47e-3      0.25 %     1.77e-4
-Solver                          3.31e-5      0.01 %     1.83e-5
-Guard                           6.83e-5      0.01 %     4.45e-5
-Trim                            1.16e-5      < 0.01 %   7.99e-6
-All four                        1.58e-3      0.27 %     2.47e-4 (1.45 %)
-Block                           5.88e-1                 1.71e-2
-==============================  ===========  =========  =============
-
-The all-cell figure is not yet a credible measure of the target. Of the
-block's 588 mW, the two differentiators draw 565 mW, nearly all of it in
-combinational cells, and 77 % of their cell outputs carry more than one
-toggle per cycle, which a zero-delay simulation never shows (u_correct 16 %,
-u_xcorr 3.5 %). The independence assumption compounds through the
-carry-save trees and inflates the denominator. The flop-only column rests on
-simulated activity alone and gives 1.45 %, with the estimator clock gate
-open in 6.5 % of the cycles. Both figures are far below 10 %, but only a
-gate-level activity run can settle the combinational part.
-
-Not measured: the routed netlist (clock tree, wire parasitics and placement
-buffers are absent), gate-level glitches, the BC corner, and any case other
-than the five-tone track window.
+RESULT_PLACEHOLDER

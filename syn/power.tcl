@@ -18,7 +18,8 @@ read_sdc $::env(MTH_POWER_SDC)
 
 # OpenSTA takes the activity of clock network pins from the clock and not
 # from the VCD. A unit behind a clock gate gets the mean period of its
-# replayed clock pulses instead, with the high phase of the real clock.
+# replayed clock pulses instead, high for half the SDC period as the real
+# clock is.
 set window $::env(MTH_POWER_WINDOW)
 set pulses $::env(MTH_POWER_PULSES)
 set clock [get_clocks core_clock]
@@ -28,7 +29,7 @@ if {$pulses == 0} {
   exit 1
 }
 if {$pulses < $window} {
-  set high [lindex [get_property $clock waveform] 1]
+  set high [expr {$period / 2.0}]
   set period [expr {$period * $window / double($pulses)}]
   create_clock -name core_clock -period $period -waveform [list 0 $high] [get_ports i_clk]
 }

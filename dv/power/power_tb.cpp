@@ -292,8 +292,8 @@ uint32_t mode(Bench& bench) { return (bench.apb(false, kStatus, 0) >> 4) & 7; }
 bool estimating(Bench& bench) { return (bench.apb(false, kSeqStatus, 0) >> kEstBit) & 1; }
 
 // CONVERGED SET
-// The RB registers take the live set at block cycle 320 of the block after
-// the one that clears CAPTP.
+// The RB registers take the live set at block cycle 319 of the block whose
+// boundary clears CAPTP.
 std::vector<Coefficients> capture(Bench& bench, const Timing& t) {
   bench.apb(true, kCmd, 0x4);
   const int64_t limit = bench.now() + 2 * t.track_block;

@@ -183,15 +183,16 @@ def write_stimulus(args):
     end = args.start + args.cycles
     trace = read_trace(args.vcd, wanted, end)
     widths = next(trace)
-    errors = []
+    # An instance whose ports differ from its layout unit's cannot be
+    # replayed (the x'' lanes are wider than the x' lanes the unit is laid out for).
     files = {}
+    unmatched = {}
     for path, unit, netlist, ports in benches:
         for name, _, width in ports:
-            if widths[f"{path}.{name}"] != width:
-                errors.append(f"{path}.{name} is {widths[path + '.' + name]} bits in the RTL and "
-                              f"{width} in {netlist}")
-    if errors:
-        sys.exit("error: " + "\nerror: ".join(errors))
+            rtl_width = widths[f"{path}.{name}"]
+            if rtl_width != width and path not in unmatched:
+                unmatched[path] = f"{name} is {rtl_width} bits in the RTL and {width} in {netlist}"
+    benches = [bench for bench in benches if bench[0] not in unmatched]
 
     for path, unit, netlist, ports in benches:
         folder = out / tag(path)
@@ -215,10 +216,16 @@ def write_stimulus(args):
 
     with open(out / "instances.txt", "w") as table:
         for path, unit, _ in available:
-            table.write(f"{tag(path)} {path} {unit} present\n")
+            if path in unmatched:
+                (out / tag(path)).mkdir(parents=True, exist_ok=True)
+                (out / tag(path) / "reason.txt").write_text(unmatched[path] + "\n")
+                table.write(f"{tag(path)} {path} {unit} unmatched\n")
+            else:
+                table.write(f"{tag(path)} {path} {unit} present\n")
         for path, unit in missing:
             table.write(f"{tag(path)} {path} {unit} missing\n")
-    print(f"unit_power: {len(available)} instances with a routed netlist, {len(missing)} without")
+    print(f"unit_power: {len(available)} instances with a routed netlist, {len(missing)} without, "
+          f"{len(unmatched)} whose ports differ from their netlist's")
 
 
 # REPLAY BENCH
@@ -315,40 +322,52 @@ def write_summary(args):
             failures.append(f"{path} ({unit}): no routed netlist")
             rows.append((path, unit, None, None))
             continue
+        if state == "unmatched":
+            reason = (work / name / "reason.txt").read_text().strip()
+            failures.append(f"{path} ({unit}): ports differ from the routed netlist, {reason}")
+            rows.append((path, unit, None, None))
+            continue
         if not result.is_file():
             failures.append(f"{path} ({unit}): no power report")
             rows.append((path, unit, None, None))
             continue
         fields = read_result(result)
         needed = ("total_w", "internal_w", "switching_w", "leakage_w", "spef", "vcd_pins",
-                  "unannotated_pins", "mismatches", "unknown")
+                  "unannotated_pins", "window", "pulses", "mismatches", "unknown")
         absent = [key for key in needed if key not in fields]
         if absent:
             failures.append(f"{path} ({unit}): report has no {', '.join(absent)}")
             rows.append((path, unit, None, None))
             continue
+        if int(fields["window"]) != args.cycles:
+            failures.append(f"{path} ({unit}): replayed window of {fields['window']} cycles")
+        if int(fields["unannotated_pins"]):
+            failures.append(f"{path} ({unit}): {fields['unannotated_pins']} pins without "
+                            "activity from the VCD")
         if int(fields["mismatches"]) or int(fields["unknown"]):
             failures.append(f"{path} ({unit}): replay outputs differ from the RTL in "
                             f"{fields['mismatches']} cycles, unknown in {fields['unknown']}")
         rows.append((path, unit, fields, None))
 
-    lines = [f"window {args.cycles} cycles from cycle {args.start} of the recorded run "
-             f"({args.cycles // args.block} blocks of {args.block})", ""]
-    header = (f"{'instance':40} {'unit':18} {'total mW':>10} {'internal':>10} {'switching':>10} "
-              f"{'leakage':>10} {'SPEF':>5} {'VCD pins':>9} {'unannot.':>9}")
+    lines = [f"Five-tone case in track at duty 1/16 after a factory load of the converged set,",
+             f"window of {args.cycles} cycles ({args.cycles // args.block} blocks) from cycle "
+             f"{args.start} of the recorded run, WC libraries. Clock % is the share of window "
+             "cycles in which the unit's clock pulsed.", ""]
+    header = (f"{'instance':36} {'unit':18} {'total mW':>9} {'internal':>9} {'switching':>9} "
+              f"{'leakage':>9} {'clock %':>7} {'SPEF':>4} {'VCD pins':>8}")
     lines.append(header)
     lines.append("-" * len(header))
     control = 0.0
     block = 0.0
     for path, unit, fields, _ in rows:
         if fields is None:
-            lines.append(f"{path:40} {unit:18} {'missing':>10}")
+            lines.append(f"{path:36} {unit:18} {'none':>9}")
             continue
         power = [float(fields[k]) * 1e3 for k in ("total_w", "internal_w", "switching_w",
                                                    "leakage_w")]
-        lines.append(f"{path:40} {unit:18} {power[0]:10.4f} {power[1]:10.4f} {power[2]:10.4f} "
-                     f"{power[3]:10.6f} {fields['spef']:>5} {fields['vcd_pins']:>9} "
-                     f"{fields['unannotated_pins']:>9}")
+        clock = 100 * int(fields["pulses"]) / int(fields["window"])
+        lines.append(f"{path:36} {unit:18} {power[0]:9.4f} {power[1]:9.4f} {power[2]:9.4f} "
+                     f"{power[3]:9.5f} {clock:7.2f} {fields['spef']:>4} {fields['vcd_pins']:>8}")
         block += power[0]
         if unit in CONTROL_UNITS:
             control += power[0]
