@@ -132,4 +132,4 @@ echo "power: replay and OpenSTA took $((SECONDS - start)) s"
 
 # SUMMARY
 python3 "$script" summary --work "$units" --start "$window_start" --cycles "$window_cycles" \
-  --block "$block" --out "$out/summary.txt"
+  --block "$block" --pnr "$pnr" --out "$out/summary.txt"

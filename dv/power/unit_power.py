@@ -12,9 +12,11 @@ HALF_LOW_PS = 1562
 CONTROL_UNITS = ("mth_xcorr", "mth_gainoff", "mth_guard_det", "mth_solve", "mth_guard", "mth_trim",
                  "mth_pwrseq")
 
-LEFT_OUT = ("top-level wiring between the units, the clock tree above the units, the three clock "
-            "gates (u_est_gate, u_ctl_gate, g_deriv2.u_x2_gate), the delay lines and output "
-            "register of mth_correct, and the input and history registers of both mth_deriv")
+LEFT_OUT = ("top-level wiring between the units",
+            "clock tree above the units",
+            "clock gates u_est_gate, u_ctl_gate and g_deriv2.u_x2_gate",
+            "delay lines and output register of mth_correct",
+            "input and history registers of u_deriv and g_deriv2.u_deriv2")
 
 
 def instances(m, deriv2):
@@ -191,7 +193,8 @@ def write_stimulus(args):
         for name, _, width in ports:
             rtl_width = widths[f"{path}.{name}"]
             if rtl_width != width and path not in unmatched:
-                unmatched[path] = f"{name} is {rtl_width} bits in the RTL and {width} in {netlist}"
+                unmatched[path] = (f"{name} is {rtl_width} bits in the RTL and {width} in "
+                                   f"{netlist}")
     benches = [bench for bench in benches if bench[0] not in unmatched]
 
     for path, unit, netlist, ports in benches:
@@ -289,6 +292,10 @@ def write_bench(path, unit, ports, start, cycles):
         f"      #{PERIOD_PS - HALF_LOW_PS};",
         "      clk = 1'b0;",
         "      cycle = cycle + 1;",
+        "      if (cycle % 10000 == 0) begin",
+        '        $display("progress: cycle %0d", cycle);',
+        "        $fflush;",
+        "      end",
         "    end",
         "    $dumpall;",
         '    $display("replay: cycles %0d window %0d pulses %0d mismatches %0d unknown %0d",',
@@ -349,10 +356,11 @@ def write_summary(args):
                             f"{fields['mismatches']} cycles, unknown in {fields['unknown']}")
         rows.append((path, unit, fields, None))
 
-    lines = [f"Five-tone case in track at duty 1/16 after a factory load of the converged set,",
-             f"window of {args.cycles} cycles ({args.cycles // args.block} blocks) from cycle "
-             f"{args.start} of the recorded run, WC libraries. Clock % is the share of window "
-             "cycles in which the unit's clock pulsed.", ""]
+    lines = ["Five-tone case in track at duty 1/16 after a factory load of the converged set.",
+             f"Window of {args.cycles} cycles ({args.cycles // args.block} blocks) from cycle "
+             f"{args.start} of the recorded run.",
+             f"Routed netlists from {args.pnr}, WC libraries.",
+             "Clock % is the share of window cycles in which the unit's clock pulsed.", ""]
     header = (f"{'instance':36} {'unit':18} {'total mW':>9} {'internal':>9} {'switching':>9} "
               f"{'leakage':>9} {'clock %':>7} {'SPEF':>4} {'VCD pins':>8}")
     lines.append(header)
@@ -373,7 +381,7 @@ def write_summary(args):
             control += power[0]
     lines.append("")
     complete = not failures
-    lines.append(f"estimator, solver, guard and trim units: {control:.4f} mW")
+    lines.append(f"estimator, solver, guard, trim and sequencer units: {control:.4f} mW")
     lines.append(f"sum over the unit instances above: {block:.4f} mW"
                  + ("" if complete else " (incomplete)"))
     if complete and block > 0:
@@ -381,7 +389,8 @@ def write_summary(args):
     else:
         lines.append("share: not computed, instances are missing")
     lines.append("")
-    lines.append(f"left out of the sum: {LEFT_OUT}")
+    lines.append("left out of the sum:")
+    lines += [f"  {item}" for item in LEFT_OUT]
     for failure in failures:
         lines.append(f"FAIL {failure}")
     pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
@@ -413,6 +422,7 @@ def main():
     summary.add_argument("--start", type=int, required=True)
     summary.add_argument("--cycles", type=int, required=True)
     summary.add_argument("--block", type=int, required=True)
+    summary.add_argument("--pnr", required=True)
     summary.add_argument("--out", required=True)
     summary.set_defaults(run=write_summary)
 
