@@ -77,23 +77,42 @@ python3 "$script" stimulus --flist "$flist" --vcd "$rtl/ports.vcd" --pnr "$pnr" 
 echo "power: stimulus took $((SECONDS - start)) s"
 
 # REPLAY AND POWER
-# One replay binary per layout unit, run once per instance of it. The
-# instance VCD is removed once OpenSTA has read it, because a data path unit
-# writes several GB.
+# One replay binary per layout unit, run once per instance of it. Verilator
+# is the default because Icarus takes about 65 cycles a second on a
+# 23,000-cell unit, too slow for a 150,000-cycle replay. POWER_SIM=icarus
+# gives the four-state run, in which an unknown output fails. Verilator
+# needs --trace-underscore, or the cells and nets that synthesis named
+# with a leading underscore get no activity. The instance VCD is removed
+# once OpenSTA has read it, because a data path unit writes several GB.
+sim=${POWER_SIM:-verilator}
+case $sim in
+  verilator | icarus) ;;
+  *) fail "POWER_SIM must be verilator or icarus" ;;
+esac
 while read -r name path unit state; do
   [ "$state" = present ] || continue
-  [ -f "$units/$unit.vvp" ] && continue
-  echo "power: compiling the replay of $unit"
-  iverilog -g2012 -o "$units/$unit.vvp" -s replay_tb "$units/$name/replay_tb.v" \
-    "$(cat "$units/$name/netlist")" "${models[@]}" "$cells/empty.v" >"$units/$unit.compile.log" 2>&1 ||
-    fail "replay of $unit does not compile, see $units/$unit.compile.log"
+  [ -x "$units/$unit.replay" ] && continue
+  echo "power: building the $sim replay of $unit"
+  netlist=$(cat "$units/$name/netlist")
+  if [ "$sim" = verilator ]; then
+    verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --trace --trace-underscore \
+      --top replay_tb "$units/$name/replay_tb.v" "$netlist" "${models[@]}" "$cells/empty.v" \
+      -j "$jobs" --Mdir "$units/$unit.obj" -o "$units/$unit.replay" >"$units/$unit.build.log" 2>&1 ||
+      fail "replay of $unit does not build, see $units/$unit.build.log"
+  else
+    iverilog -g2012 -o "$units/$unit.vvp" -s replay_tb "$units/$name/replay_tb.v" "$netlist" \
+      "${models[@]}" "$cells/empty.v" >"$units/$unit.build.log" 2>&1 ||
+      fail "replay of $unit does not compile, see $units/$unit.build.log"
+    printf '#!/bin/sh\nexec vvp -n %s\n' "$units/$unit.vvp" >"$units/$unit.replay"
+    chmod +x "$units/$unit.replay"
+  fi
 done <"$units/instances.txt"
 
 replay() {
   local name=$1 unit=$2 folder=$units/$1
   cd "$folder"
   local start=$SECONDS
-  if ! vvp -n "$units/$unit.vvp" >replay.log 2>&1 || ! grep -q '^replay: cycles' replay.log; then
+  if ! "$units/$unit.replay" >replay.log 2>&1 || ! grep -q '^replay: cycles' replay.log; then
     echo "power: $name replay failed, see $folder/replay.log"
     return 0
   fi
