@@ -105,7 +105,8 @@ gls:
 # POWER
 # Five-tone port trace of the unit instances in track, replayed into the
 # routed netlist of each unit, then OpenSTA per unit. POWER_PNR_DIR names the
-# folder of the unit layouts, POWER_DIR the output folder.
+# folder of the unit layouts, POWER_DIR the output folder, POWER_JOBS the
+# replays run at once and POWER_SIM the replay simulator (verilator, icarus).
 .PHONY: power
 power:
 	@$(call need,$(PYTHON) verilator iverilog vvp sta)

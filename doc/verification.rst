@@ -716,7 +716,7 @@ dv/power/power_tb.cpp      driver of mth_top with the plant and APB, no model,
                            converging run and recorded run
 dv/power/unit_power.py     unit instances, trace configuration, per-instance
                            stimulus and replay bench, summary table
-dv/power/run_power.sh      RTL run, replays in Icarus and one OpenSTA run per
+dv/power/run_power.sh      RTL run, replay builds and runs, one OpenSTA run per
                            instance
 syn/power.tcl              design, parasitics, VCD annotation and report_power
                            of one unit
@@ -783,10 +783,18 @@ the inputs of each cycle at the low clock phase, whether the unit's clock
 pulsed after the edge (the estimator units, the guard, the trim unit and the
 x'' lanes sit behind clock gates), and the RTL outputs. An instance whose
 ports differ in width from its unit's netlist is not replayed and fails. The
-Icarus bench drives the netlist with the ASAP7 cell models from reset, at zero
+bench drives the netlist with the ASAP7 cell models from reset, at zero
 delay, and in every window cycle compares the netlist outputs with the RTL
-outputs. One differing or unknown output fails the instance. The bench dumps
-every net and cell pin of the netlist for the window only.
+outputs. One differing output fails the instance. The bench dumps every net
+and cell pin of the netlist for the window only.
+
+Verilator runs the bench by default. It needs ``--trace-underscore``, or the
+cells and nets that synthesis named with a leading underscore get no
+activity. Icarus (POWER_SIM=icarus) gives the same report_power figures to
+the last digit on mth_trim and also fails an unknown output, but on the
+synthesized mth_xcorr netlist (23,000 cells) it ran about 65 cycles per CPU
+second, against about 590 for Verilator on the routed one. The Verilator
+build of such a unit takes about six minutes.
 
 OpenSTA then reads the WC libraries, the netlist, syn/constraints.sdc with
 the clock propagated, 6_final.spef of the layout if the flow wrote one, and
@@ -804,4 +812,42 @@ each fail ``make power``. The table still lists the instances that ran.
 Result
 ~~~~~~
 
-RESULT_PLACEHOLDER
+We ran ``make power`` with the three unit layouts that existed when this
+note was written. mth_trim and mth_pwrseq were laid out from the RTL of this
+note, and mth_xcorr from an earlier revision whose ports and outputs matched
+the RTL in every window cycle. Each of the three replays matched in all
+139,264 window cycles, and every cell pin took its activity from the VCD.
+OpenSTA read the SPEF of all three.
+
+==========  ==========  ==========  ==========  ==========  =======  ======
+Instance    Total (mW)  Internal    Switching   Leakage     Clock    Pins
+==========  ==========  ==========  ==========  ==========  =======  ======
+u_xcorr     0.2025      0.0913      0.0542      0.0570      6.48 %   78,989
+u_trim      0.0165      0.0082      0.0021      0.0061      6.69 %   9,039
+u_pwrseq    0.0411      0.0306      0.0072      0.0033      100 %    7,457
+==========  ==========  ==========  ==========  ==========  =======  ======
+
+The clock column is the share of window cycles in which the unit's clock
+pulsed. The estimator clock was open in 9,025 cycles (one estimation block of
+8,704 cycles and the work on its result) and the guard and trim clock in
+9,319.
+
+The share is not measured yet, and ``make power`` fails, for three reasons:
+
+* 25 of the 28 instances have no routed netlist (mth_regs, mth_ingress, the
+  three parts of mth_correct, the sixteen differentiator lanes, mth_solve,
+  mth_gainoff, mth_guard_det and mth_guard).
+* The x'' lanes cannot use the mth_deriv_lane layout. syn/config.mk lays the
+  lane out for the x' stage (XW = 18, ports i_ahead and i_behind of 270
+  bits), while the x'' lanes have XW = 19 (285 bits). They need a layout of
+  their own.
+* mth_pwrseq does not lay out with syn/config.mk as it stands. Its 1,568
+  ports need a die perimeter of 150.5 µm, and at CORE_UTILIZATION = 45 the
+  die has 98.3 µm (PPL-0024 in io placement). The figure above comes from a
+  layout with CORE_UTILIZATION = 15 given on the make command line (1,681
+  cells, no DRC, setup slack +54.7 ps WC, hold +72.8 ps WC and +9.0 ps BC).
+
+Not measured: gate-level glitches (the replay is zero delay), the BC corner,
+and any case other than the five-tone track window. The earlier figure on the
+synthesized whole netlist (0.27 % of 588 mW) is withdrawn, because OpenSTA
+propagated most of its activity and overstated the differentiators.

@@ -78,7 +78,7 @@ echo "power: stimulus took $((SECONDS - start)) s"
 
 # REPLAY AND POWER
 # One replay binary per layout unit, run once per instance of it. Verilator
-# is the default because Icarus takes about 65 cycles a second on a
+# is the default because Icarus takes about 65 cycles per CPU second on a
 # 23,000-cell unit, too slow for a 150,000-cycle replay. POWER_SIM=icarus
 # gives the four-state run, in which an unknown output fails. Verilator
 # needs --trace-underscore, or the cells and nets that synthesis named
