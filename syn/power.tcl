@@ -1,5 +1,3 @@
-# Power of one routed unit with the activity of its netlist replay.
-
 foreach name {MTH_POWER_LIBS MTH_POWER_NETLIST MTH_POWER_UNIT MTH_POWER_SDC MTH_POWER_VCD
               MTH_POWER_SCOPE MTH_POWER_RESULT MTH_POWER_WINDOW MTH_POWER_PULSES} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {

@@ -1,4 +1,3 @@
-// Five-tone run into track, then a recorded run from a factory load of the converged set.
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>

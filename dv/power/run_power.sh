@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Five-tone port trace in track, netlist replay of every routed unit and OpenSTA per unit.
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Layout units of mth_top, their port trace, netlist replay benches and the power table."""
 import argparse
 import pathlib
 import re
@@ -400,7 +399,7 @@ def write_summary(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Power of the layout units of mth_top")
     commands = parser.add_subparsers(dest="command", required=True)
 
     vlt = commands.add_parser("vlt", help="Verilator trace configuration of the unit ports")
