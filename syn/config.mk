@@ -32,7 +32,7 @@ mth_params_mth_guard := M $(mth_m)
 mth_params_mth_trim := M $(mth_m)
 mth_params_mth_gainoff := M $(mth_m)
 mth_params_mth_guard_det := M $(mth_m)
-mth_params_mth_pwrseq :=
+mth_params_mth_pwrseq := M $(mth_m)
 
 # Parts of the two units that are past the cell count of a unit layout at
 # M = 4 (mth_correct about 79,000 cells, mth_deriv about 56,000).
@@ -40,13 +40,17 @@ mth_params_mth_correct_coef := M $(mth_m) DERIV2 $(mth_deriv2)
 mth_params_mth_correct_level := M $(mth_m) IN_W $(mth_in_w)
 mth_params_mth_correct_skew := M $(mth_m) DERIV2 $(mth_deriv2)
 mth_params_mth_deriv_lane := XW 18 TAPS $(mth_taps)
+# The x'' lanes take x' rounded by 8, whose pair differences span 178,744
+# for the 31-tap table of the target build (mth_deriv sizes them the same way).
+mth_params_mth_deriv_lane_x2 := XW 18 DIFF_MAX 178744 TAPS $(mth_taps)
 ifeq ($(origin mth_params_$(MTH_UNIT)),undefined)
   $(error unknown unit $(MTH_UNIT))
 endif
 
 # DESIGN
 export PLATFORM = asap7
-export DESIGN_NAME = $(MTH_UNIT)
+mth_module_mth_deriv_lane_x2 := mth_deriv_lane
+export DESIGN_NAME = $(or $(mth_module_$(MTH_UNIT)),$(MTH_UNIT))
 export DESIGN_NICKNAME = $(MTH_UNIT)
 export VERILOG_FILES = $(addprefix $(MTH_ROOT)/rtl/,$(shell sed -e 's|//.*||' $(MTH_ROOT)/rtl/mth.f))
 export VERILOG_TOP_PARAMS = $(mth_params_$(MTH_UNIT))
@@ -68,7 +72,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 45
+# The sequencer has few cells behind many ports, so its die is sized for the
+# pin perimeter rather than for the cells.
+export CORE_UTILIZATION = $(if $(filter mth_pwrseq,$(MTH_UNIT)),15,45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60

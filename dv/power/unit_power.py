@@ -30,7 +30,7 @@ def instances(m, deriv2):
     ]
     table += [(f"u_deriv.g_lane[{lane}].u_lane", "mth_deriv_lane") for lane in range(2 * m)]
     if deriv2:
-        table += [(f"g_deriv2.u_deriv2.g_lane[{lane}].u_lane", "mth_deriv_lane")
+        table += [(f"g_deriv2.u_deriv2.g_lane[{lane}].u_lane", "mth_deriv_lane_x2")
                   for lane in range(2 * m)]
     table += [
         ("u_xcorr", "mth_xcorr"),
@@ -41,6 +41,14 @@ def instances(m, deriv2):
         ("u_trim", "mth_trim"),
     ]
     return table
+
+
+# Layout units that are a second parameter set of another module
+MODULE = {"mth_deriv_lane_x2": "mth_deriv_lane"}
+
+
+def module_of(unit):
+    return MODULE.get(unit, unit)
 
 
 def tag(path):
@@ -65,7 +73,7 @@ def netlist_of(pnr, unit):
 def netlist_ports(path, unit):
     """[(name, direction, width)] of the unit's module in a routed netlist."""
     text = path.read_text()
-    start = re.search(rf"^module\s+{unit}\s*\(", text, re.M)
+    start = re.search(rf"^module\s+{module_of(unit)}\s*\(", text, re.M)
     if not start:
         sys.exit(f"error: no module {unit} in {path}")
     body = text[start.end():text.index("endmodule", start.end())]
@@ -261,7 +269,7 @@ def write_bench(path, unit, ports, start, cycles):
         "  integer unknown;",
         "  integer pulses;",
         "",
-        f"  {unit} dut (",
+        f"  {module_of(unit)} dut (",
         ",\n".join(connections),
         "  );",
         "",
