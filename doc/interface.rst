@@ -199,7 +199,7 @@ DRIFT_LIM    23:0     LIM     drift limit, loop-state LSBs, 0 off           0
 WINDOW_CFG   7:0      WIN     drift window WINDOW, blocks (0 acts as 1)     16
 WINDOW_CFG   15:8     HOLD    post-rollback hold, blocks                    8
 WINDOW_CFG   23:16    WAIT    acquire jump wait ACQ_WAIT: adapting blocks   8
-                              of a channel's present code before it jumps
+                              since any channel's last jump
 TRIM_CFG     15:0     THR     track threshold TRIM_THR, Δt LSBs             512
 TRIM_CFG     23:16    COUNT   track count TRIM_COUNT, blocks                4
 TRIM_CFG     31:24    HOFF    reverse hold-off TRIM_HOLDOFF, blocks         16

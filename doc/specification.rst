@@ -538,13 +538,16 @@ Every field is zero after reset.
 Field    Bits  Meaning
 =======  ====  ==========================================================
 WAIT     8     adapting commits of the present acquire skew phase since
-               the later of the phase's start and the channel's last jump,
-               saturating at 255
+               the later of the phase's start, the last jump of any
+               channel and the channel's last jump that an end stop cut
+               to zero, saturating at 255
 JSIGN    2     direction of the channel's last jump of the present skew
                phase: 0 none, +1 or −1
-HALF     6     floor(\|s'\| / 2) of that jump, s' the applied jump
-BIS      1     the channel's jumps halve: set by a jump proposal opposite to
-               JSIGN
+LASTJ    7     \|s'\| of that jump, s' the applied jump
+BIS      1     the channel's jumps are bounded: set by the first jump
+               proposal opposite to JSIGN
+WIDTH    7     width in codes of the interval known to hold the skew,
+               valid while BIS is set
 COUNT    8     consecutive counted track blocks with \|dt_p\| > TRIM_THR,
                at most max(TRIM_COUNT, 1)
 CNEG     1     the counted dt_p were negative
@@ -553,8 +556,8 @@ SINCE    8     adapting track blocks since that move, saturating at 255
 REVL     1     that move was a reverse move
 =======  ====  ==========================================================
 
-WAIT, JSIGN, HALF and BIS are the acquire state, the other five the track
-state. The block of a commit is the block that ended; its mode, phase,
+WAIT, JSIGN, LASTJ, BIS and WIDTH are the acquire state, the other five the
+track state. The block of a commit is the block that ended; its mode, phase,
 estimation attribute and loop fields (TRIM_EN, ACQ_WAIT, TRIM_THR,
 TRIM_COUNT, TRIM_HOLDOFF) are those latched with its sums.
 
@@ -577,7 +580,9 @@ At each commit, before the rules below:
 * A commit whose block is an estimation track block in which the skew loop
   does not adapt (frozen for any reason) clears COUNT and keeps LAST, SINCE
   and REVL.
-* The commit of the first block of a track entry counts COUNT from zero.
+* The commit of the first track block after a track entry therefore starts
+  from COUNT = 0, because the commit before it cleared COUNT, and it can
+  count to 1.
 
 Acquire skew phase
 ^^^^^^^^^^^^^^^^^^
@@ -586,27 +591,38 @@ At a commit whose block is in the acquire skew phase and in which the skew
 loop adapts, for each channel, in this order:
 
 1. The jump is eligible when TRIM_EN is set, WAIT ≥ ACQ_WAIT and j ≠ 0.
-2. An eligible j with JSIGN ≠ 0 and sign(j) = −JSIGN sets BIS. The code has
-   then passed the skew, which now lies between the channel's last two
-   codes.
+2. An eligible j with JSIGN ≠ 0 and sign(j) = −JSIGN is a reversal: the
+   code has passed the skew, which lies between the channel's last two
+   codes. A reversal sets BIS and WIDTH = LASTJ. An eligible j in the
+   direction of JSIGN while BIS is set sets WIDTH = WIDTH − LASTJ, because
+   the last jump did not reach the skew.
 3. s = 0 when the jump is not eligible, s = j when it is and BIS is clear,
-   and s = clamp(j, −HALF, HALF) when it is and BIS is set (BIS as step 2
-   left it).
+   and s = clamp(j, −floor(WIDTH/2), floor(WIDTH/2)) when it is and BIS is
+   set (BIS and WIDTH as step 2 left them).
 4. The end stop gives the applied jump s' (see End stops).
-5. When s' ≠ 0: JSIGN = sign(s'), HALF = floor(\|s'\| / 2) and WAIT = 0.
-   Otherwise WAIT = min(WAIT + 1, 255), whether or not TRIM_EN is set.
+5. When s' ≠ 0: JSIGN = sign(s') and LASTJ = \|s'\|.
+6. When any channel's s' is not zero at this commit, every channel's WAIT
+   becomes 0. Otherwise a channel whose eligible jump an end stop cut to
+   zero sets its WAIT to 0, and every other channel's WAIT becomes
+   min(WAIT + 1, 255), whether or not TRIM_EN is set.
 
 At a skew-phase commit in which the skew loop does not adapt, the acquire
-state keeps its value. Once BIS is set every jump is at most half the
-channel's previous one, so a channel makes at most six more jumps in the
-phase, moves less than 2·HALF in all from where BIS was set (HALF as it was
-then), and stops when HALF is zero. Before BIS is set the jumps follow the
-settled loop in one direction, as the earlier rule did, and with a
-differentiator gain near one that is the whole handoff. A jump is never
-blocked as a reverse move and never sets the reverse flag.
-ACQ_WAIT is therefore the number of adapting blocks the loop has to settle
-on a channel's new code before that channel may jump again, and ACQ_WAIT = 0
-lets every channel jump at every adapting commit.
+state keeps its value. Once BIS is set every jump is at most half the width
+of the interval known to hold the skew, and that width at least halves at
+every jump, so a channel makes at most seven more jumps in the phase and
+stops when WIDTH is 1 or 0. The bracket does not depend on the size of the
+readings, only on their sign, so it holds for any differentiator gain g > 0
+as long as the loop has settled to the sign of its residual within
+ACQ_WAIT blocks. Before BIS is set the jumps follow the settled loop in one
+direction, as the earlier rule did, and with a differentiator gain near one
+that is the whole handoff. A jump of one channel changes the residuals that
+the others read at second order through the correlators (a residual of 8
+trim LSBs on channel 2 at 249/512 moves channel 3's reading by −0.32 times
+channel 2's own step), so every channel waits again after any jump. A jump
+is never blocked as a reverse move and never sets the reverse flag.
+ACQ_WAIT = 0 lets every channel jump at every adapting commit, and
+STEP_LIM = 0 removes the bound on how far the loop moves between two jumps,
+so both give up the protection above the band.
 
 Track
 ^^^^^
@@ -615,44 +631,52 @@ At a commit whose block is an estimation track block in which the skew loop
 adapts, for each channel, in this order, with T = max(TRIM_COUNT, 1):
 
 1. SINCE = min(SINCE + 1, 255). The block being committed counts.
-2. When TRIM_EN is clear, COUNT = 0 and nothing else changes.
+2. When TRIM_EN is clear, COUNT = 0 and nothing else changes (SINCE keeps
+   the count of step 1).
 3. When \|dt_p\| > TRIM_THR: COUNT = min(COUNT + 1, T) if COUNT > 0 and
    CNEG equals (dt_p < 0), otherwise COUNT = 1; then CNEG = (dt_p < 0).
    When \|dt_p\| ≤ TRIM_THR: COUNT = 0, and there is no move.
 4. When COUNT = T the proposed move is m = −sign(dt_p). It is a reverse
    move when LAST ≠ 0 and m = −LAST.
 5. A reverse move is blocked when TRIM_HOLDOFF = 255, when
-   SINCE < TRIM_HOLDOFF, or when REVL is set and
-   \|dt_p\| ≤ TRIM_THR + REV_MARGIN, with REV_MARGIN = 2048 Δt LSBs (two
-   trim LSBs). A blocked move sets the channel's reverse flag and leaves
-   COUNT at T, LAST, SINCE and REVL as they are, so the move is made at the
-   first commit that allows it.
+   SINCE < TRIM_HOLDOFF, or when REVL is set. A blocked move sets the
+   channel's reverse flag and leaves COUNT at T, and LAST, SINCE (as step 1
+   left it) and REVL as they are, so a move blocked by the hold-off is made
+   at the first commit that allows it.
 6. Otherwise s = m, COUNT = 0, LAST = m, SINCE = 0, and REVL is set if the
    move is a reverse move and cleared if not. These hold even when an end
    stop shortens the move to zero, which still counts as the last move.
 
 The hold-off keeps a channel from moving back soon after a move. REVL keeps
-it from toggling between two codes for ever: after a move back, a further
-move back needs a Δt two trim LSBs beyond the threshold, while a move that
-continues in the direction of the last one is allowed as before and clears
-REVL, so a drift that changes direction is still followed. Without REVL a
-code toggles whenever g < 1 leaves both codes past the threshold, which
-above the differentiator band is the rule (see Loop gain above the
-differentiator band).
+it from toggling between two codes for ever: after a move back, no further
+move back is made until a move in the direction of the last one clears
+REVL. A drift that reverses once is followed, and what a second reversal
+leaves is carried by the digital Δt, whose range is ±128 trim LSBs. Without
+REVL a code toggles whenever g < 1 leaves both codes past the threshold,
+which above the differentiator band is the rule (see Loop gain above the
+differentiator band), and a margin on Δt does not stop it, because both
+codes read \|Δt\| = d/(2g) for a DAC step d, which grows without bound as g
+falls.
 
 End stops
 ^^^^^^^^^
 
 The new code is clamp(code + s, −64, 63) and the applied move is
-s' = new code − code. A move that the clamp shortens sets the channel's
-end-stop flag and the ENDSTOP cause. The digital Δt keeps the rest, up to
+s' = new code − code. A move that the clamp shortens, to zero included,
+sets the channel's end-stop flag and the ENDSTOP cause. The end-stop and
+reverse flags of TRIM_STAT describe the last commit after an estimation
+block, so a commit that a factory load or a drift event replaces clears
+them. The digital Δt keeps the rest, up to
 the 24-bit state's saturation, which sets the channel's saturation flag and
 the DTSAT cause.
 
 With the applied move s' the commit writes code + s' and
 sat_24(state_p + 65536·s'). ``o_trim_code`` shows the new code from block
 cycle COMMIT_CYCLE, and the new Δt takes effect on the commit frame, so the
-total skew of the channel changes only by the DAC's error. A rollback or a
+total skew of the channel, its analog delay plus the applied Δt in units of
+T, changes only by the DAC's error. Above the differentiator band the skew
+that the correction removes at the tone is g·Δt, so there the effective
+residual changes by (1 − g)·s' until the loop settles again. A rollback or a
 factory load that changes a code lands the same way.
 
 Loop gain above the differentiator band
@@ -786,8 +810,23 @@ about 2ε/θ end at a false equilibrium of d (item 3; 252/512 with noise: 13 of
 TRIM_COUNT blocks, and with 0.5 LSB of noise and μ = 1/32, 3 of 20 sets at
 252/512 reached an end stop or saturation within 120 track blocks; no rule
 that follows Δt can prevent that, and DRIFT_LIM, which could, is off at
-reset. A sweep rule of 3 dB near fs/2 therefore needs a dithered stimulus
-and skew sets within the estimator's capture range there.
+reset. These sweep points are listed as misses.
+
+Three further effects of g < 1 are known and left as they are:
+
+* The static skew z = state − 65536·code is unchanged at the commit of a
+  track move, but after the loop settles again it has moved by
+  s·(1/g − 1), 2.5 trim LSBs per move at 252/512. A drift limit below
+  65536·(1/g − 1) therefore rolls back the moves of a tone above the band.
+  DRIFT_LIM is off at reset.
+* Acquire stops with \|Δt\| below one trim LSB, that is \|τ\| < g, while
+  track moves at \|Δt\| > TRIM_THR, that is \|τ\| > g/2. Above the band a
+  channel can therefore make one needless move and one move back after
+  track entry.
+* At μ = 1/16 the step that follows a trim move near fs/2 is about
+  μ·K·(1 − g) = 2.7 trim LSBs, so the reset STEP_LIM of two trim LSBs
+  clamps it. That marks the skew settle window and the drift window, and
+  sets the CLAMP cause.
 
 Commit order
 ~~~~~~~~~~~~
