@@ -480,3 +480,76 @@ specification and interface documents.
      - Each is now stated once in the specification (Freeze checks and
        Power sequencing).
      - The settle and quiet cases above.
+
+Review of the trim handoff change
+---------------------------------
+
+The acquire jump rule, the track reverse rule and the new STEP_LIM reset
+that removed the runaway above the differentiator band were reviewed the
+same way, by a reviewer with only the requirements and the changed
+specification and interface documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Channel 2 with a skew of 20 trim LSBs at 252/512 settles with trim
+       off at Δt = 69.2, and trim is then enabled. The first jump is cut to
+       −64 at the end stop, the next reading is taken while the loop still
+       slews, and halving the last jump stops the code at −42 where −20 is
+       right. At 23 taps the state saturates. The halving followed the last
+       jump, not the interval that holds the skew.
+     - high
+     - WIDTH keeps the interval known to hold the skew (set by a reversal,
+       reduced by a jump that did not reach it) and bounds each jump to
+       half of it. A jump that an end stop cuts to zero restarts the wait.
+     - plan_trim_bisect_k249_m4 and plan_trim_endstop_wait_m4.
+   * - With skews of 9, 0 and 0 trim LSBs at 249/512, channel 2's jump of −18
+       moves the readings of channels 3 and 4 by −2, and both jump +2 while
+       their true skew is zero.
+     - medium
+     - A jump of any channel restarts every channel's wait.
+     - plan_trim_wait_all_m4.
+   * - Above the band both codes next to the skew read \|Δt\| = d/(2g), so at
+       g = 0.247 and a DAC step of 1.3 LSBs the reading is 2.63 trim LSBs,
+       past the margin of 2.5, and a track code toggles every TRIM_HOLDOFF
+       blocks for ever.
+     - medium
+     - After a move back no further move back is made until a move in the
+       last direction. The margin is gone.
+     - plan_trim_revl_k252_m4.
+   * - Above the band z moves by s·(1/g − 1) after a track move settles, so
+       a drift limit of one trim LSB at 252/512 rolls back every move and
+       raises ROLL every 13 estimation blocks.
+     - medium
+     - None. DRIFT_LIM is off at reset, and the specification states the
+       bound below which it fights the track loop above the band.
+     - Not covered by a test.
+   * - Acquire stops at \|τ\| < g and track moves at \|τ\| > g/2, so above the
+       band a channel can make one needless track move and one move back.
+     - low
+     - None. The move back is then the last reverse move the channel makes.
+     - plan_reverse_move_k252_s00 to s03.
+   * - At μ = 1/16 near fs/2 the step after a trim move is 2.7 trim LSBs and
+       the reset STEP_LIM clamps it, which marks the settle and drift
+       windows and raises CLAMP.
+     - low
+     - None. Stated in the specification.
+     - Not covered by a test.
+   * - The notes proposed a dithered stimulus and smaller skew sets to meet
+       the sweep limit near fs/2, which would change the required stimulus.
+     - high
+     - The stimulus stays as required, and the sweep points that miss are
+       listed as misses with their figures.
+     - sweep_ci_k249_s00 to s03 and the full grid (make sweep).
+   * - Six rules could be read two ways: SINCE after a blocked move, SINCE
+       with trim off, the first track commit's COUNT, the end-stop flag of a
+       jump cut to zero, which skew the handoff check compares, and the
+       TRIM_STAT flags at a load or drift commit.
+     - medium
+     - Each is now stated once in the Trim handoff section.
+     - The trim cases above.
