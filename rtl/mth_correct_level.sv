@@ -24,6 +24,23 @@ module mth_correct_level
     output logic [2*M-1:0]            o_ovr     // tag or level saturation
 );
 
+  localparam int unsigned LFSR_W = 32;
+  localparam logic [LFSR_W-1:0] LFSR_TAPS = 32'h8020_0003;  // x^32 + x^22 + x^2 + x + 1
+
+  // DITHER LFSR
+  function automatic logic [LFSR_W-1:0] lfsr_next(input logic [LFSR_W-1:0] state);
+    lfsr_next = (state >> 1) ^ (state[0] ? LFSR_TAPS : '0);
+  endfunction
+
+  function automatic logic [LFSR_W-1:0] lfsr_back(input logic [LFSR_W-1:0] state,
+                                                  input int unsigned steps);
+    lfsr_back = state;
+    for (int k = 0; k < steps; k++) begin
+      lfsr_back = lfsr_back[LFSR_W-1] ? {lfsr_back[LFSR_W-2:0] ^ LFSR_TAPS[LFSR_W-2:0], 1'b1} :
+          {lfsr_back[LFSR_W-2:0], 1'b0};
+    end
+  endfunction
+
   localparam int unsigned LANES = 2 * M;
   localparam int unsigned XS_SHIFT = OUT_W - IN_W;
   localparam int unsigned DIFF_W = OUT_W + OFS_FRAC + 1;  // xs * 2^4 minus offset
@@ -33,10 +50,14 @@ module mth_correct_level
   localparam int unsigned SCALE_SHIFT = GAIN_FRAC + OFS_FRAC - GAIN_SPLIT;
   localparam int unsigned SCALED_W = SUM_W - SCALE_SHIFT;
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
-  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (SCALE_SHIFT - 1);
+  localparam int unsigned DITHER_W = 5;  // r = 2u + 1, 1 to 31
+  localparam int unsigned DITHER_SHIFT = SCALE_SHIFT - DITHER_W;  // r * 2^21 in sum LSBs
+  localparam int unsigned DITHER_LAG = LEVEL_LAT - 1;  // ingress output to the rounding add
+  localparam logic [LFSR_W-1:0] LFSR_SEED = lfsr_back(LFSR_W'(1), DITHER_LAG);
   localparam logic signed [SCALED_W-1:0] LVL_MAX = SCALED_W'({1'b0, {(LVL_W - 1) {1'b1}}});
   localparam logic signed [SCALED_W-1:0] LVL_MIN = ~LVL_MAX;
 
+  logic [LFSR_W-1:0] lfsr_r;
   logic [M-1:0][OFS_W-1:0] active_offset_r;
   logic [M-1:0][GAIN_W-1:0] active_gain_r;
   logic [LANES-1:0][LVL_W-1:0] level_r;
@@ -59,6 +80,17 @@ module mth_correct_level
     end
   end
 
+  // The register runs DITHER_LAG states behind the dither sequence, which
+  // starts at 1 after reset. The rounding add then reads the state of the
+  // cycle in which its samples left ingress, without a delay line.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lfsr_r <= LFSR_SEED;
+    end else begin
+      lfsr_r <= lfsr_next(lfsr_r);
+    end
+  end
+
   for (genvar s = 0; s < LANES; s++) begin : g_lane
     localparam int unsigned CHANNEL = s % M;
     localparam bit GROUP1 = s >= M;
@@ -76,6 +108,7 @@ module mth_correct_level
     logic signed [OFS_W-1:0] offset;
     logic signed [GAIN_SPLIT:0] gain_low;
     logic signed [GAIN_W-GAIN_SPLIT:0] gain_high;
+    logic [DITHER_W-1:0] dither;
     logic signed [SUM_W-1:0] sum;
     logic signed [SCALED_W-1:0] scaled;
     logic saturated;
@@ -113,7 +146,11 @@ module mth_correct_level
     end
 
     // ROUND AND SATURATE
-    assign sum = SUM_W'(part_high_r) + SUM_W'(part_low_r >>> GAIN_SPLIT) + ROUND_HALF;
+    assign dither = {
+      lfsr_r[(s+24)%LFSR_W], lfsr_r[(s+16)%LFSR_W], lfsr_r[(s+8)%LFSR_W], lfsr_r[s], 1'b1
+    };
+    assign sum = SUM_W'(part_high_r) + SUM_W'(part_low_r >>> GAIN_SPLIT)
+        + (SUM_W'(dither) << DITHER_SHIFT);
     assign scaled = SCALED_W'(sum >>> SCALE_SHIFT);
 
     always_comb begin
@@ -158,6 +195,35 @@ module mth_correct_level
       filled_r <= {filled_r[LEVEL_LAT-2:0], 1'b1};
     end
   end
+
+  // Dither sequence from state 1, seen DITHER_LAG cycles later
+  logic [LFSR_W-1:0] lfsr_ref_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lfsr_ref_r <= LFSR_W'(1);
+    end else begin
+      lfsr_ref_r <= lfsr_next(lfsr_ref_r);
+    end
+  end
+
+  a_dither_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) filled_r[DITHER_LAG-1] |-> lfsr_r == $past(
+      lfsr_ref_r, DITHER_LAG
+  ));
+
+  function automatic logic [LANES-1:0][LVL_W-1:0] bypass_level(input logic [LANES-1:0][IN_W-1:0] x);
+    for (int k = 0; k < LANES; k++) begin
+      bypass_level[k] = LVL_W'($signed({x[k], XS_SHIFT'(0)}));
+    end
+  endfunction
+
+  a_bypass_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) filled_r[LEVEL_LAT-1] && $past(
+      i_bypass, LEVEL_LAT
+  ) |-> o_level == bypass_level(
+      $past(i_x, LEVEL_LAT)
+  ));
 
   a_bypass_no_saturation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) filled_r[LEVEL_LAT-1] && $past(
