@@ -18,7 +18,7 @@ module mth_gainoff
     output logic      [    M-1:0][ STAT_SUM_W-1:0] o_half_sum,
     output logic      [    M-1:0][  STAT_SQ_W-1:0] o_half_sq,
     output logic                                   o_step_done,
-    output logic      [    M-1:0][      OFS_W-1:0] o_ofs_step,
+    output logic      [    M-1:0][ OFS_STEP_W-1:0] o_ofs_step,
     output logic      [    M-1:0][GAIN_STEP_W-1:0] o_gain_step
 );
 
@@ -38,11 +38,12 @@ module mth_gainoff
   localparam int unsigned GDIFF_W = STAT_SQ_W + 1;  // Q_1 - Q_c
   localparam int unsigned GDIFF_HI_W = GDIFF_W - SQ_LO_W;
   localparam int unsigned LEAD_W = $clog2(STAT_SQ_W);
-  localparam int unsigned OFS_SHIFT_W = LLOG_W;  // l + k_off - 5, at most 26
+  localparam int unsigned OFS_SHIFT_W = LLOG_W;  // sh = l + k_off - 10, 0 to 12
   localparam int unsigned GAIN_SHIFT_W = LEAD_W + 1;  // e + k_gain, at most 62
   localparam int unsigned GAIN_PRE = GAIN_FRAC + 1;  // g is scaled up so one right shift covers s <= 0
   localparam int unsigned GAIN_WIDE_W = GDIFF_W + GAIN_PRE;
-  localparam int unsigned OFS_Z_W = OFS_W + 2;  // before the final halving and saturation
+  localparam int unsigned OFS_WIDE_W = DIFF_W + 1;  // twice S_c - S_1, so sh = 0 needs no case of its own
+  localparam int unsigned OFS_Z_W = OFS_STEP_W + 2;  // before the final halving and saturation
   localparam int unsigned GAIN_Z_W = GAIN_STEP_W + 2;
 
   // LATENCIES
@@ -53,13 +54,13 @@ module mth_gainoff
   localparam int unsigned STAT_DONE_BUDGET = 40;
 
   // Saturating rounding step: floor((z + 1) / 2) clamped to width bits.
-  function automatic logic [OFS_W-1:0] round_ofs(logic [OFS_Z_W-1:0] z);
+  function automatic logic [OFS_STEP_W-1:0] round_ofs(logic [OFS_Z_W-1:0] z);
     logic [OFS_Z_W:0] half;
     half = ({z[OFS_Z_W-1], z} + (OFS_Z_W + 1)'(1)) >> 1;
-    if (half[OFS_Z_W-1:OFS_W-1] != '0 && half[OFS_Z_W-1:OFS_W-1] != '1) begin
-      return {half[OFS_Z_W-1], {(OFS_W - 1) {!half[OFS_Z_W-1]}}};
+    if (half[OFS_Z_W-1:OFS_STEP_W-1] != '0 && half[OFS_Z_W-1:OFS_STEP_W-1] != '1) begin
+      return {half[OFS_Z_W-1], {(OFS_STEP_W - 1) {!half[OFS_Z_W-1]}}};
     end
-    return half[OFS_W-1:0];
+    return half[OFS_STEP_W-1:0];
   endfunction
 
   function automatic logic [GAIN_STEP_W-1:0] round_gain(logic [GAIN_Z_W-1:0] z);
@@ -158,14 +159,14 @@ module mth_gainoff
   logic [      DIFF_W-1:0]                             full_diff_r;
   logic [     GDIFF_W-1:0]                             full_gdiff_r;
   logic [  GDIFF_HI_W-1:0]                             gdiff_hi;
-  logic [      DIFF_W-1:0]                             ofs_shifted;
+  logic [  OFS_WIDE_W-1:0]                             ofs_shifted;
   logic [ GAIN_WIDE_W-1:0]                             gain_shifted;
   logic                                                clamp_valid_r;
   logic [      CHAN_W-1:0]                             clamp_chan_r;
   logic [     OFS_Z_W-1:0]                             ofs_z_r;
   logic [    GAIN_Z_W-1:0]                             gain_z_r;
   logic                                                step_done_r;
-  logic [           M-1:1][      OFS_W-1:0]            ofs_step_r;
+  logic [           M-1:1][ OFS_STEP_W-1:0]            ofs_step_r;
   logic [           M-1:1][GAIN_STEP_W-1:0]            gain_step_r;
 
   // The commit and bypass fields and the valid bit are not used here.
@@ -407,7 +408,7 @@ module mth_gainoff
       q1_zero_r <= blk_sq_r[0] == '0;
     end
     if (prep_r) begin
-      ofs_shift_r  <= OFS_SHIFT_W'(l_log2_r) + OFS_SHIFT_W'(k_off_r) - OFS_SHIFT_W'(OFS_FRAC + 1);
+      ofs_shift_r  <= OFS_SHIFT_W'(l_log2_r) + OFS_SHIFT_W'(k_off_r) - OFS_SHIFT_W'(OFS_FRAC + OFS_STATE_FRAC);
       gain_shift_r <= GAIN_SHIFT_W'(lead_r) + GAIN_SHIFT_W'(k_gain_r);
     end
   end
@@ -459,15 +460,15 @@ module mth_gainoff
   // SHIFT AND CLAMP
   // A clamp to two bits above the step width keeps the saturated result of
   // the rounding step exact.
-  assign ofs_shifted  = $signed(full_diff_r) >>> ofs_shift_r;
+  assign ofs_shifted  = $signed({full_diff_r, 1'b0}) >>> ofs_shift_r;
   assign gain_shifted = $signed({full_gdiff_r, GAIN_PRE'(0)}) >>> gain_shift_r;
 
   always_ff @(posedge i_clk) begin
     if (full_valid_r) begin
       clamp_chan_r <= full_chan_r;
-      if ($signed(ofs_shifted) > $signed(DIFF_W'((1 << (OFS_Z_W - 1)) - 1))) begin
+      if ($signed(ofs_shifted) > $signed(OFS_WIDE_W'((1 << (OFS_Z_W - 1)) - 1))) begin
         ofs_z_r <= {1'b0, {(OFS_Z_W - 1) {1'b1}}};
-      end else if ($signed(ofs_shifted) < -$signed(DIFF_W'(1 << (OFS_Z_W - 1)))) begin
+      end else if ($signed(ofs_shifted) < -$signed(OFS_WIDE_W'(1 << (OFS_Z_W - 1)))) begin
         ofs_z_r <= {1'b1, {(OFS_Z_W - 1) {1'b0}}};
       end else begin
         ofs_z_r <= ofs_shifted[OFS_Z_W-1:0];
@@ -505,7 +506,7 @@ module mth_gainoff
   assign o_half_sum = half_sum_r;
   assign o_half_sq = half_sq_r;
   assign o_step_done = step_done_r;
-  assign o_ofs_step = {ofs_step_r, OFS_W'(0)};
+  assign o_ofs_step = {ofs_step_r, OFS_STEP_W'(0)};
   assign o_gain_step = {gain_step_r, GAIN_STEP_W'(0)};
 
   // ASSERTIONS

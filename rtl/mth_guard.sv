@@ -21,7 +21,7 @@ module mth_guard
     input logic                                 i_step_valid,
     input logic        [M-1:0][ DT_STATE_W-1:0] i_step,
     input logic                                 i_stat_valid,
-    input logic        [M-1:0][      OFS_W-1:0] i_ofs_step,
+    input logic        [M-1:0][ OFS_STEP_W-1:0] i_ofs_step,
     input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
     input logic                                 i_det_valid,
     input mth_freeze_t                          i_freeze,
@@ -92,14 +92,14 @@ module mth_guard
     end
   endfunction
 
-  function automatic logic [OFS_W-1:0] add_offset(input logic [OFS_W-1:0] offset,
-                                                  input logic [OFS_W-1:0] step);
-    logic [OFS_W:0] sum;
-    sum = {offset[OFS_W-1], offset} + {step[OFS_W-1], step};
-    if (sum[OFS_W] != sum[OFS_W-1]) begin
-      add_offset = {sum[OFS_W], {(OFS_W - 1) {~sum[OFS_W]}}};
+  function automatic logic [OFS_STATE_W-1:0] add_offset(input logic [OFS_STATE_W-1:0] state,
+                                                        input logic [OFS_STEP_W-1:0] step);
+    logic [OFS_STATE_W:0] sum;
+    sum = {state[OFS_STATE_W-1], state} + (OFS_STATE_W + 1)'($signed(step));
+    if (sum[OFS_STATE_W] != sum[OFS_STATE_W-1]) begin
+      add_offset = {sum[OFS_STATE_W], {(OFS_STATE_W - 1) {~sum[OFS_STATE_W]}}};
     end else begin
-      add_offset = sum[OFS_W-1:0];
+      add_offset = sum[OFS_STATE_W-1:0];
     end
   endfunction
 
@@ -136,12 +136,11 @@ module mth_guard
     magnitude_state = value[DT_STATE_W-1] ? DT_STATE_W'(-value) : value;
   endfunction
 
-  // Offset and gain steps are reported in 16 bits, saturated.
-  function automatic logic [STEP_MAG_W-1:0] magnitude_offset(input logic [OFS_W-1:0] value);
-    logic [OFS_W-1:0] size;
-    size = value[OFS_W-1] ? OFS_W'(-value) : value;
-    magnitude_offset = (size[OFS_W-1:STEP_MAG_W] != '0) ? STEP_MAG_MAX : size[STEP_MAG_W-1:0];
+  function automatic logic [OFS_STEP_W-1:0] magnitude_offset(input logic [OFS_STEP_W-1:0] value);
+    magnitude_offset = value[OFS_STEP_W-1] ? OFS_STEP_W'(-value) : value;
   endfunction
+
+  // Gain steps are reported in 16 bits, saturated.
 
   function automatic logic [STEP_MAG_W-1:0] magnitude_gain(input logic [GAIN_STEP_W-1:0] value);
     logic [GAIN_STEP_W-1:0] size;
@@ -156,6 +155,14 @@ module mth_guard
     low = (value[0] > value[1]) ? value[0] : value[1];
     high = (value[2] > value[3]) ? value[2] : value[3];
     max4_short = (low > high) ? low : high;
+  endfunction
+
+  function automatic logic [OFS_STEP_W-1:0] max4_offset(input logic [3:0][OFS_STEP_W-1:0] value);
+    logic [OFS_STEP_W-1:0] low;
+    logic [OFS_STEP_W-1:0] high;
+    low = (value[0] > value[1]) ? value[0] : value[1];
+    high = (value[2] > value[3]) ? value[2] : value[3];
+    max4_offset = (low > high) ? low : high;
   endfunction
 
   function automatic logic [DT_STATE_W-1:0] max4_state(input logic [3:0][DT_STATE_W-1:0] value);
@@ -174,6 +181,13 @@ module mth_guard
     end
   endfunction
 
+  function automatic logic [3:0][OFS_STEP_W-1:0] group_offset(
+      input logic [M-1:0][OFS_STEP_W-1:0] value, input int g);
+    for (int k = 0; k < 4; k++) begin
+      group_offset[k] = (4 * g + k < M) ? value[(4*g+k)%M] : '0;
+    end
+  endfunction
+
   function automatic logic [3:0][DT_STATE_W-1:0] group_state(
       input logic [M-1:0][DT_STATE_W-1:0] value, input int g);
     for (int k = 0; k < 4; k++) begin
@@ -182,7 +196,7 @@ module mth_guard
   endfunction
 
   // BANK VIEW
-  logic [M-1:0][OFS_W-1:0] live_offset;
+  logic [M-1:0][OFS_STATE_W-1:0] live_ofs_state;
   logic [M-1:0][GAIN_W-1:0] live_gain;
   logic [M-1:0][DT_STATE_W-1:0] live_state;
   logic [M-1:0][TRIM_W-1:0] live_code;
@@ -202,7 +216,7 @@ module mth_guard
   logic [M-1:0][DT_STATE_W-1:0] step_clamped;
   logic [M-1:0] clamp;
   logic [M-1:0][ZC_W-1:0] zc;
-  logic [M-1:0][STEP_MAG_W-1:0] ofs_size;
+  logic [M-1:0][OFS_STEP_W-1:0] ofs_size;
   logic [M-1:0][STEP_MAG_W-1:0] gain_size;
 
   mth_adapt_t allowed_r;
@@ -214,7 +228,7 @@ module mth_guard
   logic [M-1:0] hits_r;
   logic [M-1:0][DT_STATE_W-1:0] step_r;
   logic [M-1:0][ZC_W-1:0] zc_r;
-  logic [M-1:0][STEP_MAG_W-1:0] ofs_size_r;
+  logic [M-1:0][OFS_STEP_W-1:0] ofs_size_r;
   logic [M-1:0][STEP_MAG_W-1:0] gain_size_r;
 
   // PROPOSAL PIPELINE
@@ -223,9 +237,9 @@ module mth_guard
   logic [M-1:0][DT_STATE_W-1:0] skew_size_r;
   logic [M-1:0][DIFF_W-1:0] diff_r;
   logic [GROUPS-1:0][DT_STATE_W-1:0] skew_part_r;
-  logic [GROUPS-1:0][STEP_MAG_W-1:0] ofs_part_r;
+  logic [GROUPS-1:0][OFS_STEP_W-1:0] ofs_part_r;
   logic [GROUPS-1:0][STEP_MAG_W-1:0] gain_part_r;
-  logic [STEP_MAG_W-1:0] ofs_max_r;
+  logic [OFS_STEP_W-1:0] ofs_max_r;
   logic [STEP_MAG_W-1:0] gain_max_r;
   logic [DT_STATE_W-1:0] skew_max_r;
   logic drift;
@@ -244,7 +258,7 @@ module mth_guard
   // COMMIT
   mth_adapt_t apply;
   logic load;
-  logic [M-1:0][OFS_W-1:0] upd_offset;
+  logic [M-1:0][OFS_STATE_W-1:0] upd_ofs_state;
   logic [M-1:0][GAIN_W-1:0] upd_gain;
   logic snap_take;
   logic ref_take;
@@ -410,7 +424,7 @@ module mth_guard
         skew_size_r[c] <= magnitude_state(step_r[c]);
       end
       for (int g = 0; g < GROUPS; g++) begin
-        ofs_part_r[g]  <= max4_short(group_short(ofs_size_r, g));
+        ofs_part_r[g]  <= max4_offset(group_offset(ofs_size_r, g));
         gain_part_r[g] <= max4_short(group_short(gain_size_r, g));
       end
     end
@@ -425,7 +439,7 @@ module mth_guard
       for (int g = 0; g < GROUPS; g++) begin
         skew_part_r[g] <= max4_state(group_state(skew_size_r, g));
       end
-      ofs_max_r  <= max4_short((4 * STEP_MAG_W)'(ofs_part_r));
+      ofs_max_r  <= max4_offset((4 * OFS_STEP_W)'(ofs_part_r));
       gain_max_r <= max4_short((4 * STEP_MAG_W)'(gain_part_r));
     end
   end
@@ -492,11 +506,11 @@ module mth_guard
   // which come after this commit.
   always_comb begin
     for (int c = 0; c < M; c++) begin
-      upd_offset[c] = live_offset[c];
-      upd_gain[c]   = live_gain[c];
+      upd_ofs_state[c] = live_ofs_state[c];
+      upd_gain[c] = live_gain[c];
       if (c != 0) begin
-        upd_offset[c] = add_offset(live_offset[c], i_ofs_step[c]);
-        upd_gain[c]   = add_gain(live_gain[c], i_gain_step[c]);
+        upd_ofs_state[c] = add_offset(live_ofs_state[c], i_ofs_step[c]);
+        upd_gain[c] = add_gain(live_gain[c], i_gain_step[c]);
       end
     end
   end
@@ -574,7 +588,7 @@ module mth_guard
       .i_update(apply),
       .i_snap_take(snap_take),
       .i_ref_take(ref_take),
-      .i_upd_offset(upd_offset),
+      .i_upd_ofs_state(upd_ofs_state),
       .i_upd_gain(upd_gain),
       .i_upd_state(upd_state_r),
       .i_upd_code(upd_code_r),
@@ -583,7 +597,8 @@ module mth_guard
       .i_fact_dt(i_fact_dt),
       .i_fact_code(i_fact_code),
       .o_set_valid(o_set_valid),
-      .o_offset(live_offset),
+      .o_offset(o_offset),
+      .o_ofs_state(live_ofs_state),
       .o_gain(live_gain),
       .o_dt(o_dt),
       .o_dt_state(live_state),
@@ -599,7 +614,6 @@ module mth_guard
   assign o_skew_adapt = prop_valid_r && apply.skew;
   assign o_rollback = prop_valid_r && drift_r;
 
-  assign o_offset = live_offset;
   assign o_gain = live_gain;
   assign o_dt_state = live_state;
   assign o_code = live_code;
@@ -737,7 +751,11 @@ module mth_guard
 
   // Frozen and idle loops keep their state bit for bit
   a_offset_kept :
-  assert property (i_commit && !load && !drift_r && !apply.offset |=> $stable(o_offset));
+  assert property (i_commit && !load && !drift_r && !apply.offset |=> $stable(
+      live_ofs_state
+  ) && $stable(
+      o_offset
+  ));
 
   a_gain_kept :
   assert property (i_commit && !load && !drift_r && !apply.gain |=> $stable(o_gain));

@@ -17,6 +17,9 @@ package mth_pkg;
   localparam int unsigned GAIN_FRAC = 22;
   localparam int unsigned OFS_W = 20;  // signed, LSB 2^-OFS_FRAC output LSB
   localparam int unsigned OFS_FRAC = 4;
+  localparam int unsigned OFS_STATE_W = 26;  // offset loop state, LSB 2^-10 output LSB
+  localparam int unsigned OFS_STATE_FRAC = 6;  // state bits below the offset LSB
+  localparam int unsigned OFS_STEP_W = OFS_STATE_W;  // signed offset step, state LSBs
   localparam int unsigned THR16_W = 16;  // offset and gain settle thresholds, OFS_PLAUS
   localparam int unsigned STEP_MAG_W = 16;  // reported step magnitudes, saturated
   localparam int unsigned TRIM_W = 7;  // trim DAC code
@@ -130,7 +133,7 @@ package mth_pkg;
     logic trim_en;
     logic [BLOCKS_W-1:0] settle_k;
     logic [TIMEOUT_W-1:0] timeout;
-    logic [THR16_W-1:0] settle_ofs;  // offset LSBs
+    logic [THR16_W-1:0] settle_ofs;  // offset state LSBs
     logic [THR16_W-1:0] settle_gain;
     logic [DT_STATE_W-1:0] settle_skew;
     logic [QUIET_W-1:0] quiet_thr;
@@ -155,7 +158,7 @@ package mth_pkg;
       trim_en: 1'b0,
       settle_k: BLOCKS_W'(4),
       timeout: TIMEOUT_W'(64),
-      settle_ofs: THR16_W'(16),
+      settle_ofs: THR16_W'(1024),
       settle_gain: THR16_W'(256),
       settle_skew: DT_STATE_W'(65536),
       quiet_thr: QUIET_W'(256),
@@ -258,7 +261,7 @@ package mth_pkg;
     logic load;
     logic rollback;
     logic clamp;  // a skew step was clamped
-    logic [STEP_MAG_W-1:0] max_ofs_step;  // largest |offset step| applied, saturated
+    logic [OFS_STEP_W-1:0] max_ofs_step;  // largest |offset step| applied
     logic [STEP_MAG_W-1:0] max_gain_step;  // largest |gain step| applied, saturated
     logic [DT_STATE_W-1:0] max_skew_step;  // largest |skew step| applied, after clamp
   } mth_report_t;

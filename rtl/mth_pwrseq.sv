@@ -156,7 +156,7 @@ module mth_pwrseq
   assign adapted[LOOP_GAIN] = i_report.adapted.gain;
   assign adapted[LOOP_SKEW] = i_report.adapted.skew;
   assign step_small[LOOP_OFFSET] =
-      i_report.max_ofs_step <= (i_prev_cfg.loop.settle_ofs >> i_prev_cfg.loop.k_off);
+      i_report.max_ofs_step <= (OFS_STEP_W'(i_prev_cfg.loop.settle_ofs) >> i_prev_cfg.loop.k_off);
   assign step_small[LOOP_GAIN] =
       i_report.max_gain_step <= (i_prev_cfg.loop.settle_gain >> i_prev_cfg.loop.k_gain);
   assign step_small[LOOP_SKEW] = !i_report.clamp

@@ -154,6 +154,7 @@ module mth_regs
   localparam int unsigned LOOP_DUTY_LSB = 8;
   localparam int unsigned LOOP_AUTO_BIT = 12;
   localparam int unsigned LOOP_TRIM_BIT = 13;
+  localparam logic [KSHIFT_W-1:0] KOFF_MAX = KSHIFT_W'(6);  // offset dead band 1/32 output LSB
   localparam logic [KSHIFT_W-1:0] KGAIN_MIN = KSHIFT_W'(2);  // gain loop unstable below
   localparam int unsigned SETTLE_K_LSB = 0;
   localparam int unsigned SETTLE_TOUT_LSB = 16;
@@ -561,6 +562,9 @@ module mth_regs
       loop_write_word[loop_index] = write_word;
     end
     shadow_loop_nxt = loop_unpack(loop_write_word);
+    if (shadow_loop_nxt.k_off > KOFF_MAX) begin
+      shadow_loop_nxt.k_off = KOFF_MAX;
+    end
     if (shadow_loop_nxt.k_gain < KGAIN_MIN) begin
       shadow_loop_nxt.k_gain = KGAIN_MIN;
     end
@@ -824,6 +828,9 @@ module mth_regs
   a_rot_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(shadow_rot_r) < LANES && 32'(active_rot_r) < LANES);
+
+  a_koff_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_loop_r.k_off <= KOFF_MAX);
 
   a_llog_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,7 +13,7 @@ module mth_formal_guard
     input logic                                 i_step_valid,
     input logic        [M-1:0][ DT_STATE_W-1:0] i_step,
     input logic                                 i_stat_valid,
-    input logic        [M-1:0][      OFS_W-1:0] i_ofs_step,
+    input logic        [M-1:0][ OFS_STEP_W-1:0] i_ofs_step,
     input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
     input logic                                 i_det_valid,
     input mth_freeze_t                          i_freeze,
@@ -28,8 +28,8 @@ module mth_formal_guard
     input logic        [M-1:0][     TRIM_W-1:0] i_fact_code
 );
 
-  // Current set as one vector: offset, gain, loop state, code.
-  localparam int unsigned SET_W = M * (OFS_W + GAIN_W + DT_STATE_W + TRIM_W);
+  // Current set as one vector: offset state, gain, loop state, code.
+  localparam int unsigned SET_W = M * (OFS_STATE_W + GAIN_W + DT_STATE_W + TRIM_W);
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
 
   typedef logic [SET_W-1:0] set_t;
@@ -143,12 +143,12 @@ module mth_formal_guard
   set_t snap_ref;
   logic take_past_r;
 
-  assign live_set = {offset, gain, dt_state, code};
+  assign live_set = {u_guard.live_ofs_state, gain, dt_state, code};
   assign snap_ref = take_past_r ? live_set : snap_ref_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      snap_ref_r  <= {{(M * OFS_W) {1'b0}}, {M{GAIN_ONE}}, {(M * (DT_STATE_W + TRIM_W)) {1'b0}}};
+      snap_ref_r  <= {{(M * OFS_STATE_W) {1'b0}}, {M{GAIN_ONE}}, {(M * (DT_STATE_W + TRIM_W)) {1'b0}}};
       take_past_r <= 1'b0;
     end else begin
       snap_ref_r  <= snap_ref;
@@ -187,7 +187,7 @@ module mth_formal_guard
   // INDUCTION INVARIANTS
   a_snapshot_matches :
   assert property (@(posedge i_clk)
-      init_r || (snap_ref == {u_guard.u_bank.snap_offset_r, u_guard.u_bank.snap_gain_r,
+      init_r || (snap_ref == {u_guard.u_bank.snap_ofs_state_r, u_guard.u_bank.snap_gain_r,
                               u_guard.u_bank.snap_state_r, u_guard.u_bank.snap_code_r}));
 
   a_idle_decision :
@@ -209,7 +209,7 @@ module mth_formal_guard
 
   s_snapshot_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (snap_ref == {
-      u_guard.u_bank.snap_offset_r,
+      u_guard.u_bank.snap_ofs_state_r,
       u_guard.u_bank.snap_gain_r,
       u_guard.u_bank.snap_state_r,
       u_guard.u_bank.snap_code_r

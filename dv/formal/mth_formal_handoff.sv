@@ -12,7 +12,7 @@ module mth_formal_handoff
     input logic                                 i_step_valid,
     input logic        [M-1:0][ DT_STATE_W-1:0] i_step,
     input logic                                 i_stat_valid,
-    input logic        [M-1:0][      OFS_W-1:0] i_ofs_step,
+    input logic        [M-1:0][ OFS_STEP_W-1:0] i_ofs_step,
     input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
     input logic                                 i_det_valid,
     input mth_freeze_t                          i_freeze,

@@ -32,7 +32,7 @@ module mth_formal_tb
   // PROPOSALS AND FACTORY SET
   // Entry 0 feeds the handoff wrapper and entry 1 the guard wrapper.
   logic [1:0][M-1:0][DT_STATE_W-1:0] step;
-  logic [1:0][M-1:0][OFS_W-1:0] ofs_step;
+  logic [1:0][M-1:0][OFS_STEP_W-1:0] ofs_step;
   logic [1:0][M-1:0][GAIN_STEP_W-1:0] gain_step;
   mth_freeze_t [1:0] freeze;
   logic [1:0][M-1:0] hits;
@@ -52,7 +52,7 @@ module mth_formal_tb
   mth_adapt_t update;
   logic snap_take;
   logic ref_take;
-  logic [M-1:0][OFS_W-1:0] upd_offset;
+  logic [M-1:0][OFS_STATE_W-1:0] upd_ofs_state;
   logic [M-1:0][GAIN_W-1:0] upd_gain;
   logic [M-1:0][DT_STATE_W-1:0] upd_state;
   logic [M-1:0][TRIM_W-1:0] upd_code;
@@ -133,7 +133,7 @@ module mth_formal_tb
       .i_update(update),
       .i_snap_take(snap_take),
       .i_ref_take(ref_take),
-      .i_upd_offset(upd_offset),
+      .i_upd_ofs_state(upd_ofs_state),
       .i_upd_gain(upd_gain),
       .i_upd_state(upd_state),
       .i_upd_code(upd_code),
@@ -315,7 +315,7 @@ module mth_formal_tb
     {step, ofs_step, gain_step, freeze, hits} = '0;
     {handoff_step_valid, handoff_result} = '0;
     {commit, load, bank_rollback, update, snap_take, ref_take} = '0;
-    {upd_offset, upd_gain, upd_state, upd_code} = '0;
+    {upd_ofs_state, upd_gain, upd_state, upd_code} = '0;
     round_cycle = 0;
     {guard_decide, guard_commit, guard_step_valid, guard_result, guard_move_valid} = '0;
     guard_blk_cfg = CFG_RESET;
@@ -350,7 +350,7 @@ module mth_formal_tb
       snap_take = ($urandom_range(3) == 0) && !bank_rollback;
       load = load && !bank_rollback;
       ref_take = $urandom_range(1) == 0;
-      upd_offset = (M * OFS_W)'({$urandom, $urandom, $urandom});
+      upd_ofs_state = (M * OFS_STATE_W)'({$urandom, $urandom, $urandom, $urandom});
       upd_gain = {$urandom, $urandom, $urandom};
       upd_state = {$urandom, $urandom, $urandom};
       upd_code = (M * TRIM_W)'($urandom);
@@ -392,7 +392,7 @@ module mth_formal_tb
       for (int unit = 0; unit < 2; unit++) begin
         if ((unit == 0) ? handoff_result : guard_result) begin
           step[unit] = random_step();
-          ofs_step[unit] = (M * OFS_W)'({$urandom, $urandom, $urandom});
+          ofs_step[unit] = (M * OFS_STEP_W)'({$urandom, $urandom, $urandom, $urandom});
           ofs_step[unit][0] = '0;
           gain_step[unit] = (M * GAIN_STEP_W)'({$urandom, $urandom, $urandom, $urandom});
           gain_step[unit][0] = '0;

@@ -24,7 +24,7 @@ module mth_guard_tb
     input logic i_step_valid,
     input logic [M-1:0][DT_STATE_W-1:0] i_step,
     input logic i_stat_valid,
-    input logic [M-1:0][OFS_W-1:0] i_ofs_step,
+    input logic [M-1:0][OFS_STEP_W-1:0] i_ofs_step,
     input logic [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
     input logic i_det_valid,
     input logic [7:0] i_why,  // quiet, det_odd, det_even, ofs_implausible, rss_low, frames, hold, clipped
@@ -51,6 +51,7 @@ module mth_guard_tb
     // CURRENT SET
     output logic o_set_valid,
     output logic [M-1:0][OFS_W-1:0] o_offset,
+    output logic [M-1:0][OFS_STATE_W-1:0] o_ofs_state,
     output logic [M-1:0][GAIN_W-1:0] o_gain,
     output logic [M-1:0][DT_W-1:0] o_dt,
     output logic [M-1:0][DT_STATE_W-1:0] o_dt_state,
@@ -69,7 +70,7 @@ module mth_guard_tb
     output logic o_rep_load,
     output logic o_rep_rollback,
     output logic o_rep_clamp,
-    output logic [STEP_MAG_W-1:0] o_rep_max_ofs,
+    output logic [OFS_STEP_W-1:0] o_rep_max_ofs,
     output logic [STEP_MAG_W-1:0] o_rep_max_gain,
     output logic [DT_STATE_W-1:0] o_rep_max_skew,
 
@@ -154,6 +155,9 @@ module mth_guard_tb
       .o_report(report),
       .o_status(status)
   );
+
+  // The offset loop state has no port of its own
+  assign o_ofs_state = u_guard.live_ofs_state;
 
   // OUTCOME
   assign o_rep_valid = report.valid;

@@ -22,6 +22,8 @@ namespace {
 constexpr int M = TB_M;
 constexpr int STATE_W = 24;
 constexpr int OFS_W = 20;
+constexpr int OFS_STATE_W = 26;
+constexpr int OFS_STEP_W = 26;
 constexpr int GAIN_W = 24;
 constexpr int GAIN_STEP_W = 25;
 constexpr int DT_W = 18;
@@ -72,12 +74,12 @@ struct BlockCfg {
 };
 
 struct Coef {
-  int64_t offset = 0;
+  int64_t ofs_state = 0;
   int64_t gain = GAIN_ONE;
   int64_t state = 0;
   int64_t code = 0;
   bool operator==(const Coef& o) const {
-    return offset == o.offset && gain == o.gain && state == o.state && code == o.code;
+    return ofs_state == o.ofs_state && gain == o.gain && state == o.state && code == o.code;
   }
 };
 
@@ -249,8 +251,7 @@ class Model {
     r.st_hits = p.est ? b.hits : 0;
     for (int c = 1; c < M; ++c) {
       if (adapted & LOOP_OFS) {
-        const int64_t size = std::min<int64_t>(std::llabs(b.ofs[c]), 0xffff);
-        r.max_ofs = std::max<uint64_t>(r.max_ofs, size);
+        r.max_ofs = std::max<uint64_t>(r.max_ofs, std::llabs(b.ofs[c]));
       }
       if (adapted & LOOP_GAIN) {
         const int64_t size = std::min<int64_t>(std::llabs(b.gain[c]), 0xffff);
@@ -285,7 +286,7 @@ class Model {
     if (b.load) {
       ++cover.load;
       for (int c = 0; c < M; ++c) {
-        cur_[c].offset = b.fact[c].offset;
+        cur_[c].ofs_state = b.fact[c].offset * 64;
         cur_[c].gain = b.fact[c].gain;
         cur_[c].state = b.fact[c].dt * 64;
         cur_[c].code = b.fact[c].code;
@@ -304,9 +305,9 @@ class Model {
     } else {
       for (int c = 1; c < M; ++c) {
         if (adapted & LOOP_OFS) {
-          const int64_t v = cur_[c].offset + b.ofs[c];
-          if (v != sat(v, OFS_W)) ++cover.ofs_sat;
-          cur_[c].offset = sat(v, OFS_W);
+          const int64_t v = cur_[c].ofs_state + b.ofs[c];
+          if (v != sat(v, OFS_STATE_W)) ++cover.ofs_sat;
+          cur_[c].ofs_state = sat(v, OFS_STATE_W);
         }
         if (adapted & LOOP_GAIN) {
           const int64_t v = cur_[c].gain + b.gain[c];
@@ -371,6 +372,7 @@ class Model {
   int hold() const { return hold_; }
 
   static int64_t dt_of(int64_t state) { return sat(floor_div(state + 32, 64), DT_W); }
+  static int64_t offset_of(int64_t state) { return sat(floor_div(state + 32, 64), OFS_W); }
 
  private:
   void restart_window() {
@@ -573,7 +575,7 @@ class Bench {
     top_->i_hits = 0;
     for (int c = 0; c < M; ++c) {
       tb::put(top_->i_step, c * STATE_W, STATE_W, 0);
-      tb::put(top_->i_ofs_step, c * OFS_W, OFS_W, 0);
+      tb::put(top_->i_ofs_step, c * OFS_STEP_W, OFS_STEP_W, 0);
       tb::put(top_->i_gain_step, c * GAIN_STEP_W, GAIN_STEP_W, 0);
     }
     drive_moves_idle();
@@ -607,7 +609,8 @@ class Bench {
   void drive_stat(const BlockEnd& b) {
     top_->i_stat_valid = 1;
     for (int c = 0; c < M; ++c) {
-      tb::put(top_->i_ofs_step, c * OFS_W, OFS_W, static_cast<uint64_t>(c ? b.ofs[c] : 0));
+      tb::put(top_->i_ofs_step, c * OFS_STEP_W, OFS_STEP_W,
+              static_cast<uint64_t>(c ? b.ofs[c] : 0));
       tb::put(top_->i_gain_step, c * GAIN_STEP_W, GAIN_STEP_W,
               static_cast<uint64_t>(c ? b.gain[c] : 0));
     }
@@ -682,13 +685,18 @@ class Bench {
     const auto& cur = model_.current();
     for (int c = 0; c < M; ++c) {
       const int64_t offset = tb::sign_extend(tb::get(top_->o_offset, c * OFS_W, OFS_W), OFS_W);
+      const int64_t ofs_state = tb::sign_extend(
+          tb::get(top_->o_ofs_state, c * OFS_STATE_W, OFS_STATE_W), OFS_STATE_W);
       const int64_t gain = static_cast<int64_t>(tb::get(top_->o_gain, c * GAIN_W, GAIN_W));
       const int64_t state =
           tb::sign_extend(tb::get(top_->o_dt_state, c * STATE_W, STATE_W), STATE_W);
       const int64_t dt = tb::sign_extend(tb::get(top_->o_dt, c * DT_W, DT_W), DT_W);
       const int64_t code = tb::sign_extend(tb::get(top_->o_code, c * TRIM_W, TRIM_W), TRIM_W);
-      check_.expect(offset == cur[c].offset, "%s: offset[%d] %lld, expected %lld", when, c,
-                    static_cast<long long>(offset), static_cast<long long>(cur[c].offset));
+      check_.expect(ofs_state == cur[c].ofs_state, "%s: offset state[%d] %lld, expected %lld", when,
+                    c, static_cast<long long>(ofs_state), static_cast<long long>(cur[c].ofs_state));
+      check_.expect(offset == Model::offset_of(cur[c].ofs_state),
+                    "%s: offset[%d] %lld, expected %lld", when, c, static_cast<long long>(offset),
+                    static_cast<long long>(Model::offset_of(cur[c].ofs_state)));
       check_.expect(gain == cur[c].gain, "%s: gain[%d] %lld, expected %lld", when, c,
                     static_cast<long long>(gain), static_cast<long long>(cur[c].gain));
       check_.expect(state == cur[c].state, "%s: state[%d] %lld, expected %lld", when, c,
@@ -773,8 +781,8 @@ void random_proposals(Bench& bench, BlockEnd& b) {
     } else {
       b.step[c] = bench.chance(50) ? -(int64_t{1} << 23) : (int64_t{1} << 23) - 1;
     }
-    b.ofs[c] = bench.chance(75) ? signed_magnitude(bench, 0, 8)
-                                : bench.uniform64(-(int64_t{1} << 19), (int64_t{1} << 19) - 1);
+    b.ofs[c] = bench.chance(75) ? signed_magnitude(bench, 0, 14)
+                                : bench.uniform64(-(int64_t{1} << 25), (int64_t{1} << 25) - 1);
     if (bench.chance(75)) {
       b.gain[c] = signed_magnitude(bench, 4, 16);
     } else {

@@ -39,7 +39,7 @@ module mth_guard_det_tb
     output logic [M-1:0][STAT_SUM_W-1:0] o_half_sum,
     output logic [M-1:0][STAT_SQ_W-1:0] o_half_sq,
     output logic o_step_done,
-    output logic [M-1:0][OFS_W-1:0] o_ofs_step,
+    output logic [M-1:0][OFS_STEP_W-1:0] o_ofs_step,
     output logic [M-1:0][GAIN_STEP_W-1:0] o_gain_step,
 
     // FREEZE CHECKS

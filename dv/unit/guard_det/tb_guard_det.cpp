@@ -25,8 +25,9 @@ constexpr int STAT_SUM_W = 33;
 constexpr int STAT_SQ_W = 48;
 constexpr int ACC_W = 48;
 constexpr int CNT_W = 17;
-constexpr int OFS_W = 20;
-constexpr int OFS_FRAC = 4;
+constexpr int OFS_STEP_W = 26;
+constexpr int OFS_STEP_FRAC = 10;
+constexpr int KOFF_MAX = 6;
 constexpr int GAIN_STEP_W = 25;
 constexpr int SETTLE = 512;
 constexpr int DECIDE_CYCLE = 300;
@@ -237,10 +238,12 @@ void statistics(const Block& block, Expect& expect) {
 void proposals(const Config& config, Expect& expect) {
   expect.ofs_step[0] = expect.gain_step[0] = 0;
   for (int c = 1; c < M; c++) {
-    const int shift = config.l + config.k_off - OFS_FRAC;
+    const int shift = config.l + config.k_off - OFS_STEP_FRAC;
+    const i128 sum_difference = expect.sum[c] - expect.sum[0];
     const i128 rounded =
-        floor_shift(expect.sum[c] - expect.sum[0] + (i128{1} << (shift - 1)), shift);
-    expect.ofs_step[c] = static_cast<int64_t>(saturate(rounded, OFS_W));
+        shift == 0 ? sum_difference
+                   : floor_shift(sum_difference + (i128{1} << (shift - 1)), shift);
+    expect.ofs_step[c] = static_cast<int64_t>(saturate(rounded, OFS_STEP_W));
     if (expect.sq[0] == 0) {
       expect.gain_step[c] = 0;
       continue;
@@ -583,7 +586,8 @@ class Bench {
     expect.got_step = true;
     step_checked++;
     for (int c = 0; c < M; c++) {
-      const int64_t ofs = tb::sign_extend(tb::get(top_->o_ofs_step, c * OFS_W, OFS_W), OFS_W);
+      const int64_t ofs =
+          tb::sign_extend(tb::get(top_->o_ofs_step, c * OFS_STEP_W, OFS_STEP_W), OFS_STEP_W);
       const int64_t gain =
           tb::sign_extend(tb::get(top_->o_gain_step, c * GAIN_STEP_W, GAIN_STEP_W), GAIN_STEP_W);
       check_.expect(ofs == expect.ofs_step[c], "step_ofs[%d] %lld, expected %lld", c,
@@ -659,7 +663,7 @@ int main(int argc, char** argv) {
 
     Config config;
     config.l = block.l;
-    config.k_off = static_cast<int>(below(16));
+    config.k_off = static_cast<int>(below(KOFF_MAX + 1));
     config.k_gain = static_cast<int>(below(16));
     if (scenario == RAIL && below(2)) config.k_off = 0;
 
@@ -676,7 +680,7 @@ int main(int argc, char** argv) {
     for (int i = 0; i < CHECKED_REASONS; i++) cover_freeze[i][(expect.freeze >> i) & 1]++;
     for (int k = 0; k < M; k++) cover_hits[k][(expect.hits >> k) & 1]++;
     for (int c = 1; c < M; c++) {
-      if (magnitude(expect.ofs_step[c]) >= (i128{1} << (OFS_W - 1)) - 1) cover_ofs_sat++;
+      if (magnitude(expect.ofs_step[c]) >= (i128{1} << (OFS_STEP_W - 1)) - 1) cover_ofs_sat++;
       if (expect.gain_step[c] == 16777215 || expect.gain_step[c] == -16777216) cover_gain_sat++;
     }
     if (expect.sq[0] == 0) {
