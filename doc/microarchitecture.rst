@@ -90,7 +90,17 @@ o_ovr
 The level stage forms xs·2^4 − offset in 21 bits, because the offset
 (OFS_W = 20) has four fractional bits, and multiplies it by the two 12-bit
 halves of the gain. The rounding shift grows by four, and the stage keeps its
-LEVEL_LAT = 3 cycles.
+LEVEL_LAT = 3 cycles. The lane's dither r·2^21 takes the place of the fixed
+rounding half in the final add.
+
+The dither LFSR sits in mth_correct_level on the ungated clock, so it runs in
+off as well. Samples that leave ingress in cycle t reach the final add in
+cycle t + 2, where they need the state s_t. Rather than delay 4·LANES dither
+bits by two cycles, we reset the register to the state two steps before 1
+(the value 4), so it runs two states behind the sequence and the add reads
+s_t directly. An assertion compares the register with a copy of the sequence
+started at 1 and delayed by two cycles, and another checks that bypass
+returns xs in every lane.
 
 DLAT = NB + DERIV_PIPE. ``i_set_valid`` pulses in block cycle
 COMMIT_CYCLE − 1, and the pending set must be complete, c2 included, before
@@ -163,8 +173,10 @@ the window's second half reaches the linear accumulators, their running S_c
 are copied into the snapshot registers, and a cycle later, when it reaches
 the square accumulators, so are the Q_c. The snapshots therefore load once
 per estimation block and hold S_c,0 and Q_c,0. The second half is the block
-sum minus the snapshot, which mth_guard_det forms. The offset step takes the
-shift l + k_off − 4, because the offset carries four fractional bits.
+sum minus the snapshot, which mth_guard_det forms. The offset step is in
+offset state LSBs (2^−10 output LSB). S_c − S_1 is doubled, shifted by
+sh = l + k_off − 10 and halved with rounding, so sh = 0 needs no path of its
+own.
 
 ==============  ===  ================  ==========================================
 Port            Dir  Type              Meaning
@@ -181,7 +193,7 @@ o_frames        out  CNT_W             N
 o_half_sum      out  M×STAT_SUM_W      S_c,0, channel 1 in entry 0
 o_half_sq       out  M×STAT_SQ_W       Q_c,0
 o_step_done     out  1                 proposals valid, before DECIDE_CYCLE
-o_ofs_step      out  M×OFS_W           step_ofs_c, entry 0 zero
+o_ofs_step      out  M×OFS_STEP_W      step_ofs_c, entry 0 zero
 o_gain_step     out  M×GAIN_STEP_W     step_gain_c, entry 0 zero
 ==============  ===  ================  ==========================================
 
@@ -268,6 +280,12 @@ the priority order through mth_guard_bank, which holds the current set, the
 snapshot and z_ref, and reports the outcome. Only mth_guard_bank writes the
 coefficient state, and only in the commit cycle.
 
+The offset loop state (OFS_STATE_W = 26, six bits below the offset) is what
+the bank, the snapshot and a rollback keep, and a factory load sets it to
+FACT_OFFSET·64. At each commit the bank also registers the applied offset,
+floor((state + 32)/64) saturated to 20 bits, in the same way as Δt, so
+``o_offset`` leaves a register.
+
 ==============  ===  ==================  ==========================================
 Port            Dir  Type                Meaning
 ==============  ===  ==================  ==========================================
@@ -295,7 +313,7 @@ o_skew_adapt    out  1                   the skew loop adapts at this commit (no
                                          load, no rollback)
 o_rollback      out  1                   a drift event restores the snapshot
 o_set_valid     out  1                   pulses in block cycle COMMIT_CYCLE − 1
-o_offset        out  M×OFS_W             current set
+o_offset        out  M×OFS_W             applied offset, rounded from the state
 o_gain          out  M×GAIN_W            current set
 o_dt            out  M×DT_W              rounded from the loop state
 o_dt_state      out  M×DT_STATE_W        loop state
@@ -305,9 +323,9 @@ o_report        out  mth_report_t        valid in the commit cycle
 o_status        out  mth_guard_status_t  valid in the commit cycle; hold is live
 ==============  ===  ==================  ==========================================
 
-The report carries the largest applied offset and gain steps as 16-bit
-magnitudes that saturate, so a 20-bit offset step above 65535 reads as
-65535.
+The report carries the largest applied offset step as an exact
+OFS_STEP_W-bit magnitude, and the largest gain step as a 16-bit magnitude
+that saturates at 65535.
 
 The solver, gain and offset and detector results must all be valid at
 ``i_decide``, and ``i_move_valid`` must have pulsed before the commit.

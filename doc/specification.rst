@@ -106,28 +106,33 @@ aligned cycle that leaves ingress in a cycle with LFSR state s takes::
     r_l = 2·u_l + 1
 
 Offset resolution. Let e_c be the residual offset error of channel c against
-channel 1, so e_1 = 0 and |e_c| ≤ q/2 for an offset LSB q. The errors repeat
-every M samples and put a spur at k·fs/M of amplitude 2·|E_k|, or |E_k| at
-fs/2, where E_k = (1/M)·Σ_c e_c·e^(−j2πk(c−1)/M). For M = 4 this gives::
+channel 1, so e_1 = 0 and |e_c| ≤ e for a largest residual e. The errors
+repeat every M samples and put a spur at k·fs/M of amplitude 2·|E_k|, or
+|E_k| at fs/2, where E_k = (1/M)·Σ_c e_c·e^(−j2πk(c−1)/M). For M = 4 this
+gives::
 
-    fs/4:  2·|E_1| = ½ · sqrt( (e_1 − e_3)² + (e_2 − e_4)² )  ≤ (√5/4) · q = 0.559 q
-    fs/2:  |E_2|   = ¼ · |e_1 − e_2 + e_3 − e_4|              ≤ (3/8) · q  = 0.375 q
+    fs/4:  2·|E_1| = ½ · sqrt( (e_1 − e_3)² + (e_2 − e_4)² )  ≤ (√5/2) · e = 1.118 e
+    fs/2:  |E_2|   = ¼ · |e_1 − e_2 + e_3 − e_4|              ≤ (3/4) · e  = 0.75 e
 
-The fs/4 bound is reached with e_3 = ±q/2 and e_2 = −e_4 = ±q/2. The
-five-tone case (est_five_tone_m4) drives five tones of 0.18 FS each on a
-12-bit input, so one tone has an amplitude of 0.18 · 2^15 = 5898 output LSBs.
-Against that carrier the worst spurs are:
+The fs/4 bound is reached with e_3 = ±e and e_2 = −e_4 = ±e. The offset loop
+stops once its step rounds to zero, which leaves up to 2^(k_off−1) state LSBs
+(1/32 output LSB at k_off = 6), and the rounding of the applied offset adds
+up to half an offset LSB (another 1/32 output LSB). So e is 1/16 output LSB.
+The old format, a 16-bit offset in whole output LSBs, left e at half an
+output LSB. The five-tone case (est_five_tone_m4) drives five tones of
+0.18 FS each on a 12-bit input, so one tone has an amplitude of
+0.18 · 2^15 = 5898 output LSBs. Against that carrier the worst spurs are:
 
-==============================  ===========  ===========
-Offset LSB q                    fs/4         fs/2
-==============================  ===========  ===========
-1 output LSB (16-bit offset)    −80.5 dBc    −83.9 dBc
-1/16 output LSB (this format)   −104.5 dBc   −108.0 dBc
-==============================  ===========  ===========
+================================  ===========  ===========
+Largest residual e                fs/4         fs/2
+================================  ===========  ===========
+1/2 output LSB (old format)       −80.5 dBc    −83.9 dBc
+1/16 output LSB (this format)     −98.5 dBc    −102.0 dBc
+================================  ===========  ===========
 
-The requirement is a worst case at least 6 dB under −85 dBc, that is at or
-below −91 dBc. The old format missed it by 10.5 dB at fs/4 and the present
-one meets it with 13.5 dB to spare.
+The target is a worst spur at least 6 dB under −85 dBc, that is at or below
+−91 dBc. The old format missed it by 10.5 dB at fs/4, and the present one
+meets it with 7.5 dB to spare.
 
 The old format reached its fs/4 worst case when the plant offsets of
 channels 2 to 4, less the offset of channel 1, lay half an output LSB
@@ -138,8 +143,10 @@ and −0.73 input LSBs put the differences at −25.4, 23.5 and −17.6 output
 LSBs. The loop then leaves errors of −0.4, −0.5 (or +0.5) and +0.4 output
 LSB, and the fs/4 spur is at −81.9 dBc. The input noise moves an exact half
 either way from block to block, so channels 2 and 4 are kept 0.1 output LSB
-inside the half. With the present format the same plant offsets leave errors
-of 0.025 output LSB or less, and the fs/4 spur is at −107.5 dBc.
+inside the half. With the present format and the reset k_off of 2, the dead
+band is 2 state LSBs, so only the rounding of the applied offset is left.
+The differences are −406.4, 376 and −281.6 offset LSBs, the errors are
+0.025 output LSB or less, and the fs/4 spur is at −107.5 dBc.
 
 Differentiator
 ~~~~~~~~~~~~~~
