@@ -188,6 +188,8 @@ void TopModel::reset() {
 
   // Samples before reset count as the level stage's response to zero input
   // with the reset set, which is zero.
+  // The dither LFSR holds 1 in the first cycle with reset released
+  lfsr_ = 1;
   stream_.clear();
   const int depth = 4 * b_.nb() + 2;
   for (int i = depth; i >= 1; --i) stream_.push_back(zero_aligned(time_ + 1 - i));
@@ -233,12 +235,20 @@ int32_t TopModel::applied_dt(int ch, int64_t frame) const {
 
 // LANE ARITHMETIC
 
-int32_t TopModel::level(int32_t x, int32_t offset, uint32_t gain, bool* sat) const {
+int32_t TopModel::level(int32_t x, int32_t offset, uint32_t gain, int r, bool* sat) const {
   const int64_t xs = int64_t{x} * (int64_t{1} << (16 - b_.in_w));
-  const int64_t v = floor_shift((xs * 16 - offset) * int64_t{gain} + (int64_t{1} << 25), 26);
+  const int64_t v = floor_shift((xs * 16 - offset) * int64_t{gain} + int64_t{r} * (1 << 21), 26);
   const int64_t s = sat_bits(v, 18);
   *sat = s != v;
   return static_cast<int32_t>(s);
+}
+
+uint32_t TopModel::lfsr_next(uint32_t s) { return (s >> 1) ^ ((s & 1) ? 0x80200003u : 0u); }
+
+int TopModel::dither(uint32_t s, int lane) {
+  auto bit = [s](int i) { return static_cast<int>((s >> (i % 32)) & 1); };
+  const int u = 8 * bit(lane + 24) + 4 * bit(lane + 16) + 2 * bit(lane + 8) + bit(lane);
+  return 2 * u + 1;
 }
 
 uint32_t TopModel::c2_of(int32_t dt) {
@@ -337,7 +347,7 @@ void TopModel::form_aligned(int64_t time) {
     const bool identity = cfg.mode == kBypass;
     bool sat = false;
     a.lvl[s] = level(valid ? raw[s] : 0, identity ? 0 : cs.offset, identity ? kGainOne : cs.gain,
-                     &sat);
+                     dither(lfsr_, s), &sat);
     a.lvl_sat[s] = sat;
   }
   stream_.push_back(std::move(a));
@@ -626,7 +636,7 @@ void TopModel::write_loop_reg(uint32_t addr, uint32_t v) {
   LoopCfg& l = shadow_.loop;
   switch (addr) {
     case kLoopCfg:
-      l.k_off = v & 15;
+      l.k_off = std::min(6u, v & 15);
       l.k_gain = std::max(2u, (v >> 4) & 15);
       l.duty = (v >> 8) & 7;
       l.auto_track = (v >> 12) & 1;
@@ -735,6 +745,7 @@ TopModel::Cfg TopModel::sequence(uint32_t* hw_set) {
   }
   if (mode != kAcquire) phase = kPhaseNone;
   if (phase != blk_cfg_.phase) phase_count_ = 0;
+  if (mode != blk_cfg_.mode) clear_settle();
 
   // Duty cycle of track
   track_index_ = c.track_entry ? 0 : (track_index_ + 1) & 127;
@@ -761,9 +772,9 @@ void TopModel::clear_settle() {
   for (int i = 0; i < 3; ++i) {
     settle_count_[i] = 0;
     settle_sum_[i].assign(b_.m, 0);
-    settle_peak_[i] = false;
+    settle_budget_[i] = 0;
+    settle_mark_[i] = false;
   }
-  settle_clamp_ = false;
 }
 
 // Block-end work of the block that ended, written at the end of block
@@ -911,7 +922,9 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   uint32_t moved = 0;
   for (int c = 1; c < m; ++c) {
     if (adapt[kLoopOffset]) {
-      next[c].offset = static_cast<int32_t>(sat_bits(int64_t{old[c].offset} + ofs_step[c], 20));
+      next[c].ofs_state =
+          static_cast<int32_t>(sat_bits(int64_t{old[c].ofs_state} + ofs_step[c], kOfsStateW));
+      next[c].offset = offset_of_state(next[c].ofs_state);
     }
     if (adapt[kLoopGain]) {
       const int64_t g = int64_t{old[c].gain} + gain_inc[c];
@@ -934,6 +947,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   if (load) {
     for (int c = 0; c < m; ++c) {
       bank_[c].offset = fact_[c].offset;
+      bank_[c].ofs_state = fact_[c].offset * 64;
       bank_[c].gain = fact_[c].gain;
       bank_[c].state = fact_[c].dt * 64;
       bank_[c].code = fact_[c].code;
@@ -980,12 +994,18 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   }
 
   // Settle windows, on steps scaled by the inverse step size. Only a block of
-  // the present mode and phase counts, so not the one before an entry.
+  // the present mode and phase counts, so not the one before an entry. A
+  // load or a rollback writes a set that no block has measured, so it
+  // restarts every window and clears every flag.
   const bool present = ended.mode == blk_cfg_.mode && ended.phase == blk_cfg_.phase &&
                        !blk_cfg_.acquire_entry;
   const int shift[3] = {lc.k_off, lc.k_gain, ended.muk};
   const int64_t threshold[3] = {lc.settle_ofs, lc.settle_gain, lc.settle_skew};
   const int window_blocks = std::max(1, lc.settle_k);
+  if (load || rollback) {
+    clear_settle();
+    for (bool& s : settled_) s = false;
+  }
   for (int i = 0; i < 3; ++i) {
     if (!adapt[i] || !present) continue;
     for (int c = 1; c < m; ++c) {
@@ -994,20 +1014,21 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
                                             : skew_step[c];
       const int64_t scaled = step * (int64_t{1} << shift[i]);
       settle_sum_[i][c] += scaled;
-      if (std::llabs(scaled) > 16 * threshold[i]) settle_peak_[i] = true;
+      if (std::llabs(scaled) > 16 * threshold[i]) settle_mark_[i] = true;
     }
-    if (i == kLoopSkew && clamp != 0) settle_clamp_ = true;
+    if (i == kLoopSkew && clamp != 0) settle_mark_[i] = true;
+    settle_budget_[i] += threshold[i];
     if (++settle_count_[i] < window_blocks) continue;
 
-    bool small = !settle_peak_[i] && !(i == kLoopSkew && settle_clamp_);
+    bool small = !settle_mark_[i];
     for (int c = 1; c < m; ++c) {
-      if (std::llabs(settle_sum_[i][c]) > int64_t{window_blocks} * threshold[i]) small = false;
+      if (std::llabs(settle_sum_[i][c]) > settle_budget_[i]) small = false;
     }
     settled_[i] = small;
     settle_count_[i] = 0;
     settle_sum_[i].assign(m, 0);
-    settle_peak_[i] = false;
-    if (i == kLoopSkew) settle_clamp_ = false;
+    settle_budget_[i] = 0;
+    settle_mark_[i] = false;
   }
 
   // Phase counter and timeout
@@ -1152,6 +1173,7 @@ void TopModel::clock(const PortIn& in) {
   while (inputs_.size() > 6) inputs_.pop_front();
 
   ++time_;
+  lfsr_ = lfsr_next(lfsr_);
   form_aligned(time_);
   filter_step();
   while (!out_.empty() && out_.begin()->first < time_) out_.erase(out_.begin());
