@@ -31,7 +31,9 @@ module mth_trim
   localparam int unsigned JUMP_W = DT_W - JUMP_SHIFT + 1;  // -trunc(dt / 1024) reaches +128
   localparam int unsigned SUM_W = JUMP_W + 1;
   localparam int unsigned THR_CMP_W = DT_W + 1;
+  localparam int unsigned HALF_W = MOVE_W - 2;  // an applied move is at most 127 codes
   localparam int unsigned LATENCY = 4;  // i_prop_valid edge to o_move_valid
+  localparam int unsigned REV_MARGIN = 2 * TRIM_DT_LSB;  // extra Δt for a second move back
 
   localparam logic [BLOCKS_W-1:0] BLOCKS_MAX = '1;
   localparam logic [MOVE_W-1:0] MOVE_CODE_MAX = MOVE_W'(TRIM_CODE_MAX);
@@ -41,12 +43,17 @@ module mth_trim
 
   // CHANNEL STATE
   // Entry c is channel c+1. Channel 1 has no state and never moves.
+  logic [M-1:1][BLOCKS_W-1:0] wait_r;  // adapting skew-phase commits on the present code
+  logic [M-1:1] jump_made_r;  // a jump was made in this skew phase
+  logic [M-1:1] jump_down_r;  // that jump lowered the code
+  logic [M-1:1][HALF_W-1:0] half_r;  // half the size of that jump
+  logic [M-1:1] bisect_r;  // jumps are limited to half the last one
   logic [M-1:1][BLOCKS_W-1:0] count_r;  // consecutive blocks past the threshold
   logic [M-1:1] negative_r;  // sign of the counted dt_p
   logic [M-1:1] last_valid_r;  // a track move is remembered
   logic [M-1:1] last_down_r;  // direction of that move
   logic [M-1:1][BLOCKS_W-1:0] since_r;  // adapting track blocks since that move
-  logic [BLOCKS_W-1:0] acquire_blocks_r;  // adapting blocks of the present skew phase
+  logic [M-1:1] reversed_r;  // that move was a reverse move
 
   // BLOCK DECISIONS
   logic acquire_block;
@@ -60,21 +67,25 @@ module mth_trim
   // ROUND STAGE
   logic round_valid_r;
   logic jump_en_r;  // acquire jump allowed
+  logic acquire_run_r;  // an adapting skew-phase block, so the waits count
+  logic acquire_clear_r;  // acquire state clears at this commit
+  logic clear_r;  // a load or a drift event replaces this commit
   logic count_en_r;  // track counting allowed
   logic track_adapt_r;  // an adapting track block, so hold-off counts
-  logic idle_r;  // nothing changes at this commit
+  logic idle_r;  // no track field changes at this commit
   logic forget_r;  // last track moves are forgotten
   logic fresh_r;  // first commit of a track entry
-  logic [BLOCKS_W-1:0] acquire_blocks_pending_r;
   logic [M-1:1][DT_W-1:0] dt_r;
   logic [M-1:1][DT_W-1:0] dt_round;
 
   // THRESHOLD STAGE
   logic threshold_valid_r;
   logic [M-1:1] above_r;
+  logic [M-1:1] far_r;  // past the threshold by the reverse margin
   logic [M-1:1] dt_negative_r;
   logic [M-1:1][JUMP_W-1:0] jump_r;
   logic [M-1:1] above;
+  logic [M-1:1] far;
   logic [M-1:1] negative;
   logic [M-1:1][JUMP_W-1:0] jump;
 
@@ -86,6 +97,8 @@ module mth_trim
   logic [M-1:1][JUMP_W-1:0] step;
   logic [M-1:1] reverse_r;
   logic [M-1:1] reverse;
+  logic [M-1:1] bisect_pending_r;
+  logic [M-1:1] bisect_pending;
   logic [M-1:1][BLOCKS_W-1:0] count_pending_r;
   logic [M-1:1][BLOCKS_W-1:0] count_pending;
   logic [M-1:1] negative_pending_r;
@@ -96,6 +109,8 @@ module mth_trim
   logic [M-1:1] last_down_pending;
   logic [M-1:1][BLOCKS_W-1:0] since_pending_r;
   logic [M-1:1][BLOCKS_W-1:0] since_pending;
+  logic [M-1:1] reversed_pending_r;
+  logic [M-1:1] reversed_pending;
 
   // END STOP STAGE
   logic move_valid_r;
@@ -105,10 +120,19 @@ module mth_trim
   logic [M-1:1] end_stop_r;
   logic [M-1:1] end_stop;
   logic [M-1:1] reverse_out_r;
+  logic [M-1:1][MOVE_W-1:0] jump_size;
 
   // Channel 1 never moves, and most block fields belong to other units.
   logic unused_inputs;
   assign unused_inputs = ^{i_prop_state[0], i_code[0], i_prev_cfg};
+
+  function automatic logic [BLOCKS_W-1:0] count_up(input logic [BLOCKS_W-1:0] value);
+    count_up = (value == BLOCKS_MAX) ? value : value + BLOCKS_W'(1);
+  endfunction
+
+  function automatic logic [MOVE_W-1:0] size_of(input logic [MOVE_W-1:0] value);
+    size_of = value[MOVE_W-1] ? -value : value;
+  endfunction
 
   // BLOCK CLASS
   assign acquire_block = i_prev_cfg.mode == MODE_ACQUIRE;
@@ -140,18 +164,22 @@ module mth_trim
       prop_valid_q_r <= 1'b0;
       round_valid_r <= 1'b0;
       jump_en_r <= 1'b0;
+      acquire_run_r <= 1'b0;
+      acquire_clear_r <= 1'b0;
+      clear_r <= 1'b0;
       count_en_r <= 1'b0;
       track_adapt_r <= 1'b0;
       idle_r <= 1'b0;
       forget_r <= 1'b0;
       fresh_r <= 1'b0;
-      acquire_blocks_pending_r <= '0;
     end else begin
       prop_valid_q_r <= i_prop_valid;
       round_valid_r  <= start;
       if (start) begin
-        jump_en_r <= skew_phase_block && adapting && i_prev_cfg.loop.trim_en
-            && (acquire_blocks_r >= i_prev_cfg.loop.acq_wait);
+        jump_en_r <= skew_phase_block && adapting && i_prev_cfg.loop.trim_en;
+        acquire_run_r <= skew_phase_block && adapting;
+        acquire_clear_r <= !skew_phase_block || replaced;
+        clear_r <= replaced;
         count_en_r <= track_block && i_prev_cfg.est && adapting && i_prev_cfg.loop.trim_en;
         track_adapt_r <= track_block && i_prev_cfg.est && adapting;
         idle_r <= track_block && !i_prev_cfg.est && !replaced;
@@ -159,13 +187,6 @@ module mth_trim
         // A track entry counts from zero even if the commit before it was not
         // clocked here.
         fresh_r <= track_block && i_prev_cfg.track_entry;
-        if (!skew_phase_block) begin
-          acquire_blocks_pending_r <= '0;
-        end else if (adapting && acquire_blocks_r != BLOCKS_MAX) begin
-          acquire_blocks_pending_r <= acquire_blocks_r + BLOCKS_W'(1);
-        end else begin
-          acquire_blocks_pending_r <= acquire_blocks_r;
-        end
       end
     end
   end
@@ -178,21 +199,28 @@ module mth_trim
 
   // THRESHOLD AND JUMP
   // |dt_p| > TRIM_THR is tested as two parallel compares to keep the negation
-  // off the path.
+  // off the path, and so is the reverse margin.
   always_comb begin
     for (int c = 1; c < M; c++) begin
       logic signed [THR_CMP_W-1:0] dt_wide;
       logic signed [THR_CMP_W-1:0] thr_wide;
+      logic signed [THR_CMP_W-1:0] far_wide;
       logic signed [THR_CMP_W-1:0] high_margin;
       logic signed [THR_CMP_W-1:0] low_margin;
+      logic signed [THR_CMP_W-1:0] high_far;
+      logic signed [THR_CMP_W-1:0] low_far;
       logic [DT_W-JUMP_SHIFT-1:0] floor_part;
       logic inexact_negative;
 
       dt_wide = $signed({dt_r[c][DT_W-1], dt_r[c]});
       thr_wide = $signed(THR_CMP_W'(i_prev_cfg.loop.trim_thr));
+      far_wide = thr_wide + $signed(THR_CMP_W'(REV_MARGIN));
       high_margin = thr_wide - dt_wide;
       low_margin = dt_wide + thr_wide;
+      high_far = far_wide - dt_wide;
+      low_far = dt_wide + far_wide;
       above[c] = high_margin[THR_CMP_W-1] || low_margin[THR_CMP_W-1];
+      far[c] = high_far[THR_CMP_W-1] || low_far[THR_CMP_W-1];
       negative[c] = dt_r[c][DT_W-1];
 
       // -trunc(dt / 1024) = ~floor(dt / 1024) + 1, less one for an inexact
@@ -214,6 +242,7 @@ module mth_trim
   always_ff @(posedge i_clk) begin
     if (round_valid_r) begin
       above_r <= above;
+      far_r <= far;
       dt_negative_r <= negative;
       jump_r <= jump;
     end
@@ -226,16 +255,39 @@ module mth_trim
 
   always_comb begin
     for (int c = 1; c < M; c++) begin
+      logic eligible;
+      logic turned;
+      logic [JUMP_W-1:0] half_high;
+      logic [JUMP_W-1:0] half_low;
+      logic [JUMP_W-1:0] halved;
       logic [BLOCKS_W-1:0] count_base;
       logic [BLOCKS_W:0] count_run;
       logic counting;
       logic reached;
       logic [BLOCKS_W-1:0] since_now;
       logic opposite;
+      logic reverse_move;
       logic holdoff_active;
       logic want;
       logic track_move;
 
+      // Acquire jump
+      // A jump against the last one means the code has passed the skew, and
+      // from then on each jump is cut to half the one before.
+      eligible = jump_en_r && (wait_r[c] >= i_prev_cfg.loop.acq_wait) && (jump_r[c] != '0);
+      turned = jump_made_r[c] && (jump_down_r[c] != jump_r[c][JUMP_W-1]);
+      bisect_pending[c] = bisect_r[c] || (eligible && turned);
+      half_high = JUMP_W'(half_r[c]);
+      half_low = -half_high;
+      if ($signed(jump_r[c]) > $signed(half_high)) begin
+        halved = half_high;
+      end else if ($signed(jump_r[c]) < $signed(half_low)) begin
+        halved = half_low;
+      end else begin
+        halved = jump_r[c];
+      end
+
+      // Track count
       count_base = fresh_r ? '0 : count_r[c];
       if (count_base != '0 && negative_r[c] == dt_negative_r[c]) begin
         count_run = {1'b0, count_base} + (BLOCKS_W + 1)'(1);
@@ -246,16 +298,19 @@ module mth_trim
       reached = count_run >= {1'b0, count_target};
       want = counting && reached;
 
+      // Reverse moves
       // The block that ends counts among those passed since the last move.
-      since_now = (since_r[c] == BLOCKS_MAX) ? since_r[c] : since_r[c] + BLOCKS_W'(1);
+      since_now = count_up(since_r[c]);
       opposite = last_valid_r[c] && (last_down_r[c] == dt_negative_r[c]);
-      holdoff_active = holdoff_forever || (since_now < i_prev_cfg.loop.trim_holdoff);
-      reverse[c] = want && opposite && holdoff_active;
+      reverse_move = want && opposite;
+      holdoff_active = holdoff_forever || (since_now < i_prev_cfg.loop.trim_holdoff)
+          || (reversed_r[c] && !far_r[c]);
+      reverse[c] = reverse_move && holdoff_active;
       track_move = want && !reverse[c];
 
       // A positive dt_p is corrected by a lower code.
-      if (jump_en_r) begin
-        step[c] = jump_r[c];
+      if (eligible) begin
+        step[c] = bisect_pending[c] ? halved : jump_r[c];
       end else if (track_move) begin
         step[c] = dt_negative_r[c] ? STEP_UP : STEP_DOWN;
       end else begin
@@ -273,21 +328,31 @@ module mth_trim
       end else begin
         count_pending[c] = '0;
       end
-      negative_pending[c] = counting ? dt_negative_r[c] : negative_r[c];
+
+      if (clear_r) begin
+        negative_pending[c] = 1'b0;
+      end else if (counting) begin
+        negative_pending[c] = dt_negative_r[c];
+      end else begin
+        negative_pending[c] = negative_r[c];
+      end
 
       // A move that an end stop shortens is still the last move.
       if (track_move) begin
         last_valid_pending[c] = 1'b1;
         last_down_pending[c] = !dt_negative_r[c];
         since_pending[c] = '0;
+        reversed_pending[c] = reverse_move;
       end else if (forget_r) begin
         last_valid_pending[c] = 1'b0;
         last_down_pending[c] = 1'b0;
         since_pending[c] = '0;
+        reversed_pending[c] = 1'b0;
       end else begin
         last_valid_pending[c] = last_valid_r[c];
         last_down_pending[c] = last_down_r[c];
         since_pending[c] = track_adapt_r ? since_now : since_r[c];
+        reversed_pending[c] = reversed_r[c];
       end
     end
   end
@@ -304,11 +369,13 @@ module mth_trim
     if (threshold_valid_r) begin
       step_r <= step;
       reverse_r <= reverse;
+      bisect_pending_r <= bisect_pending;
       count_pending_r <= count_pending;
       negative_pending_r <= negative_pending;
       last_valid_pending_r <= last_valid_pending;
       last_down_pending_r <= last_down_pending;
       since_pending_r <= since_pending;
+      reversed_pending_r <= reversed_pending;
     end
   end
 
@@ -367,6 +434,44 @@ module mth_trim
   end
 
   // COMMIT
+  // The acquire fields follow the applied jump, so they are formed from the
+  // held move in the commit cycle.
+  always_comb begin
+    for (int c = 1; c < M; c++) begin
+      jump_size[c] = size_of(move_r[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+      jump_made_r <= '0;
+      jump_down_r <= '0;
+      half_r <= '0;
+      bisect_r <= '0;
+    end else if (i_commit && ready_r) begin
+      for (int c = 1; c < M; c++) begin
+        if (acquire_clear_r) begin
+          wait_r[c] <= '0;
+          jump_made_r[c] <= 1'b0;
+          jump_down_r[c] <= 1'b0;
+          half_r[c] <= '0;
+          bisect_r[c] <= 1'b0;
+        end else if (acquire_run_r) begin
+          bisect_r[c] <= bisect_pending_r[c];
+          if (move_r[c] != '0) begin
+            wait_r[c] <= '0;
+            jump_made_r[c] <= 1'b1;
+            jump_down_r[c] <= move_r[c][MOVE_W-1];
+            half_r[c] <= jump_size[c][HALF_W:1];
+          end else begin
+            wait_r[c] <= count_up(wait_r[c]);
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
@@ -374,14 +479,14 @@ module mth_trim
       last_valid_r <= '0;
       last_down_r <= '0;
       since_r <= '0;
-      acquire_blocks_r <= '0;
+      reversed_r <= '0;
     end else if (i_commit && ready_r) begin
       count_r <= count_pending_r;
       negative_r <= negative_pending_r;
       last_valid_r <= last_valid_pending_r;
       last_down_r <= last_down_pending_r;
       since_r <= since_pending_r;
-      acquire_blocks_r <= acquire_blocks_pending_r;
+      reversed_r <= reversed_pending_r;
     end
   end
 
@@ -449,11 +554,6 @@ module mth_trim
   a_reverse_not_moved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_reverse & moved(o_move)) == '0);
 
-  a_jump_after_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_move_valid && o_move != '0 && i_prev_cfg.mode == MODE_ACQUIRE
-      |-> acquire_blocks_r >= i_prev_cfg.loop.acq_wait);
-
   a_move_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> ##LATENCY o_move_valid);
 
@@ -499,8 +599,49 @@ module mth_trim
   ) && $stable(
       since_r
   ) && $stable(
-      acquire_blocks_r
+      reversed_r
+  ) && $stable(
+      wait_r
+  ) && $stable(
+      jump_made_r
+  ) && $stable(
+      jump_down_r
+  ) && $stable(
+      half_r
+  ) && $stable(
+      bisect_r
   ));
+
+  // Per channel
+  for (genvar c = 1; c < M; c++) begin : g_channel
+    a_jump_after_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_move_valid && o_move[c] != '0 && i_prev_cfg.mode == MODE_ACQUIRE
+        |-> wait_r[c] >= i_prev_cfg.loop.acq_wait);
+
+    a_bisect_within_half :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_move_valid && i_prev_cfg.mode == MODE_ACQUIRE && bisect_pending_r[c]
+        |-> size_of(
+        o_move[c]
+    ) <= MOVE_W'(half_r[c]));
+
+    a_blocked_holds_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_commit && ready_r && reverse_out_r[c] |=> count_r[c] == $past(
+        count_target
+    ));
+
+    a_acquire_forgets_track :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_commit && ready_r && i_prev_cfg.mode == MODE_ACQUIRE |=> count_r[c] == '0
+        && !last_valid_r[c] && since_r[c] == '0 && !reversed_r[c]);
+
+    a_second_reverse_far :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_commit && ready_r && last_valid_r[c] && reversed_r[c] && move_r[c] != '0
+        && i_prev_cfg.mode == MODE_TRACK && move_r[c][MOVE_W-1] != last_down_r[c] |-> far_r[c]);
+  end
 
   // COVER POINTS
   c_acquire_jump :
