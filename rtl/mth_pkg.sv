@@ -163,7 +163,7 @@ package mth_pkg;
       det_thr: '0,
       rss_thr: '0,
       ofs_plaus: THR16_W'(128),
-      step_lim: '0,
+      step_lim: DT_STATE_W'(131072),
       drift_lim: '0,
       window: BLOCKS_W'(16),
       hold: BLOCKS_W'(8),
