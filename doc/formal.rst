@@ -129,6 +129,8 @@ rollbacks and trim moves alike:
   channel's loop state becomes sat_24(state_p + 65536·s'), where state_p is
   the guard's proposed state and s' is the code change of that commit. The
   Δt change by 1024·s' is therefore written together with the code change.
+* A commit that a factory load or a drift event replaces leaves every
+  per-channel field of the trim unit at zero.
 
 The commit proof below shows that the skew stage takes the set of that
 set-valid pulse exactly on the commit frame. The aligned frame that leaves
@@ -272,6 +274,11 @@ The handoff proof adds:
 * in block cycles 309 to 318 the guard's pending state and code already
   meet, that is the pending state is sat_24(state_p + 65536·s') with s' the
   pending code change.
+* in block cycles 305 to 318 the trim unit's replacement flag equals the
+  block's load flag or the guard's drift flag, and with it set the acquire
+  clear and the forget flags are high and the counting and idle flags low,
+* in block cycles 307 to 318, with the replacement flag set, the trim unit's
+  pending track fields are zero.
 
 The order proof repeats the timer invariants and the decide-cycle invariant
 of the handoff proof, and pdr finds the rest.

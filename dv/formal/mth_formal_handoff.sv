@@ -180,6 +180,13 @@ module mth_formal_handoff
     init_r <= 1'b0;
   end
 
+  function automatic logic trim_state_clear();
+    return (u_trim.wait_r == '0) && (u_trim.jump_made_r == '0) && (u_trim.jump_down_r == '0) &&
+        (u_trim.half_r == '0) && (u_trim.bisect_r == '0) && (u_trim.count_r == '0) &&
+        (u_trim.negative_r == '0) && (u_trim.last_valid_r == '0) && (u_trim.last_down_r == '0) &&
+        (u_trim.since_r == '0) && (u_trim.reversed_r == '0);
+  endfunction
+
   // REFERENCE BLOCK CYCLE
   // Counted from the boundary output alone, so it does not share logic with
   // the timer.
@@ -205,6 +212,7 @@ module mth_formal_handoff
   logic run_past_r = 1'b0;  // out of reset in the previous cycle
   logic commit_past_r;
   logic move_commit_past_r;  // a skew update was committed
+  logic replace_commit_past_r;  // a load or a drift event replaced the commit
 
   always_ff @(posedge i_clk) begin
     trim_code_past_r <= trim_code;
@@ -214,6 +222,7 @@ module mth_formal_handoff
     run_past_r <= i_rst_n && !init_r;
     commit_past_r <= commit_req;
     move_commit_past_r <= commit_req && !blk_cfg.load && !report.rollback && report.adapted.skew;
+    replace_commit_past_r <= commit_req && (blk_cfg.load || report.rollback);
   end
 
   // COMMIT FRAME
@@ -261,6 +270,10 @@ module mth_formal_handoff
 
   a_marker_g1 :
   assert property (@(posedge i_clk) init_r || (aligned_side.commit_g1 == (frame_g1 == commit_frame)));
+
+  // A replaced commit clears every trim field of every channel.
+  a_replace_clears_trim :
+  assert property (@(posedge i_clk) !run_past_r || !replace_commit_past_r || trim_state_clear());
 
   // INDUCTION INVARIANTS
   // Block timer
@@ -315,6 +328,21 @@ module mth_formal_handoff
       (u_trim.ready_r == cycle_in(
       DECIDE_CYCLE + 8, COMMIT_CYCLE - 2
   ))));
+
+  // Replacement seen by the trim unit, and its pending fields
+  a_trim_replace_flag :
+  assert property (@(posedge i_clk) init_r || !cycle_in(
+      DECIDE_CYCLE + 5, COMMIT_CYCLE - 2
+  ) || ((u_trim.clear_r == (blk_cfg.load || u_guard.drift_r)) &&
+        (!u_trim.clear_r ||
+         (u_trim.acquire_clear_r && !u_trim.count_en_r && !u_trim.idle_r && u_trim.forget_r))));
+
+  a_trim_replace_pending :
+  assert property (@(posedge i_clk) init_r || !cycle_in(
+      DECIDE_CYCLE + 7, COMMIT_CYCLE - 2
+  ) || !u_trim.clear_r || ((u_trim.count_pending_r == '0) && (u_trim.negative_pending_r == '0) &&
+                           (u_trim.last_valid_pending_r == '0) && (u_trim.last_down_pending_r == '0)
+                           && (u_trim.since_pending_r == '0) && (u_trim.reversed_pending_r == '0)));
 
   a_guard_moves :
   assert property (@(posedge i_clk) init_r || (u_guard.move_ready_r == cycle_in(
