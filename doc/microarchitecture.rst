@@ -316,9 +316,57 @@ Assertions check both.
 mth_trim
 ~~~~~~~~
 
-Per-channel move rules: acquire jumps, track counters and signs, the last
-track move and its hold-off count, and the end stops. Its state changes only
-in the commit cycle.
+mth_trim decides the move of every channel 2 to M at each commit. It keeps
+the per-channel state of the specification's trim handoff in flops that
+reset to zero and change only in the commit cycle.
+
+===================  ====  =====================  =================================
+Register             Bits  Specification field    Written from
+===================  ====  =====================  =================================
+wait_r               8     WAIT                   held move, at the commit
+jump_made_r,         1, 1  JSIGN                  held move, at the commit
+jump_down_r
+half_r               6     HALF                   held move, at the commit
+bisect_r             1     BIS                    decide stage
+count_r              8     COUNT                  decide stage
+negative_r           1     CNEG                   decide stage
+last_valid_r,        1, 1  LAST                   decide stage
+last_down_r
+since_r              8     SINCE                  decide stage
+reversed_r           1     REVL                   decide stage
+===================  ====  =====================  =================================
+
+The work runs on the guard clock in four stages after the first cycle of
+``i_prop_valid`` (block cycle DECIDE_CYCLE + 4), all channels in parallel:
+
+#. Round. dt_p is rounded from state_p, and the block's class is latched as
+   flags: jumps allowed, the waits count, the acquire state clears, the
+   commit is replaced (load or drift event), track counting allowed, an
+   idle track block, and a track entry.
+#. Threshold. j = −trunc(dt_p/1024) and the compares of \|dt_p\| with
+   TRIM_THR and with TRIM_THR + 2048 (the reverse margin), each as two
+   parallel signed compares so that no negation sits on the path.
+#. Decide. A jump is eligible when WAIT ≥ ACQ_WAIT and j ≠ 0. BIS is set
+   by an eligible j against JSIGN, and with BIS set the jump is clamped to
+   ±HALF. The track count, the reverse test with the hold-off and REVL, and
+   the next track fields are formed here and held as pending values.
+#. End stop. The code plus the step is clamped to −64 to 63, and the move,
+   the end-stop and reverse flags are held for the guard until the commit.
+
+``o_move_valid`` therefore pulses at block cycle DECIDE_CYCLE + 8, and the
+guard's move stage is ready one cycle later, nine cycles before the commit.
+In the commit cycle the track fields take their pending values, and the
+acquire fields are formed from the held move (JSIGN from its sign, HALF from
+half its size, WAIT cleared by a jump and counted up otherwise), because they
+follow the applied jump after the end stop. The clear events of the
+specification are the latched flags: a replaced commit clears every field,
+a commit outside the skew phase clears the acquire fields, and an acquire
+commit forgets the last track move.
+
+We keep the channels parallel. A sequential walk over the channels would
+take M − 1 cycles plus the pipeline, 19 cycles at M = 16, and the 14 cycles
+from the proposals to the commit do not hold it. The state is 37 flops per
+channel with 21 more for the pending track fields and BIS.
 
 ==============  ===  ================  ==========================================
 Port            Dir  Type              Meaning
@@ -331,8 +379,8 @@ i_skew_adapt    in   1                 the skew loop adapts at this commit
 i_rollback      in   1                 a rollback replaces this commit
 i_load          in   1                 a factory load replaces this commit
 i_prev_cfg      in   mth_cfg_t         block that ended (mode, phase, est, loop)
-o_move_valid    out  1                 pulses at most 8 cycles after
-                                       i_prop_valid
+o_move_valid    out  1                 pulses 4 cycles after the first
+                                       cycle of i_prop_valid
 o_move          out  M×MOVE_W          applied move s', held until the commit
 o_end_stop      out  M                 the end-stop clamp shortened the move
 o_reverse       out  M                 a reverse move was blocked
