@@ -26,7 +26,7 @@ struct LoopCfg {
   int det_thr = 0;           // LSB 2^-16
   int rss_thr = 0;
   int ofs_plaus = 128;
-  int step_lim = 0;
+  int step_lim = 0x20000;
   int drift_lim = 0;
   int window = 16;
   int hold = 8;

@@ -83,6 +83,7 @@ constexpr uint32_t kIrqDtSat = 1u << 8;
 constexpr uint32_t kIrqMask = 0x1FF;
 
 constexpr int64_t kTrimState = 65536;  // loop-state LSBs per trim code
+constexpr int kRevMargin = 2048;       // Δt LSBs, REV_MARGIN
 constexpr int kDtHistory = 8192;       // aligned cycles of applied_dt history
 
 uint32_t byte_mask(uint32_t strb) { return merge_bytes(0, ~0u, strb); }
@@ -159,7 +160,6 @@ void TopModel::reset() {
     timed_out_[i] = false;
   }
   phase_count_ = 0;
-  wait_count_ = 0;
 
   snapshot_.assign(b_.m, Bank{});
   z_ref_.assign(b_.m, 0);
@@ -847,43 +847,79 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     }
   }
 
-  // Trim counters and moves
+  // Trim clear events
   std::vector<int> move(m, 0);
   uint32_t reverse = 0;
   const int need = std::max(1, lc.trim_count);
   if (load || rollback) {
     trim_.assign(m, TrimState{});
-  } else if (!track) {
+  } else {
     for (TrimState& t : trim_) {
-      t.count = 0;
-      if (ended.mode == kAcquire) t.last = 0;
+      if (!skew_phase) {
+        t.wait = 0;
+        t.jsign = 0;
+        t.half = 0;
+        t.bis = false;
+      }
+      if (ended.mode == kAcquire) {
+        t.count = 0;
+        t.last = 0;
+        t.since = 0;
+        t.revl = false;
+      } else if (!track || (est && !adapt[kLoopSkew]) || ended.track_entry) {
+        t.count = 0;
+      }
     }
-  } else if (est && frozen[kLoopSkew]) {
-    for (TrimState& t : trim_) t.count = 0;
-  } else if (adapt[kLoopSkew]) {
+  }
+
+  // Acquire jumps, halved once a jump reverses
+  if (skew_phase && adapt[kLoopSkew]) {
     for (int c = 1; c < m; ++c) {
       TrimState& t = trim_[c];
-      if (t.last != 0) t.since = std::min(t.since + 1, 255);
+      const int j = trim_jump(dt_of_state(state_p[c]));
+      int s = 0;
+      if (lc.trim_en && t.wait >= lc.acq_wait && j != 0) {
+        if (t.jsign != 0 && (j < 0 ? -1 : 1) == -t.jsign) t.bis = true;
+        s = t.bis ? std::clamp(j, -t.half, t.half) : j;
+      }
+      bool limited = false;
+      const int applied = end_stop_move(old[c].code, s, &limited);
+      move[c] = s;
+      if (applied != 0) {
+        t.jsign = applied < 0 ? -1 : 1;
+        t.half = std::abs(applied) / 2;
+        t.wait = 0;
+      } else {
+        t.wait = std::min(t.wait + 1, 255);
+      }
+    }
+  }
+
+  // Track moves
+  if (track && est && adapt[kLoopSkew]) {
+    for (int c = 1; c < m; ++c) {
+      TrimState& t = trim_[c];
+      t.since = std::min(t.since + 1, 255);
       if (!lc.trim_en) {
         t.count = 0;
         continue;
       }
       const int32_t dt_p = dt_of_state(state_p[c]);
       if (std::abs(dt_p) > lc.trim_thr) {
-        const int sign = dt_p < 0 ? -1 : 1;
-        if (t.count > 0 && sign == t.sign) {
-          t.count = std::min(t.count + 1, need);
-        } else {
-          t.count = 1;
-          t.sign = sign;
-        }
+        const bool negative = dt_p < 0;
+        t.count = t.count > 0 && t.cneg == negative ? std::min(t.count + 1, need) : 1;
+        t.cneg = negative;
       } else {
         t.count = 0;
       }
       if (t.count < need) continue;
-      const int s = -t.sign;
+
+      // A move back after a move back needs two trim LSBs past the threshold
+      const int s = t.cneg ? 1 : -1;
+      const bool back = t.last != 0 && s == -t.last;
       const bool blocked =
-          t.last != 0 && s == -t.last && (lc.trim_holdoff == 255 || t.since < lc.trim_holdoff);
+          back && (lc.trim_holdoff == 255 || t.since < lc.trim_holdoff ||
+                   (t.revl && std::abs(dt_p) <= lc.trim_thr + kRevMargin));
       if (blocked) {
         reverse |= 1u << c;
       } else {
@@ -891,18 +927,9 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
         t.count = 0;
         t.last = s;
         t.since = 0;
+        t.revl = back;
       }
     }
-  }
-
-  // Acquire jumps
-  if (skew_phase && adapt[kLoopSkew] && lc.trim_en && wait_count_ >= lc.acq_wait) {
-    for (int c = 1; c < m; ++c) move[c] = trim_jump(dt_of_state(state_p[c]));
-  }
-  if (!skew_phase) {
-    wait_count_ = 0;
-  } else if (adapt[kLoopSkew]) {
-    wait_count_ = std::min(wait_count_ + 1, 255);
   }
 
   // Normal update

@@ -205,10 +205,17 @@ class TopModel {
   };
 
   struct TrimState {
-    int count = 0;  // track blocks past the threshold
-    int sign = 0;
-    int last = 0;   // last track move, 0 when forgotten
-    int since = 0;  // adapting track blocks since that move
+    // Acquire skew phase
+    int wait = 0;    // adapting commits since the phase start or the last jump
+    int jsign = 0;   // direction of the last jump of the phase
+    int half = 0;    // floor(|last jump| / 2)
+    bool bis = false;  // jumps halve
+    // Track
+    int count = 0;   // track blocks past the threshold
+    bool cneg = false;
+    int last = 0;    // last track move, 0 when forgotten
+    int since = 0;   // adapting track blocks since that move
+    bool revl = false;  // the last move was a reverse move
   };
 
   // Counter increments of one cycle
@@ -275,7 +282,6 @@ class TopModel {
   bool settled_[3] = {false, false, false};
   int phase_count_ = 0;
   bool timed_out_[3] = {false, false, false};
-  int wait_count_ = 0;  // adapting blocks of the present skew phase
 
   // Guard and trim
   std::vector<Bank> snapshot_;
