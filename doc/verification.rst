@@ -567,6 +567,24 @@ Settle windows              plan_gain_settle_k096, _k112, _k224 (window
                             flag held until its window ends)
 ==========================  ===============================================
 
+The trim handoff rules of the specification (per-channel wait, halving
+jumps after a reversal, the track reverse latch and the STEP_LIM reset) are
+covered by these cases, described in the estimator verification note.
+
+==========================  ===============================================
+Rule                        Cases
+==========================  ===============================================
+Acquire WAIT per channel    trim_acquire_wait_m4, trim_acquire_halve_k249_m4
+Halving after a reversal    trim_acquire_halve_k249_m4
+Track reverse latch         trim_track_latch_k249_m4
+STEP_LIM reset 0x2_0000     regs_reset_default, regs_reset_loops_m4,
+                            trim_runaway_k252_s00 to _s03
+No runaway above the band   trim_runaway_k252_s00 to _s03
+==========================  ===============================================
+
+plan_quiet_start writes STEP_LIM 0, because its counts were derived without
+a step clamp.
+
 Gate-level simulation
 ---------------------
 

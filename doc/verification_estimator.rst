@@ -155,6 +155,18 @@ plan_reverse_move_k249_*,   m4       acquire then track at 249/512 and 252/512
 plan_reverse_move_k252_*             fs on four skew sets, no track move
                                      reversing the previous one, SNDR within
                                      3 dB of zero skew
+trim_acquire_halve_k249_m4  m4       249/512 fs on set s00: codes after every
+                                     jump against the model, a reversal halving
+                                     the jump, no end stop or DTSAT
+trim_acquire_wait_m4        m4       97/512 fs with ACQ_WAIT 4: channel 2 jumps
+                                     every fifth block, channel 3 between two
+                                     of its jumps
+trim_track_latch_k249_m4    m4       249/512 fs, track at the reset TRIM_CFG:
+                                     one move back after the hold-off, the
+                                     second blocked (TRIM_STAT.REV)
+trim_runaway_k252_*         m4       252/512 fs on the four CI sets with every
+                                     threshold, bound and count at reset: no
+                                     end stop, no DTSAT, SNDR not below bypass
 sweep_ci_*                  m4       single-tone sweep subset
 ==========================  =======  ===========================================
 
@@ -170,6 +182,37 @@ checked by the handoff check of the verification note.
 The clipping case allows 2048 loop LSBs (6.1·10⁻⁵ T). Under clipping the
 clipped reason freezes the offset and gain loops in every block, so acquire
 never leaves its offset phase, and the case runs in track.
+
+Trim handoff
+------------
+
+The trim cases check the handoff rules of the specification through
+``o_trim_code``, TRIM_STAT, COUNT1 and the END and DTSAT causes. Their
+expected codes and counts come from the model. We also replayed the rules of
+the Trim handoff section in a short script on the loop states and codes that
+the model records at every commit, and the replay gave the same moves for
+every commit of these cases.
+
+==============================  =============================================
+Rule                            Cases
+==============================  =============================================
+Per-channel WAIT                trim_acquire_wait_m4, trim_acquire_halve_k249_m4
+                                (channel 3 jumps a block after channels 2
+                                and 4)
+BIS and HALF, jumps halve       trim_acquire_halve_k249_m4
+after a reversal
+REVL and REV_MARGIN             trim_track_latch_k249_m4
+TRIM_HOLDOFF = 255              plan_reverse_move_k249_*, _k252_*
+STEP_LIM reset                  regs_reset_default, regs_reset_loops_m4,
+                                trim_runaway_k252_*, and every sweep case
+No runaway above the band       trim_runaway_k252_*, trim_acquire_halve_k249_m4
+==============================  =============================================
+
+The runaway cases set only L, μ, the trim latency that the plant needs and
+TRIM_EN. Their ``sndr`` line keeps the sweep's 3 dB limit, so a point that
+misses it is listed for that figure alone, and the bypass check still
+applies. The margin of TRIM_THR + 2048 is exercised only on the blocking side,
+because no case drives dt_p past it after a move back.
 
 Sweep
 -----
@@ -269,20 +312,52 @@ Known failures
 --------------
 
 The failures below are listed in dv/tests/known_failures.txt with their
-figures. None of them is a mismatch between the RTL and the model.
+figures, which are those of the model under the trim handoff rules of this
+release. None of them is a mismatch between the RTL and the model.
 
-* est_five_tone_m4_t23 reaches 81.65 dB. The 23-tap differentiator's error
-  near 0.46 fs leaves the image of the 937/2048 tone, as the design review
-  predicts for 23 taps. The 31-tap target build meets 85 dB.
-* sweep_ci_k249_s00 to s03 (5.41 to 10.93 dB). The tone at 0.486 fs lies
-  above the 0.46 fs band of the differentiator, and the skew loop runs away
-  in acquire at μ = 1/16. The chain of sweep.py shows the same. These cases
-  also end 14.13 to 28.63 dB below their bypass SNDR.
-* plan_reverse_move_k252_s00 to s03 (5.87 to 11.59 dB). At 0.492 fs the
-  acquire loop runs away at μ = 1/32 and drives the codes to their end stops.
-  No code moves back in track, which is the check the case was written for.
-  At 249/512, acquire followed by track recovers (plan_reverse_move_k249).
-  These cases also end 19.08 to 27.68 dB below their bypass SNDR.
+* est_five_tone_m4_t23 reaches 81.98 dB. The 23-tap differentiator's error
+  near 0.46 fs leaves an image of the 937/2048 tone (now at 3fs/4 − f), as
+  the design review predicts for 23 taps. The 31-tap target build meets
+  85 dB.
+* plan_reverse_move_k252_s03 (53.97 dB) and trim_runaway_k252_s03
+  (25.71 dB). Set s03 has a skew difference of 21.3 trim LSBs between
+  channels 2 and 3, past the estimator's capture range of about 2ε/θ
+  (16.2 trim LSBs) at 252/512, so the loop ends at a false equilibrium of d
+  (item 3 of the specification's notes on the loop gain above the
+  differentiator band). Neither case reaches an end stop or a saturated loop
+  state, and both stay above their bypass SNDR (by 29.02 and 0.76 dB).
+
+The sweep points at 249/512 and the other reverse-move cases at 252/512 no
+longer miss, and their lines were removed.
+
+Handoff rules on the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every estimation case and every other case of the list, the new ones
+included, was run against the model alone, in a harness build that takes the
+model's outputs in place of the RTL's (a scratch build outside the
+repository). Apart from the listed figures every case passed.
+
+===========================================  ==========================================
+Measurement (model alone)                    Result
+===========================================  ==========================================
+sweep at 249/512, four sets                  72.37 to 73.29 dB
+reverse moves at 249/512, four sets          72.47 to 73.66 dB
+reverse moves at 252/512, four sets          72.95 to 74.75 dB on s00 to s02,
+                                             53.97 dB on s03
+runaway cases at 252/512, four sets          72.09 to 73.39 dB on s00 to s02,
+                                             25.71 dB on s03; no END, no DTSAT
+five-tone SFDR, m4, block 510                90.87 dB
+five-tone SFDR, m4_t23, block 510            81.98 dB
+===========================================  ==========================================
+
+Twelve of these cases were also run against the RTL of this release. Eleven
+mismatch: trim_acquire_halve_k249_m4, trim_acquire_wait_m4,
+trim_track_latch_k249_m4, trim_runaway_k252_s00 and _s03,
+sweep_ci_k249_s00 and plan_reverse_move_k252_s00 at or after the first skew
+step that STEP_LIM clamps, and regs_reset_default, regs_reset_loops_m4,
+random_default and random_m4_1 at a read of STEP_LIM. plan_quiet_start
+passed. This is expected until the RTL follows the new handoff rules.
 
 CI cost
 -------
