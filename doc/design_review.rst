@@ -507,13 +507,14 @@ specification and interface documents.
      - WIDTH keeps the interval known to hold the skew (set by a reversal,
        reduced by a jump that did not reach it) and bounds each jump to
        half of it. A jump that an end stop cuts to zero restarts the wait.
-     - plan_trim_bisect_k249_m4 and plan_trim_endstop_wait_m4.
+     - trim_acquire_halve_k249_m4, trim_acquire_endstop_wait_m4 and
+       trim_runaway_k252_s00 to s03.
    * - With skews of 9, 0 and 0 trim LSBs at 249/512, channel 2's jump of −18
        moves the readings of channels 3 and 4 by −2, and both jump +2 while
        their true skew is zero.
      - medium
      - A jump of any channel restarts every channel's wait.
-     - plan_trim_wait_all_m4.
+     - trim_acquire_wait_m4.
    * - Above the band both codes next to the skew read \|Δt\| = d/(2g), so at
        g = 0.247 and a DAC step of 1.3 LSBs the reading is 2.63 trim LSBs,
        past the margin of 2.5, and a track code toggles every TRIM_HOLDOFF
@@ -521,7 +522,7 @@ specification and interface documents.
      - medium
      - After a move back no further move back is made until a move in the
        last direction. The margin is gone.
-     - plan_trim_revl_k252_m4.
+     - trim_track_latch_k249_m4.
    * - Above the band z moves by s·(1/g − 1) after a track move settles, so
        a drift limit of one trim LSB at 252/512 rolls back every move and
        raises ROLL every 13 estimation blocks.
