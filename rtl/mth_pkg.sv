@@ -131,7 +131,7 @@ package mth_pkg;
     logic trim_en;
     logic [BLOCKS_W-1:0] settle_k;
     logic [TIMEOUT_W-1:0] timeout;
-    logic [THR16_W-1:0] settle_ofs;  // offset LSBs
+    logic [THR16_W-1:0] settle_ofs;  // offset loop-state LSBs
     logic [THR16_W-1:0] settle_gain;
     logic [DT_STATE_W-1:0] settle_skew;
     logic [QUIET_W-1:0] quiet_thr;
@@ -156,7 +156,7 @@ package mth_pkg;
       trim_en: 1'b0,
       settle_k: BLOCKS_W'(4),
       timeout: TIMEOUT_W'(64),
-      settle_ofs: THR16_W'(16),
+      settle_ofs: THR16_W'(1024),
       settle_gain: THR16_W'(256),
       settle_skew: DT_STATE_W'(65536),
       quiet_thr: QUIET_W'(256),

@@ -86,6 +86,7 @@ module mth_pwrseq
   logic track_entry;
   logic auto_entry;
   logic phase_change;
+  logic mode_change;
   logic est_next;
 
   assign mode_now = i_blk_cfg.mode;
@@ -123,6 +124,7 @@ module mth_pwrseq
   end
 
   assign phase_change = !acq_entry && (mode_next == MODE_ACQUIRE) && (phase_next != phase_now);
+  assign mode_change  = (mode_next != mode_now);
 
   // DUTY CYCLE
   // The index only moves at boundaries into track, which keeps it still in
@@ -149,11 +151,13 @@ module mth_pwrseq
   end
 
   // SETTLE WINDOWS
-  // Each loop counts its adapted commits up to K = max(SETTLE_K, 1). At the
-  // K-th the settled flag takes the window's outcome and the window restarts.
-  // Only a commit on a block of the present mode and phase counts. The
-  // commit in the first block of an acquire run belongs to the block before
-  // the entry, so it leaves the cleared counts alone even when the modes match.
+  // Each loop counts its adapted commits until the count reaches the K of
+  // the block that ended. Then the settled flag takes the window's outcome
+  // and the window restarts. Only a commit on a block of the present mode
+  // and phase counts. The commit in the first block of an acquire run
+  // belongs to the block before the entry, so it leaves the cleared counts
+  // alone even when the modes and phases match.
+  logic restart;
   logic commit_counts;
   logic [LOOPS-1:0] adapted;
   logic [LOOPS-1:0] take;
@@ -164,7 +168,10 @@ module mth_pwrseq
   logic [LOOPS-1:0] window_mark;
   logic [BLOCKS_W-1:0] settle_k;
 
-  assign commit_counts = i_report.valid && i_report.est && !i_blk_cfg.acq_entry
+  // A load or a rollback writes a set that was never measured, so its
+  // commit counts nowhere and restarts every window with the flags clear.
+  assign restart = i_report.valid && (i_report.load || i_report.rollback);
+  assign commit_counts = i_report.valid && i_report.est && !restart && !i_blk_cfg.acq_entry
       && (i_prev_cfg.mode == mode_now) && (i_prev_cfg.phase == phase_now);
   assign adapted[LOOP_OFFSET] = i_report.adapted.offset;
   assign adapted[LOOP_GAIN] = i_report.adapted.gain;
@@ -198,7 +205,6 @@ module mth_pwrseq
       .i_step(i_ofs_step),
       .i_shift(i_prev_cfg.loop.k_off),
       .i_thr(i_prev_cfg.loop.settle_ofs),
-      .i_length(settle_k),
       .i_open(open[LOOP_OFFSET]),
       .i_take(take[LOOP_OFFSET]),
       .o_fits(fits[LOOP_OFFSET]),
@@ -217,7 +223,6 @@ module mth_pwrseq
       .i_step(i_gain_step),
       .i_shift(i_prev_cfg.loop.k_gain),
       .i_thr(i_prev_cfg.loop.settle_gain),
-      .i_length(settle_k),
       .i_open(open[LOOP_GAIN]),
       .i_take(take[LOOP_GAIN]),
       .o_fits(fits[LOOP_GAIN]),
@@ -236,7 +241,6 @@ module mth_pwrseq
       .i_step(i_skew_step),
       .i_shift(i_prev_cfg.mu_k),
       .i_thr(i_prev_cfg.loop.settle_skew),
-      .i_length(settle_k),
       .i_open(open[LOOP_SKEW]),
       .i_take(take[LOOP_SKEW]),
       .o_fits(fits[LOOP_SKEW]),
@@ -295,6 +299,11 @@ module mth_pwrseq
       mark_nxt = mark_commit;
       settled_nxt = settled_commit;
     end
+    if (restart) begin
+      settle_count_nxt = '0;
+      mark_nxt = '0;
+      settled_nxt = '0;
+    end
     if (phase_advance) begin
       phase_count_nxt = phase_count_inc;
     end
@@ -308,8 +317,14 @@ module mth_pwrseq
       settled_nxt = '0;
       phase_count_nxt = '0;
       timeout_nxt = '0;
-    end else if (i_blk_wrap && phase_change) begin
-      phase_count_nxt = '0;
+    end else begin
+      if (i_blk_wrap && mode_change) begin
+        settle_count_nxt = '0;
+        mark_nxt = '0;
+      end
+      if (i_blk_wrap && phase_change) begin
+        phase_count_nxt = '0;
+      end
     end
   end
 
@@ -453,7 +468,19 @@ module mth_pwrseq
 
   // Settle windows
   a_settled_at_window_end :
-  assert property (!i_blk_wrap && ((take & window_end) == '0) |=> $stable(settled_r));
+  assert property (!i_blk_wrap && !restart && ((take & window_end) == '0) |=> $stable(settled_r));
+
+  a_windows_at_commit :
+  assert property (!i_commit && !i_blk_wrap |=> $stable(settle_count_r) && $stable(mark_r));
+
+  a_restart_adapts_none :
+  assert property (restart |-> (i_report.adapted == '0));
+
+  a_restart_clears :
+  assert property (restart && !i_blk_wrap |=> (settle_count_r == '0) && (settled_r == '0));
+
+  a_mode_change_clears :
+  assert property (i_blk_wrap && mode_change |=> (settle_count_r == '0) && (mark_r == '0));
 
   a_window_room :
   assert property ((settle_count_r[LOOP_OFFSET] != '1) && (settle_count_r[LOOP_GAIN] != '1)

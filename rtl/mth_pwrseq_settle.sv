@@ -11,12 +11,11 @@ module mth_pwrseq_settle
     input logic i_rst_n,
 
     // STEPS OF THE BLOCK THAT ENDED
-    input logic                            i_decide,
-    input logic [       M-1:0][STEP_W-1:0] i_step,
-    input logic [ SHIFT_W-1:0]             i_shift,
-    input logic [   THR_W-1:0]             i_thr,
-    input logic [BLOCKS_W-1:0]             i_length,
-    input logic                            i_open,
+    input logic                           i_decide,
+    input logic [      M-1:0][STEP_W-1:0] i_step,
+    input logic [SHIFT_W-1:0]             i_shift,
+    input logic [  THR_W-1:0]             i_thr,
+    input logic                           i_open,
 
     // COMMIT
     input  logic i_take,
@@ -28,13 +27,13 @@ module mth_pwrseq_settle
   localparam int unsigned PEAK_W = THR_W + 4;  // 16·THR
   localparam int unsigned SCALED_W = PEAK_W + 1;  // signed, at most 16·THR in magnitude
   localparam int unsigned SUM_W = SCALED_W + BLOCKS_W;  // up to 255 scaled steps
-  localparam int unsigned BOUND_W = THR_W + BLOCKS_W;  // K·THR
+  localparam int unsigned BUDGET_W = THR_W + BLOCKS_W;  // THR of up to 255 commits
   localparam int unsigned CMP_W = (STEP_W > PEAK_W) ? STEP_W : PEAK_W;
 
   // SWEEP STATE
   logic busy_r;
   logic [CHAN_W-1:0] chan_r;
-  logic [BOUND_W-1:0] bound_r;
+  logic [BUDGET_W-1:0] bound_r;  // budget with the THR of this commit
 
   // PIPELINE
   logic scaled_valid_r;
@@ -46,11 +45,12 @@ module mth_pwrseq_settle
   logic fits_r;
   logic peak_r;
 
-  // WINDOW SUMS
-  // A sum is read only while the window is open, so neither bank needs a
-  // reset or a clear at the window end.
+  // WINDOW SUMS AND BUDGET
+  // A sum or the budget is read only while the window is open, so none of
+  // them needs a reset or a clear at the window end.
   logic [M-1:1][SUM_W-1:0] sum_r;
   logic [M-1:1][SUM_W-1:0] cand_r;
+  logic [BUDGET_W-1:0] budget_r;
 
   // CHANNEL SELECT
   // Channel 1 is the reference and never steps. The sweep takes channel 2
@@ -134,11 +134,12 @@ module mth_pwrseq_settle
   always_ff @(posedge i_clk) begin
     if (i_take) begin
       sum_r <= cand_r;
+      budget_r <= bound_r;
     end
   end
 
   // WINDOW CHECKS
-  // |sum| <= K·THR, with a negative sum compared through its complement.
+  // |sum| <= budget, with a negative sum compared through its complement.
   logic [SUM_W-1:0] cand_inverted;
   logic bounded;
 
@@ -148,7 +149,7 @@ module mth_pwrseq_settle
 
   always_ff @(posedge i_clk) begin
     if (i_decide) begin
-      bound_r <= BOUND_W'(i_length) * BOUND_W'(i_thr);
+      bound_r <= (i_open ? budget_r : '0) + BUDGET_W'(i_thr);
     end
   end
 

@@ -90,7 +90,7 @@ module mth_top
   logic [M-1:0][STAT_SUM_W-1:0] stat_half_sum;
   logic [M-1:0][STAT_SQ_W-1:0] stat_half_sq;
   logic gainoff_done;
-  logic [M-1:0][OFS_W-1:0] ofs_step;
+  logic [M-1:0][OFS_STEP_W-1:0] ofs_step;
   logic [M-1:0][GAIN_STEP_W-1:0] gain_step;
 
   // FREEZE CHECKS
