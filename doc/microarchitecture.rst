@@ -377,12 +377,14 @@ o_ctl_en        out  1                 clock enable of guard, trim and the
 The settle decision of a commit must be ready in the commit cycle, because
 the phase timeout reads the settled flag that the commit leaves. We do not
 know in advance whether a loop adapts (the drift check can still cancel the
-commit), so each loop's sums are computed into a candidate bank between
-``i_decide`` and the commit and copied into the sum bank only when the loop
-adapts. The steps are read from the proposal registers of mth_gainoff and
-mth_solve, which hold from ``i_decide`` until after the commit. The skew step
-is read before the clamp. A clamped step marks its window as failed, so its
-value never decides anything.
+commit), so each loop's sums and budget are computed into candidates between
+``i_decide`` and the commit and kept only when the loop adapts. The steps
+are read from the proposal registers of mth_gainoff and mth_solve, which
+hold from ``i_decide`` until after the commit. These are the proposed steps,
+before the state saturates and before any trim move. The skew step is read
+before the clamp rather than after it. A clamped step marks its window as
+failed and the sums clear at the window end, so its value never decides
+anything.
 
 The sweep takes one channel per cycle, channel 2 in the ``i_decide`` cycle
 and channel M a further M − 2 cycles on, in a three-stage pipeline:
@@ -392,19 +394,40 @@ and channel M a further M − 2 cycles on, in a three-stage pipeline:
    peak bit is set).
 2. The candidate is the channel's sum, or zero when the window count is
    zero, plus the scaled step. It is written to the candidate bank.
-3. The candidate's magnitude is compared with K·THR, registered at
-   ``i_decide``.
+3. The candidate's magnitude is compared with the candidate budget.
 
-The fits and peak outputs are complete M + 1 cycles after ``i_decide``, so
-block cycle 317 at M = 16 against the commit in block cycle 318. At the
-commit, mth_pwrseq counts the block for every loop that adapted, provided
-the block that ended has the present mode and phase and the present block
-is no acquire entry. When the count reaches K, the settled flag is set if
-every channel fits and neither the window's mark nor this commit's peak bit
-(or clamp, for skew) is set, and the count and mark clear. Otherwise the count steps, the mark collects
-the peak bit and the candidates become the sums. The sums are not reset
-and not cleared. A zero count makes the sweep read them as zero, which is
-how an acquire entry and a window end clear them.
+The candidate budget is registered at ``i_decide``. It is the window's
+budget, or zero when the window count is zero, plus the THR of the block
+that ended. The fits and peak outputs are complete M + 1 cycles after
+``i_decide``, so block cycle 317 at M = 16 against the commit in block
+cycle 318.
+
+At the commit, mth_pwrseq counts the block for every loop that adapted,
+provided the block that ended has the present mode and phase and the
+present block is no acquire entry. The K of the block that ended decides
+the window end, which is the first counted commit with a count (this one
+included) at or above K. A K lowered in mid-window therefore ends the
+window at the next counted commit. At the window end the settled flag is
+set if every channel fits and neither the window's mark nor this commit's
+peak bit (or clamp, for skew) is set, and the count and mark clear.
+Otherwise the count steps, the mark collects the peak bit, and the
+candidates become the sums and the budget. The phase timeout of the same
+commit reads the new flag.
+
+Three events restart every loop's window:
+
+* an acquire entry, which also clears the settled and timeout flags and the
+  phase counter,
+* a commit that takes a factory load or a rollback (``i_report.load`` or
+  ``i_report.rollback``), which also clears the settled flags, and which
+  counts in no window and advances no phase counter,
+* a boundary that changes the block mode, which keeps the flags.
+
+The sums and the budget are neither reset nor cleared. A zero count makes
+the sweep read them as zero, which is how a restart and a window end clear
+them. Count and mark are on ``i_clk`` and only change at a commit or a
+boundary, so the count that the sweep reads between ``i_decide`` and the
+commit is the one the commit acts on.
 
 ===========  =====================================================================
 Quantity     Width
@@ -412,17 +435,23 @@ Quantity     Width
 Peak bound   THR_W + 4 bits, 16·THR
 Scaled step  THR_W + 5 bits signed, exact whenever the peak bit is clear
 Sum          THR_W + 13 bits signed, 29 for offset and gain, 37 for skew
-K·THR        THR_W + 8 bits
+Budget       THR_W + 8 bits, 24 for offset and gain, 32 for skew
 ===========  =====================================================================
 
-The sum is exact while the window has no peak. Every added step is then at
-most 16·THR < 2^(THR_W+4) in magnitude and a window holds at most 255 of
-them, which fits THR_W + 13 bits. A window with a peak fails whatever its
-sum, so a peaked step adds zero and the decision equals the one on exact
-sums. THR_W is the width of the loop's SETTLE field (16, 16 and 24 bits), and
-the step widths follow OFS_STEP_W, GAIN_STEP_W and DT_STATE_W. Each stage
-holds one adder or comparator of at most 37 bits, and the candidate copy is
-a register-to-register move.
+A window holds at most 255 counted commits, because K is at most 255 and
+the window ends at the first commit with a count at or above K. The budget
+adds one THR per commit, so it is below 255·2^THR_W. The sum is exact while
+the window has no peak. Every added step is then at most 16·THR of its own
+commit in magnitude, so the sum is at most 16 times the budget, below
+255·16·2^THR_W < 2^(THR_W+12), and fits THR_W + 13 bits with the sign. A
+window with a peak fails whatever its sum, so a peaked step adds zero and
+the decision equals the one on exact sums. THR_W is the width of the loop's
+SETTLE field (16, 16 and 24 bits), so none of these widths depends on the
+step width. The step widths follow OFS_STEP_W, GAIN_STEP_W and DT_STATE_W.
+The offset step is in offset loop-state LSBs (26 bits once the offset loop
+carries its six extra bits), and the peak comparison is made at the wider
+of the step and the peak bound. Each stage holds one adder or comparator of
+at most 37 bits, and the candidate copy is a register-to-register move.
 
 mth_regs
 ~~~~~~~~
