@@ -131,7 +131,7 @@ package mth_pkg;
     logic trim_en;
     logic [BLOCKS_W-1:0] settle_k;
     logic [TIMEOUT_W-1:0] timeout;
-    logic [THR16_W-1:0] settle_ofs;  // offset loop-state LSBs
+    logic [THR16_W-1:0] settle_ofs;  // offset state LSBs
     logic [THR16_W-1:0] settle_gain;
     logic [DT_STATE_W-1:0] settle_skew;
     logic [QUIET_W-1:0] quiet_thr;
