@@ -63,6 +63,12 @@
 #define MTH_BUILD_D2_MASK    0x01000000u
 #define MTH_BUILD_DMAX_SHIFT 26u
 #define MTH_BUILD_DMAX_MASK  0x0C000000u
+#define MTH_BUILD_VALUE(m, in_w, taps, d2, dmax)              \
+  (((unsigned)(m) << MTH_BUILD_M_SHIFT) |                     \
+   ((unsigned)(in_w) << MTH_BUILD_IN_W_SHIFT) |               \
+   ((unsigned)(taps) << MTH_BUILD_TAPS_SHIFT) |               \
+   (((d2) ? 1u : 0u) << MTH_BUILD_D2_SHIFT) |                 \
+   ((unsigned)(dmax) << MTH_BUILD_DMAX_SHIFT))
 
 /* CTRL */
 #define MTH_CTRL_MODE_SHIFT 0u
@@ -234,7 +240,7 @@
 
 /* RESULT_HI holds bits 47:32, sign-extended. */
 #define MTH_RESULT_HI_MASK  0x0000FFFFu
-#define MTH_RESULT_CNT_MASK 0x0001FFFFu
+#define MTH_RESULT_CNT_MASK 0xFFFFFFFFu
 
 /* FACT and RB fields, signed ones sign-extended on a read */
 #define MTH_OFFSET_MASK   0x000FFFFFu
@@ -246,6 +252,7 @@
 
 /* RESET VALUES */
 #define MTH_CTRL_RESET        MTH_MODE_BYPASS
+#define MTH_STATUS_RESET      0x00000010u
 #define MTH_BLOCK_COUNT_RESET 0x00000000u
 #define MTH_CONFIG_RESET(d2)  (0x0000060Du | (((d2) ? 1u : 0u) << MTH_CONFIG_X2EN_SHIFT))
 #define MTH_ALIGN_RESET       0x00000000u
