@@ -276,7 +276,8 @@ The full suite runs every configuration of the unit runner. Unit tests run
 only with the default case folder, and a configuration that the unit runner
 no longer has is a failure.
 
-The model self-check (model_check) runs with every suite. The runner prints
+The model self-check (model_check) and the register header check
+(regs_header_check) run with every suite. The runner prints
 one line per test, then ``K known failures ran`` when there were any, and
 ends with exactly ``N passed, M failed``. Known failures are counted in
 neither number, and the exit status is non-zero when M is not zero. A crash,
@@ -373,6 +374,7 @@ model_check                      M = 4, 8, 16, 15 to 31     level, c2 and skew r
                                  taps                       plant samples against direct evaluation, hold
                                                             mode on a uniform plant skew against the
                                                             analytic value of the skew stage
+regs_header_check                every variant, model only  sw/mth_regs.h and the model's reset reads against the register map
 bypass_VARIANT                   every variant              latency from reset, bypass data and tags at
                                                             LAT, ``o_valid`` every cycle
 bypass_align_m4, _m16            m4, m16                    ROT and DLY undo the plant's misalignment,

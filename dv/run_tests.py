@@ -155,6 +155,42 @@ def model_check():
     return False, fails[0] if fails else f"exit status {res.returncode}", "", None
 
 
+def regs_header_check():
+    """Compiles sw/mth_regs.h as C, then builds and runs its check against the
+    register map and the model's reset values. Returns (ok, detail, metrics)."""
+    out = BUILD / "regs"
+    out.mkdir(parents=True, exist_ok=True)
+    header = ROOT / "sw" / "mth_regs.h"
+    binary = out / "regs_header_check"
+    sources = [DV / "tb" / "regs_header_check.cpp"]
+    sources += [DV / "model" / f"{name}.cpp" for name in ("mth_model", "mth_model_coef",
+                                                          "mth_est_model", "mth_loop_model")]
+    cmd = ["g++", "-O1", "-std=c++17", "-Wall", "-Wextra", f"-I{DV / 'model'}", f"-I{header.parent}"]
+    cmd += [str(f) for f in sources] + ["-o", str(binary)]
+    try:
+        res = subprocess.run(["gcc", "-fsyntax-only", "-x", "c", "-std=c99", "-Wall", "-Wextra",
+                              "-Werror", str(header)], capture_output=True, text=True)
+        if res.returncode != 0:
+            (out / "build.log").write_text(res.stdout + res.stderr)
+            return False, f"{shown(header)} does not compile as C (log {shown(out / 'build.log')})", "", None
+        res = subprocess.run(cmd, capture_output=True, text=True)
+        if res.returncode != 0:
+            (out / "build.log").write_text(res.stdout + res.stderr)
+            return False, f"header check does not compile (log {shown(out / 'build.log')})", "", None
+        start = time.monotonic()
+        res = subprocess.run([str(binary)], capture_output=True, text=True, timeout=300)
+    except (OSError, subprocess.TimeoutExpired) as e:
+        return False, f"header check did not run: {e}", "", None
+    log = out / "regs_header_check.log"
+    log.write_text(res.stdout + res.stderr)
+    lines = [l for l in res.stdout.splitlines() if l.strip()]
+    if res.returncode == 0 and lines and lines[-1] == "PASS":
+        return True, f"{time.monotonic() - start:.1f} s", "", None
+    fails = [l for l in lines if l.startswith("FAIL")]
+    detail = fails[0] if fails else f"exit status {res.returncode}"
+    return False, f"{detail} (log {shown(log)})", "", None
+
+
 def unit_configs(suite):
     """Names of the unit configurations of a suite, or an error text."""
     try:
@@ -360,7 +396,7 @@ def main():
                 units.append(name[len("unit_"):])
             elif path.exists():
                 cases[name] = path
-            elif name != "model_check":
+            elif name not in ("model_check", "regs_header_check"):
                 failures[name] = "no case file"
     else:
         for path in sorted(case_dir.glob("*.case")):
@@ -402,6 +438,8 @@ def main():
         futures = {}
         if not args.tests or "model_check" in args.tests:
             futures[pool.submit(model_check)] = "model_check"
+        if not args.tests or "regs_header_check" in args.tests:
+            futures[pool.submit(regs_header_check)] = "regs_header_check"
         # Unit builds first, because they take longest
         for unit in units:
             futures[pool.submit(run_unit, unit, args.wall_limit)] = f"unit_{unit}"
