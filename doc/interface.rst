@@ -223,7 +223,8 @@ FREEZE_STAT  31:16    HITS    detector hits, bit 16 + k − 1 for k           0
 CLAMP_STAT   15:0     CLAMP   channel's step clamped at the last            0
                               estimation commit
 CLAMP_STAT   31:16    SAT     channel's loop state at its saturation        0
-TRIM_STAT    15:0     END     channel's last move limited at an end stop 0
+TRIM_STAT    15:0     END     channel's last move shortened by an end    0
+                              stop
 TRIM_STAT    31:16    REV     channel's last move blocked as a reverse      0
 COUNT0       15:0     FRZ     estimation commits with any allowed loop      0
                               frozen
