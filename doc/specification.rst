@@ -601,8 +601,8 @@ loop adapts, for each channel, in this order:
 2. An eligible j with JSIGN ≠ 0 and sign(j) = −JSIGN is a reversal: the
    code has passed the skew, which lies between the channel's last two
    codes. A reversal sets BIS and WIDTH = LASTJ. An eligible j in the
-   direction of JSIGN while BIS is set sets WIDTH = WIDTH − LASTJ, because
-   the last jump did not reach the skew.
+   direction of JSIGN while BIS is set sets WIDTH = max(WIDTH − LASTJ, 0),
+   because the last jump did not reach the skew.
 3. s = 0 when the jump is not eligible, s = j when it is and BIS is clear,
    and s = clamp(j, −floor(WIDTH/2), floor(WIDTH/2)) when it is and BIS is
    set (BIS and WIDTH as step 2 left them).
