@@ -83,7 +83,6 @@ constexpr uint32_t kIrqDtSat = 1u << 8;
 constexpr uint32_t kIrqMask = 0x1FF;
 
 constexpr int64_t kTrimState = 65536;  // loop-state LSBs per trim code
-constexpr int kRevMargin = 2048;       // Δt LSBs, REV_MARGIN
 constexpr int kDtHistory = 8192;       // aligned cycles of applied_dt history
 
 uint32_t byte_mask(uint32_t strb) { return merge_bytes(0, ~0u, strb); }
@@ -869,8 +868,9 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
       if (!skew_phase) {
         t.wait = 0;
         t.jsign = 0;
-        t.half = 0;
+        t.lastj = 0;
         t.bis = false;
+        t.width = 0;
       }
       if (ended.mode == kAcquire) {
         t.count = 0;
@@ -883,26 +883,40 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     }
   }
 
-  // Acquire jumps, halved once a jump reverses
+  // Acquire jumps, bounded by the bracket once a jump reverses
   if (skew_phase && adapt[kLoopSkew]) {
+    bool jumped = false;
+    std::vector<bool> cut(m, false);
     for (int c = 1; c < m; ++c) {
       TrimState& t = trim_[c];
       const int j = trim_jump(dt_of_state(state_p[c]));
+      const bool eligible = lc.trim_en && t.wait >= lc.acq_wait && j != 0;
       int s = 0;
-      if (lc.trim_en && t.wait >= lc.acq_wait && j != 0) {
-        if (t.jsign != 0 && (j < 0 ? -1 : 1) == -t.jsign) t.bis = true;
-        s = t.bis ? std::clamp(j, -t.half, t.half) : j;
+      if (eligible) {
+        const int dir = j < 0 ? -1 : 1;
+        if (t.jsign != 0 && dir == -t.jsign) {
+          t.bis = true;
+          t.width = t.lastj;
+        } else if (t.bis && dir == t.jsign) {
+          t.width -= t.lastj;
+        }
+        s = t.bis ? std::clamp(j, -(t.width / 2), t.width / 2) : j;
       }
       bool limited = false;
       const int applied = end_stop_move(old[c].code, s, &limited);
       move[c] = s;
       if (applied != 0) {
         t.jsign = applied < 0 ? -1 : 1;
-        t.half = std::abs(applied) / 2;
-        t.wait = 0;
-      } else {
-        t.wait = std::min(t.wait + 1, 255);
+        t.lastj = std::abs(applied);
+        jumped = true;
       }
+      cut[c] = eligible && limited && applied == 0;
+    }
+
+    // Any jump restarts every wait
+    for (int c = 1; c < m; ++c) {
+      TrimState& t = trim_[c];
+      t.wait = jumped || cut[c] ? 0 : std::min(t.wait + 1, 255);
     }
   }
 
@@ -925,12 +939,11 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
       }
       if (t.count < need) continue;
 
-      // A move back after a move back needs two trim LSBs past the threshold
+      // No second move back until a forward move clears REVL
       const int s = t.cneg ? 1 : -1;
       const bool back = t.last != 0 && s == -t.last;
       const bool blocked =
-          back && (lc.trim_holdoff == 255 || t.since < lc.trim_holdoff ||
-                   (t.revl && std::abs(dt_p) <= lc.trim_thr + kRevMargin));
+          back && (lc.trim_holdoff == 255 || t.since < lc.trim_holdoff || t.revl);
       if (blocked) {
         reverse |= 1u << c;
       } else {
@@ -1070,6 +1083,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   }
 
   // Status, counters and causes
+  if (load || rollback) trim_stat_ = 0;
   if (est) {
     const uint32_t adapted = uint32_t(adapt[0]) | uint32_t(adapt[1]) << 1 | uint32_t(adapt[2]) << 2;
     freeze_stat_ = checks.why.bits() | adapted << 8 | checks.hits << 16;

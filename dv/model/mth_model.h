@@ -212,8 +212,9 @@ class TopModel {
     // Acquire skew phase
     int wait = 0;    // adapting commits since the phase start or the last jump
     int jsign = 0;   // direction of the last jump of the phase
-    int half = 0;    // floor(|last jump| / 2)
-    bool bis = false;  // jumps halve
+    int lastj = 0;   // |last jump|
+    bool bis = false;  // jumps bounded by the bracket
+    int width = 0;   // bracket width in codes, valid with bis
     // Track
     int count = 0;   // track blocks past the threshold
     bool cneg = false;
