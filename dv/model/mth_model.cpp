@@ -898,7 +898,9 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
           t.bis = true;
           t.width = t.lastj;
         } else if (t.bis && dir == t.jsign) {
-          t.width -= t.lastj;
+          // A channel whose bracket has closed stays eligible without jumping,
+          // so the width would go on falling. Stop it at zero.
+          t.width = std::max(t.width - t.lastj, 0);
         }
         s = t.bis ? std::clamp(j, -(t.width / 2), t.width / 2) : j;
       }
