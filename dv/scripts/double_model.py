@@ -8,12 +8,12 @@ coefficients as real numbers and no rounding or saturation anywhere. With
 --trim both chains carry trim codes under the handoff rules, and the double
 closed loop samples the plant with its own codes.
 
-The handoff follows the Trim handoff section of the specification: per-channel
-acquire jumps after ACQ_WAIT adapting blocks on the channel's present code,
-halving after the channel's first reversal, the track reverse latch, and the
-guard's step clamp at its reset value STEP_LIM = 131072. --before selects the
-rules before that change, and --acq-rule, --track-rule and --step-lim pick
-them one by one.
+The handoff follows the Trim handoff section of the specification: acquire
+jumps after ACQ_WAIT adapting blocks since any channel's last jump, bounded by
+the bracket that holds the skew once a channel reverses, the track reverse
+latch, and the guard's step clamp at its reset value STEP_LIM = 131072.
+--before selects the rules before the trim handoff change, and --acq-rule,
+--track-rule and --step-lim pick them one by one.
 
 Study modes:
   --detail      per-block code, Δt, analog skew and residual per channel, in
@@ -144,10 +144,10 @@ def plant_delays(skew, codes, inl):
 
 # TRIM HANDOFF
 
-ACQ_RULES = ("bisect", "legacy", "wait", "cap1", "cap0", "off")
-TRACK_RULES = ("latch", "legacy", "latch-hard")
-# Track: a move opposite to a last move that was itself a reverse move needs
-# |dt_p| above TRIM_THR plus this many Δt LSBs (two trim LSBs)
+ACQ_RULES = ("bracket", "bisect", "legacy", "wait", "cap1", "cap0", "off")
+TRACK_RULES = ("latch", "margin", "legacy")
+# Track, margin rule: a move opposite to a last move that was itself a reverse
+# move needs |dt_p| above TRIM_THR plus this many Δt LSBs (two trim LSBs)
 REVERSE_MARGIN = 2048
 
 
@@ -163,33 +163,39 @@ class Trim:
     integers for the bit-accurate chain and floats for the double chain.
 
     Acquire rules (--acq-rule):
-      bisect  the specified rule: a channel jumps only after ACQ_WAIT adapting
-              blocks since the later of the phase start and its own last jump;
-              a jump opposite to the channel's last jump of the phase starts
-              its bisection, and from then on every jump is clamped to half of
-              the channel's last applied jump (rounded down), so a channel
-              whose half is zero jumps no more in this phase
-      legacy  the rule before this change: every channel jumps at every
-              adapting block once the phase has adapted in ACQ_WAIT blocks
-      wait    the per-channel wait of bisect without any cap
-      cap1    the per-channel wait with a cap that starts at 64 and is set to
-              max(1, floor(|last jump|/2)) by a jump opposite to the last one
-      cap0    cap1 with floor(|last jump|/2), so the cap may reach zero
+      bracket the specified rule: every channel waits ACQ_WAIT adapting blocks
+              after any channel's jump (a jump that an end stop cuts to zero
+              restarts only its own channel's wait); a jump opposite to the
+              channel's last one sets the bracket width to that jump, a
+              further jump the same way takes the last jump off the width
+              (not below zero), and every jump is then clamped to half the
+              width, rounded down
+      bisect  the rule of the first handoff change: each channel waits
+              ACQ_WAIT adapting blocks on its own present code, and after its
+              first reversal every jump is clamped to half of the channel's
+              last applied jump, rounded down
+      legacy  the rule before the trim handoff change: every channel jumps at
+              every adapting block once the phase has adapted in ACQ_WAIT
+              blocks
+      wait    study: the per-channel wait of bisect without any cap
+      cap1    study: the per-channel wait of bisect with a cap that starts at
+              64 and is set to max(1, floor(|last jump|/2)) by a reversal
+      cap0    study: cap1 with floor(|last jump|/2), so the cap may reach zero
       off     no acquire jumps (digital correction alone)
     Track rules (--track-rule):
       latch   the specified rule: when the channel's last move was itself a
-              reverse move, a further reverse move also needs |dt_p| above
-              TRIM_THR + REVERSE_MARGIN
-      latch-hard  study: such a move is blocked until a move in the same
-              direction as the last one
-      legacy  the rule before this change (TRIM_HOLDOFF alone)
+              reverse move, a further reverse move is blocked until a move in
+              the direction of the last one
+      margin  the rule of the first handoff change: such a move is made when
+              |dt_p| exceeds TRIM_THR + REVERSE_MARGIN
+      legacy  the rule before the trim handoff change (TRIM_HOLDOFF alone)
     """
 
     def __init__(self, m, args, exact):
         self.m = m
         self.args = args
         self.exact = exact
-        self.acq_rule = getattr(args, "acq_rule", "bisect")
+        self.acq_rule = getattr(args, "acq_rule", "bracket")
         self.track_rule = getattr(args, "track_rule", "latch")
         self.code = [0] * m
         # Track state
@@ -205,6 +211,9 @@ class Trim:
         self.half = [0] * m
         self.bisect = [0] * m
         self.cap = [64] * m
+        self.lastj = [0] * m
+        self.width = [0] * m
+        self.eligible = [False] * m
         # Events
         self.end_stops = 0
         self.reverse_blocks = 0
@@ -226,6 +235,7 @@ class Trim:
         self.adapted = 0
         for c in range(self.m):
             self.wait[c] = self.jsign[c] = self.half[c] = self.bisect[c] = 0
+            self.lastj[c] = self.width[c] = 0
             self.cap[c] = 64
 
     def acquire_jump(self, c, dt_p):
@@ -237,6 +247,21 @@ class Trim:
             return 0
         if self.acq_rule == "legacy":
             return j if self.adapted >= args.acq_wait else 0
+        self.eligible[c] = self.wait[c] >= args.acq_wait and j != 0
+        if self.wait_clamp and self.clamped[c]:
+            self.eligible[c] = False
+        if self.acq_rule == "bracket":
+            if not self.eligible[c]:
+                return 0
+            if self.jsign[c] != 0 and sign_of(j) == -self.jsign[c]:
+                self.bisect[c] = 1
+                self.width[c] = self.lastj[c]
+            elif self.bisect[c] and sign_of(j) == self.jsign[c]:
+                self.width[c] = max(self.width[c] - self.lastj[c], 0)
+            if self.bisect[c]:
+                bound = self.width[c] // 2
+                j = max(-bound, min(bound, j))
+            return j
         if self.wait[c] < args.acq_wait or j == 0 or (self.wait_clamp and self.clamped[c]):
             return 0
         reverse = self.jsign[c] != 0 and sign_of(j) != self.jsign[c]
@@ -263,8 +288,12 @@ class Trim:
                 self.reverse_jumps += 1
             self.jsign[c] = sign_of(applied)
             self.half[c] = abs(applied) // 2
+            self.lastj[c] = abs(applied)
             self.wait[c] = 0
             self.jumps += 1
+        elif self.acq_rule == "bracket":
+            # Every wait of this rule is set once the jumps of all channels are known
+            return
         elif self.wait_clamp and self.clamped[c]:
             # A clamped step means the loop is still slewing: the wait starts again
             self.wait[c] = 0
@@ -290,8 +319,8 @@ class Trim:
         move = -self.sign[c]
         reverse = self.last[c] == -move
         latched = self.rev[c] and (
-            self.track_rule == "latch-hard"
-            or (self.track_rule == "latch" and abs(dt_p) <= args.trim_thr + REVERSE_MARGIN)
+            self.track_rule == "latch"
+            or (self.track_rule == "margin" and abs(dt_p) <= args.trim_thr + REVERSE_MARGIN)
         )
         blocked = reverse and (
             args.trim_holdoff == 255
@@ -331,6 +360,8 @@ class Trim:
                 moves[c] = self.track_move(c, dt_p)
         self.adapted += 1
         states = list(state_p)
+        jumped = False
+        cut = [False] * self.m
         for c in range(1, self.m):
             applied = 0
             if moves[c] != 0:
@@ -346,6 +377,12 @@ class Trim:
                 states[c] = sat_int(shifted, STATE_W) if self.exact else shifted
             if mode == "acquire":
                 self.acquire_applied(c, applied)
+                jumped = jumped or applied != 0
+                cut[c] = self.eligible[c] and moves[c] != 0 and applied == 0
+        if mode == "acquire" and self.acq_rule == "bracket":
+            for c in range(1, self.m):
+                restart = jumped or cut[c] or (self.wait_clamp and self.clamped[c])
+                self.wait[c] = 0 if restart else min(self.wait[c] + 1, 255)
         return states
 
 
@@ -971,8 +1008,8 @@ def main():
     parser.add_argument("--trim-thr", type=int, default=512, help="TRIM_THR in Δt LSBs")
     parser.add_argument("--trim-count", type=int, default=4, help="TRIM_COUNT in blocks")
     parser.add_argument("--trim-holdoff", type=int, default=16, help="TRIM_HOLDOFF in blocks")
-    parser.add_argument("--acq-rule", choices=ACQ_RULES, default="bisect",
-                        help="acquire jump rule, bisect as specified (see the Trim class)")
+    parser.add_argument("--acq-rule", choices=ACQ_RULES, default="bracket",
+                        help="acquire jump rule, bracket as specified (see the Trim class)")
     parser.add_argument("--track-rule", choices=TRACK_RULES, default="latch",
                         help="track reverse-move rule, latch as specified (see the Trim class)")
     parser.add_argument("--step-lim", type=int, default=STEP_LIM_RESET,
