@@ -748,13 +748,13 @@ k/512  θ/sinθ   K meas.  g, 31 taps   g meas.      K·g      g, 23 taps
    246/512 against 73.4 to 73.8 dB at Δt = 0. With 0.5 LSB of plant noise
    every k from 9 to 252 stays within 0.4 dB of its zero-skew figure.
 
-The rules answer the first three. Each channel jumps only after ACQ_WAIT
-adapting blocks on its present code, which removes the analog path's gain
-μ·K. Since g > 0, the sign of a settled Δt is the sign of the skew, so a
-jump opposite to the last one means the code has passed the skew, and from
-then on every jump is at most half the last one: a bisection that converges
-for any g > 0 and, after the first reversal, moves a code by less than the
-jump before that reversal. REVL stops a track code from toggling between
+The rules answer the first three. Every channel jumps only after ACQ_WAIT
+adapting blocks since the last jump of any channel, which removes the analog
+path's gain μ·K. Since g > 0, the sign of a settled Δt is the sign of the
+skew, so a jump opposite to the last one means the code has passed the skew,
+and from then on every jump is at most half the width of the interval known
+to hold the skew: a bisection that converges for any g > 0 and, after the
+first reversal, keeps a code within the jump before that reversal. REVL stops a track code from toggling between
 two codes, which it can otherwise do whenever g < 1, since both codes can
 then show \|Δt\| > TRIM_THR. STEP_LIM bounds the digital loop. A jump cap that starts
 at 64 and halves only on a reversal was tried: with a floor of one LSB the
@@ -766,8 +766,8 @@ still overshoots at g < 1/2 and diverges at g < 1/4 (23 taps, 252/512). The
 drift limit runs in track only, is off at reset, and acquire has no snapshot
 to roll back to. Freezing the skew loop on a detector of energy above the
 band would leave the bypass figure (25 to 34 dB at 249 to 252/512). Letting a
-clamp restart the wait delays the jumps near fs/2 (16 of 20 sets within 3 dB
-at 249/512 become 14), and scaling the whole step vector instead of clamping
+clamp restart the wait delays the jumps near fs/2 (9 of 20 sets within 3 dB
+at 249/512 become 7), and scaling the whole step vector instead of clamping
 each channel gained nothing consistent.
 
 Before and after this change (double model, final SNDR in dB; "runaway"
@@ -778,25 +778,26 @@ to 73.81 dB, and 67.0 to 67.2 dB with 0.5 LSB of noise):
 Stimulus                                   Before                 After
 =========================================  =====================  =====================
 CI sets, 249/512                           7.9 to 11.9, runaway   71.2 to 72.5
-CI sets, 250/512                           4.9 to 12.3, runaway   51.5 to 70.5
-CI sets, 252/512                           6.5 to 12.9, runaway   36.2 to 62.6
-CI sets, 9, 97, 201, 241/512               67.1 to 73.6           65.4 to 73.7
-CI sets, 0.5 LSB noise, 249 to 252/512     4.8 to 12.9, runaway   25.9 to 67.0 (9 of
+CI sets, 250/512                           4.9 to 12.3, runaway   53.0 to 68.6
+CI sets, 252/512                           6.5 to 12.9, runaway   35.4 to 71.0
+CI sets, 9, 97, 201, 241/512               67.1 to 73.6           65.4 to 73.6
+CI sets, 0.5 LSB noise, 249 to 252/512     4.8 to 12.9, runaway   36.1 to 67.0 (9 of
                                                                   12 within 3 dB)
-CI sets, μ = 1/32 then 41 track blocks     6.1 to 15.3 at 252,    40.9 to 64.0 at 252,
+CI sets, μ = 1/32 then 41 track blocks     6.1 to 15.3 at 252,    40.9 to 70.7 at 252,
 (TRIM_HOLDOFF 16)                          runaway; 68.8 to 72.7  69.6 to 71.4 at 249
                                            at 249
-Reset values (μ = 1/64, L = 8192), 150     6.1 to 14.3 at 252,    48.7 to 60.5 at 252,
-acquire and 100 track blocks               51.9 to 55.5 at 249    68.8 to 71.4 at 249
-CI grid (every eighth k and 246, 247,      108 of 132 within,     114 of 132 within,
+Reset values (μ = 1/64, L = 8192), 150     6.1 to 14.3 at 252,    58.7 to 71.0 at 252,
+acquire and 100 track blocks               51.9 to 55.5 at 249    69.6 to 71.4 at 249
+CI grid (every eighth k and 246, 247,      108 of 132 within,     115 of 132 within,
 250 to 252), within 3 dB                   16 runaways            no runaway, none below
                                                                   bypass
-20 sets, 249/250/251/252, within 3 dB      1/0/0/0, 76 of 80      11/4/4/1, no runaway
-                                           run away
-20 sets, 0.5 LSB noise, same               1/0/0/0, 76 of 80      16/14/12/7, no
-                                           run away               runaway
+20 sets, 249/250/251/252, within 3 dB      1/0/0/0, 76 of 80      9/1/5/1, no runaway,
+                                           run away               2 below bypass at 252
+20 sets, 0.5 LSB noise, same               1/0/0/0, 76 of 80      17/13/13/8, no
+                                           run away               runaway, 3 below
+                                                                  bypass at 252
 Track, 0.5 LSB noise, μ = 1/32, 120        241: 43 moves, 95      241: 0 moves, 0 blocks
-blocks, 20 sets: moves, and blocks below   blocks; 249: 109, 312  249: 1 move, 1 block
+blocks, 20 sets: moves, and blocks below   blocks; 249: 109, 312  249: 0 moves, 0 blocks
 3 dB, in the last 60 blocks, all sets
 Five tones from reset, 214 acquire and     85.58 at the end,      85.34 at the end,
 17 track blocks (SFDR)                     86.46 mean in track,   86.44 mean in track,
@@ -812,7 +813,7 @@ run has no plant gain or offset error, unlike est_five_tone_m4.
 What the rules do not give: near fs/2 the estimator itself limits the
 result. At 250 to 252/512 an undithered tone ends below the 3 dB limit on
 most sets (item 4), and sets whose largest adjacent skew difference is above
-about 2ε/θ end at a false equilibrium of d (item 3; 252/512 with noise: 13 of
+about 2ε/θ end at a false equilibrium of d (item 3; 252/512 with noise: 12 of
 20 sets miss). In track a wrong-signed estimate walks a code one LSB every
 TRIM_COUNT blocks, and with 0.5 LSB of noise and μ = 1/32, 3 of 20 sets at
 252/512 reached an end stop or saturation within 120 track blocks; no rule
