@@ -618,16 +618,23 @@ rollbacks                   ≥ K, budget), plan_settle_load_m4 (a load
                             clears the flags and windows), seq_timeout_m4
 ==========================  ===============================================
 
-The trim handoff rules of the specification (per-channel wait, halving
-jumps after a reversal, the track reverse latch and the STEP_LIM reset) are
-covered by these cases, described in the estimator verification note.
+The trim handoff rules of the specification (the acquire wait after any
+jump, jumps bounded by the bracket after a reversal, the track reverse
+latch, the end-stop flag and the STEP_LIM reset) are covered by these cases,
+described in the estimator verification note.
 
 ==========================  ===============================================
 Rule                        Cases
 ==========================  ===============================================
-Acquire WAIT per channel    trim_acquire_wait_m4, trim_acquire_halve_k249_m4
-Halving after a reversal    trim_acquire_halve_k249_m4
-Track reverse latch         trim_track_latch_k249_m4
+WAIT after any jump         trim_acquire_wait_m4, trim_acquire_halve_k249_m4
+WAIT after a jump cut to    trim_acquire_endstop_wait_m4, trim_end_stop_m4
+zero at an end stop
+Jumps bounded by the        trim_acquire_halve_k249_m4
+bracket (LASTJ, WIDTH)
+Track reverse latch (REVL)  trim_track_latch_k249_m4
+TRIM_STAT.END on a move     trim_acquire_endstop_wait_m4, trim_end_stop_m4,
+shortened to zero, cleared  regs_irq_trim_m4
+by a load
 STEP_LIM reset 0x2_0000     regs_reset_default, regs_reset_loops_m4,
                             trim_runaway_k252_s00 to _s03
 No runaway above the band   trim_runaway_k252_s00 to _s03

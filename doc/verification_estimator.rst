@@ -120,55 +120,60 @@ estimator model is compared with the RTL on every read of RESULT and RB
 registers, so the explicit expected values in the cases come from the plant,
 from the configuration (counts equal L) or from the double model.
 
-==========================  =======  ===========================================
-Case                        Build    Purpose
-==========================  =======  ===========================================
-est_five_tone_m4            m4       five tones of the reference paper from
-                                     reset through the offset, gain and skew
-                                     phases into track, with plant gain and
-                                     offset errors and a trim DAC with INL;
-                                     SFDR of 85 dB by block 510
-est_five_tone_m4_t23        m4_t23   the same on a 23-tap M = 4 build (full
-                                     suite)
-est_five_tone_ofs_m4        m4       the same with the plant offsets at the
-                                     worst rounding point of a whole-LSB
-                                     offset (an fs/4 spur at 81.9 dBc for that
-                                     format); SFDR of 85 dB by block 510
-est_single_tone_default     default  loop state after the skew phase against the
-                                     double model, within 3000 loop LSBs
-est_single_tone_m16         m16      the same on sixteen channels, within 4000
-est_config_boundary         m4       L and μ written mid-block; counts show that
-                                     each block uses its own L
-est_overrange_gaps          m4       overrange bursts on one channel and gaps
-est_clip_zero_skew          m4       clipping tone at zero skew in track, loop
-                                     state within 2048 loop LSBs of zero
-est_reset_mid_block         m4       reset in the window, then estimation again
-est_track_fs16_m4           m4       track window at 32/512 fs at the reset
-                                     QUIET_THR, with channel 1 on the zero
-                                     crossings of group 0: no quiet freeze,
-                                     and the loop state within 0.002 T of the
-                                     plant skew
-trim_end_stop_m4            m4       a plant skew past the code range on one
-                                     channel: end stop, END cause, o_irq, and
-                                     the digital Δt taking the rest
-plan_reverse_move_k249_*,   m4       acquire then track at 249/512 and 252/512
-plan_reverse_move_k252_*             fs on four skew sets, no track move
-                                     reversing the previous one, SNDR within
-                                     3 dB of zero skew
-trim_acquire_halve_k249_m4  m4       249/512 fs on set s00: codes after every
-                                     jump against the model, a reversal halving
-                                     the jump, no end stop or DTSAT
-trim_acquire_wait_m4        m4       97/512 fs with ACQ_WAIT 4: channel 2 jumps
-                                     every fifth block, channel 3 between two
-                                     of its jumps
-trim_track_latch_k249_m4    m4       249/512 fs, track at the reset TRIM_CFG:
-                                     one move back after the hold-off, the
-                                     second blocked (TRIM_STAT.REV)
-trim_runaway_k252_*         m4       252/512 fs on the four CI sets with every
-                                     threshold, bound and count at reset: no
-                                     end stop, no DTSAT, SNDR not below bypass
-sweep_ci_*                  m4       single-tone sweep subset
-==========================  =======  ===========================================
+==============================  =======  ===========================================
+Case                            Build    Purpose
+==============================  =======  ===========================================
+est_five_tone_m4                m4       five tones of the reference paper from
+                                         reset through the offset, gain and skew
+                                         phases into track, with plant gain and
+                                         offset errors and a trim DAC with INL;
+                                         SFDR of 85 dB by block 510
+est_five_tone_m4_t23            m4_t23   the same on a 23-tap M = 4 build (full
+                                         suite)
+est_five_tone_ofs_m4            m4       the same with the plant offsets at the
+                                         worst rounding point of a whole-LSB
+                                         offset (an fs/4 spur at 81.9 dBc for that
+                                         format); SFDR of 85 dB by block 510
+est_single_tone_default         default  loop state after the skew phase against the
+                                         double model, within 3000 loop LSBs
+est_single_tone_m16             m16      the same on sixteen channels, within 4000
+est_config_boundary             m4       L and μ written mid-block; counts show that
+                                         each block uses its own L
+est_overrange_gaps              m4       overrange bursts on one channel and gaps
+est_clip_zero_skew              m4       clipping tone at zero skew in track, loop
+                                         state within 2048 loop LSBs of zero
+est_reset_mid_block             m4       reset in the window, then estimation again
+est_track_fs16_m4               m4       track window at 32/512 fs at the reset
+                                         QUIET_THR, with channel 1 on the zero
+                                         crossings of group 0: no quiet freeze,
+                                         and the loop state within 0.002 T of the
+                                         plant skew
+trim_end_stop_m4                m4       a plant skew past the code range on one
+                                         channel: end stop, END cause, o_irq, and
+                                         the digital Δt taking the rest
+trim_acquire_endstop_wait_m4    m4       a factory code of 63 and a skew asking for
+                                         more: every cut jump sets END and the
+                                         cause and restarts its own wait, and a
+                                         load clears TRIM_STAT
+plan_reverse_move_k249_*,       m4       acquire then track at 249/512 and 252/512
+plan_reverse_move_k252_*                 fs on four skew sets, no track move
+                                         reversing the previous one, SNDR within
+                                         3 dB of zero skew
+trim_acquire_halve_k249_m4      m4       249/512 fs on set s00: codes after every
+                                         jump against the model, reversals bounded
+                                         by half the bracket width, no end stop or
+                                         DTSAT
+trim_acquire_wait_m4            m4       97/512 fs with ACQ_WAIT 4: channel 2 jumps
+                                         every fifth block, and channel 3 waits
+                                         again after channel 2's first jump
+trim_track_latch_k249_m4        m4       249/512 fs, track at the reset TRIM_CFG:
+                                         one move back after the hold-off, every
+                                         later one blocked by REVL (TRIM_STAT.REV)
+trim_runaway_k252_*             m4       252/512 fs on the four CI sets with every
+                                         threshold, bound and count at reset: no
+                                         end stop, no DTSAT, SNDR not below bypass
+sweep_ci_*                      m4       single-tone sweep subset
+==============================  =======  ===========================================
 
 Every case resets with ``reset 2``. The single-tone, gap and sweep cases run
 with L = 4096 or less so that a point converges within the suite's time
@@ -190,18 +195,28 @@ The trim cases check the handoff rules of the specification through
 ``o_trim_code``, TRIM_STAT, COUNT1 and the END and DTSAT causes. Their
 expected codes and counts come from the model. We also replayed the rules of
 the Trim handoff section in a short script on the loop states and codes that
-the model records at every commit, and the replay gave the same moves for
-every commit of these cases.
+the model records at every commit, with the commits of factory loads named
+to it, and the replay gave the same moves for every commit of the trim,
+sweep_ci and plan_reverse_move cases (129 cases). The script sees codes
+only, so the commits at which an end stop cuts a jump to zero were checked
+against the TRIM_STAT reads of the cases.
 
 ==============================  =============================================
 Rule                            Cases
 ==============================  =============================================
-Per-channel WAIT                trim_acquire_wait_m4, trim_acquire_halve_k249_m4
-                                (channel 3 jumps a block after channels 2
-                                and 4)
-BIS and HALF, jumps halve       trim_acquire_halve_k249_m4
-after a reversal
-REVL and REV_MARGIN             trim_track_latch_k249_m4
+WAIT restarts after any jump    trim_acquire_wait_m4 (channel 3 held after
+                                channel 2's jump), trim_acquire_halve_k249_m4
+                                (every jump on the same commits)
+WAIT restarts after a jump      trim_acquire_endstop_wait_m4, trim_end_stop_m4
+cut to zero
+BIS, LASTJ and WIDTH, jumps     trim_acquire_halve_k249_m4 (reversals with
+bounded by the bracket          widths 16, 8 and 2, jumps clamped to 8, 4
+                                and 1); WIDTH − LASTJ only in the sweep and
+                                runaway cases above the band
+END on a move shortened to      trim_acquire_endstop_wait_m4, trim_end_stop_m4
+zero, TRIM_STAT cleared by a
+load
+REVL blocks a second move back  trim_track_latch_k249_m4
 TRIM_HOLDOFF = 255              plan_reverse_move_k249_*, _k252_*
 STEP_LIM reset                  regs_reset_default, regs_reset_loops_m4,
                                 trim_runaway_k252_*, and every sweep case
@@ -211,8 +226,15 @@ No runaway above the band       trim_runaway_k252_*, trim_acquire_halve_k249_m4
 The runaway cases set only L, μ, the trim latency that the plant needs and
 TRIM_EN. Their ``sndr`` line keeps the sweep's 3 dB limit, so a point that
 misses it is listed for that figure alone, and the bypass check still
-applies. The margin of TRIM_THR + 2048 is exercised only on the blocking side,
-because no case drives dt_p past it after a move back.
+applies. In trim_track_latch_k249_m4 the blocked moves back have
+\|dt_p\| of about 565 Δt LSBs, so the case does not tell the REVL rule from
+the earlier rule with a margin of two trim LSBs. No case drives dt_p that
+far after a move back.
+
+The acquire rule leaves WIDTH open when a channel whose bracket has closed
+(WIDTH 1) stays eligible: every such commit takes LASTJ off WIDTH again.
+The model stops WIDTH at zero, which keeps every later jump of the channel
+at zero, as the specification's note on at most seven jumps intends.
 
 Sweep
 -----
@@ -315,49 +337,68 @@ The failures below are listed in dv/tests/known_failures.txt with their
 figures, which are those of the model under the trim handoff rules of this
 release. None of them is a mismatch between the RTL and the model.
 
-* est_five_tone_m4_t23 reaches 81.98 dB. The 23-tap differentiator's error
+* est_five_tone_m4_t23 reaches 81.84 dB. The 23-tap differentiator's error
   near 0.46 fs leaves an image of the 937/2048 tone (now at 3fs/4 − f), as
   the design review predicts for 23 taps. The 31-tap target build meets
   85 dB.
-* plan_reverse_move_k252_s03 (53.97 dB) and trim_runaway_k252_s03
-  (25.71 dB). Set s03 has a skew difference of 21.3 trim LSBs between
+* plan_reverse_move_k252_s03 (25.05 dB) and trim_runaway_k252_s03
+  (24.91 dB). Set s03 has a skew difference of 21.3 trim LSBs between
   channels 2 and 3, past the estimator's capture range of about 2ε/θ
   (16.2 trim LSBs) at 252/512, so the loop ends at a false equilibrium of d
   (item 3 of the specification's notes on the loop gain above the
-  differentiator band). Neither case reaches an end stop or a saturated loop
-  state, and both stay above their bypass SNDR (by 29.02 and 0.76 dB).
+  differentiator band). The first jump takes channel 3, whose skew is
+  +7.6 trim LSBs, to code +14 together with channel 2, so its bracket never
+  holds its skew and the codes end at 5, 6 and −1. Neither case reaches an
+  end stop or a saturated loop state. The reverse-move case stays 0.10 dB
+  above its bypass SNDR, and the runaway case ends 0.04 dB below it, so it
+  is listed for its bypass figure as well.
+* trim_runaway_k252_s01 (62.07 dB, 34.51 dB above bypass). The first jumps
+  (+18, −14 and +18 codes) leave residual differences between adjacent
+  channels past ε/θ (8.1 trim LSBs), so channel 3 reads the wrong sign at
+  code −14 and jumps on to −32. The bracket set by its reversal excludes its
+  skew near code −9 and closes at −15, and the digital Δt carries the rest
+  at a differentiator gain of 0.29.
 
-The sweep points at 249/512 and the other reverse-move cases at 252/512 no
-longer miss, and their lines were removed.
+The last two cases passed under the rule with halving and a reverse margin
+(s03 at 53.97 dB in plan_reverse_move_k252_s03, s01 within 3 dB), so the
+bracket rule costs these two sets at 252/512 on the model. The double
+model's CI sets at 252/512 end at 35.4 to 71.0 dB under the bracket rule
+against 36.2 to 62.6 dB before, so the change is not a loss on every set.
 
 Handoff rules on the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every estimation case and every other case of the list, the new ones
-included, was run against the model alone, in a harness build that takes the
-model's outputs in place of the RTL's (a scratch build outside the
-repository). Apart from the listed figures every case passed.
+Under the revised handoff rule (the acquire wait after any jump, the
+bracket, REVL without a margin) we ran 145 cases against the model alone, in
+a harness build that takes the model's outputs in place of the RTL's (a
+scratch build outside the repository): every trim, sweep_ci,
+plan_reverse_move and five-tone case, and every other case whose plant has a
+trim DAC (est_*, plan_*, commit_*, guard_tone_fs8, regs_irq_trim_m4 and
+regs_reset_loops_m4). Apart from the listed figures every case passed.
 
 ===========================================  ==========================================
 Measurement (model alone)                    Result
 ===========================================  ==========================================
-sweep at 249/512, four sets                  72.37 to 73.29 dB
-reverse moves at 249/512, four sets          72.47 to 73.66 dB
-reverse moves at 252/512, four sets          72.95 to 74.75 dB on s00 to s02,
-                                             53.97 dB on s03
-runaway cases at 252/512, four sets          72.09 to 73.39 dB on s00 to s02,
-                                             25.71 dB on s03; no END, no DTSAT
-five-tone SFDR, m4, block 510                90.87 dB
-five-tone SFDR, m4_t23, block 510            81.98 dB
+sweep at 249/512, four sets                  72.87 to 73.46 dB
+reverse moves at 249/512, four sets          72.60 to 73.62 dB
+reverse moves at 252/512, four sets          73.29 to 74.88 dB on s00 to s02,
+                                             25.05 dB on s03
+runaway cases at 252/512, four sets          73.17 and 73.40 dB on s00 and s02,
+                                             62.07 dB on s01, 24.91 dB on s03;
+                                             no END, no DTSAT
+five-tone SFDR, m4, block 510                89.03 dB
+five-tone SFDR, m4_t23, block 510            81.84 dB
 ===========================================  ==========================================
 
-Twelve of these cases were also run against the RTL of this release. Eleven
-mismatch: trim_acquire_halve_k249_m4, trim_acquire_wait_m4,
-trim_track_latch_k249_m4, trim_runaway_k252_s00 and _s03,
-sweep_ci_k249_s00 and plan_reverse_move_k252_s00 at or after the first skew
-step that STEP_LIM clamps, and regs_reset_default, regs_reset_loops_m4,
-random_default and random_m4_1 at a read of STEP_LIM. plan_quiet_start
-passed. This is expected until the RTL follows the new handoff rules.
+Five trim cases were also run against the RTL of this release, which still
+follows the earlier rule. trim_track_latch_k249_m4 passed, because its REVL
+blocks fall within the old margin. The other four mismatch at the first
+commit where the rules differ: trim_acquire_wait_m4 and
+trim_acquire_halve_k249_m4 where channel 3 jumps on its own count after
+another channel's jump, trim_end_stop_m4 at a jump of channel 3 that the
+shared wait holds back, and trim_acquire_endstop_wait_m4 where the END cause
+is set again at the commit after a jump cut to zero. This is expected until
+the RTL follows the revised rule.
 
 CI cost
 -------
