@@ -754,9 +754,10 @@ path's gain μ·K. Since g > 0, the sign of a settled Δt is the sign of the
 skew, so a jump opposite to the last one means the code has passed the skew,
 and from then on every jump is at most half the width of the interval known
 to hold the skew: a bisection that converges for any g > 0 and, after the
-first reversal, keeps a code within the jump before that reversal. REVL stops a track code from toggling between
-two codes, which it can otherwise do whenever g < 1, since both codes can
-then show \|Δt\| > TRIM_THR. STEP_LIM bounds the digital loop. A jump cap that starts
+first reversal, keeps a code within the jump before that reversal. REVL
+stops a track code from toggling between two codes, which it can otherwise
+do whenever g < 1, since both codes can then show \|Δt\| > TRIM_THR.
+STEP_LIM bounds the digital loop. A jump cap that starts
 at 64 and halves only on a reversal was tried: with a floor of one LSB the
 codes at g < 1/2 keep toggling (249/512: last ten blocks as low as 52.7 dB),
 and with a floor of zero a wrong-signed channel walks its code at the cap
