@@ -27,23 +27,30 @@ residual digital. The RTL is SystemVerilog for ASAP7.
 - Ingress with lane delays, rotation, the aligned-cycle valid rule and the
   block timer that marks accumulation windows, window halves, the decision
   cycle and the commit frame.
-- Level stage ((x − offset)·gain), a 15- to 31-tap CSD differentiator with no
+- Level stage ((x − offset)·gain) with an offset of four fractional bits and
+  an LFSR dither of its rounding, a 15- to 31-tap CSD differentiator with no
   multipliers, an optional x'' stage behind a clock gate, and the skew stage
-  x − Δt·x' − ½Δt²·x'', all at one fixed latency. Bypass runs through the same
-  pipeline.
+  x − Δt·x' − ½Δt²·x'', all at one fixed latency and with operand widths
+  sized from the formats. Bypass runs through the same pipeline.
 - M − 1 differenced correlators and R'ss with per-correlator exclusion, and a
   time-shared shift-add solver with the Γ⁻¹ of the cyclic-shift rule and a
   64-entry reciprocal table. A 24-bit skew loop state per channel.
 - Offset and gain loops against channel 1 from whole-frame sums, with shift
-  steps and settle detection.
-- Guard: freeze on quiet input, low R'ss, frame imbalance and clipping; M
+  steps and a 26-bit offset loop state. Every loop is judged settled by the
+  mean of its scaled steps over a window, so a loop that dithers about its
+  optimum settles.
+- Guard: freeze on quiet input (an exact test of the mean AC power of every
+  channel in each window half), low R'ss, frame imbalance and clipping; M
   critical-frequency detectors with a time-shared twiddle MAC; a plausible
   offset rule under even-k detections; a skew step limit; a windowed drift
   limit on the static skew Δt − 1024·code; last-good snapshot, exact rollback
   and a post-rollback hold.
-- Trim handoff: acquire jumps of the whole integer part of Δt, one-LSB track
-  moves after a programmed count, a reverse-move hold-off, end stops with
-  flags, and the digital Δt dropping by 1024·s on exactly the frame where the
+- Trim handoff: acquire jumps of the whole integer part of Δt after every
+  channel has waited for the loop to settle, bounded by the bracket that
+  holds the skew once a jump has passed it, so the loop cannot run away above
+  the differentiator band; one-LSB track moves after a programmed count, a
+  reverse-move hold-off and a latch against toggling, end stops with flags,
+  and the digital Δt dropping by 1024·s on exactly the frame where the
   analog change lands.
 - Power sequencing: off, bypass, acquire (offset, gain, then skew phase, with
   automatic track entry once all three loops have settled), track with one
