@@ -31,9 +31,10 @@ module mth_trim
   localparam int unsigned JUMP_W = DT_W - JUMP_SHIFT + 1;  // -trunc(dt / 1024) reaches +128
   localparam int unsigned SUM_W = JUMP_W + 1;
   localparam int unsigned THR_CMP_W = DT_W + 1;
-  localparam int unsigned HALF_W = MOVE_W - 2;  // an applied move is at most 127 codes
+  localparam int unsigned SIZE_W = MOVE_W - 1;  // an applied move is at most 127 codes
+  localparam int unsigned HALF_W = SIZE_W - 1;
+  localparam int unsigned BOUND_W = JUMP_W + 1;
   localparam int unsigned LATENCY = 4;  // i_prop_valid edge to o_move_valid
-  localparam int unsigned REV_MARGIN = 2 * TRIM_DT_LSB;  // extra Δt for a second move back
 
   localparam logic [BLOCKS_W-1:0] BLOCKS_MAX = '1;
   localparam logic [MOVE_W-1:0] MOVE_CODE_MAX = MOVE_W'(TRIM_CODE_MAX);
@@ -43,11 +44,12 @@ module mth_trim
 
   // CHANNEL STATE
   // Entry c is channel c+1. Channel 1 has no state and never moves.
-  logic [M-1:1][BLOCKS_W-1:0] wait_r;  // adapting skew-phase commits on the present code
+  logic [M-1:1][BLOCKS_W-1:0] wait_r;  // adapting skew-phase commits since any jump
   logic [M-1:1] jump_made_r;  // a jump was made in this skew phase
   logic [M-1:1] jump_down_r;  // that jump lowered the code
-  logic [M-1:1][HALF_W-1:0] half_r;  // half the size of that jump
-  logic [M-1:1] bisect_r;  // jumps are limited to half the last one
+  logic [M-1:1][SIZE_W-1:0] last_jump_r;  // size of that jump
+  logic [M-1:1] bisect_r;  // the skew is bracketed
+  logic [M-1:1][SIZE_W-1:0] width_r;  // width of the bracket, valid with bisect_r
   logic [M-1:1][BLOCKS_W-1:0] count_r;  // consecutive blocks past the threshold
   logic [M-1:1] negative_r;  // sign of the counted dt_p
   logic [M-1:1] last_valid_r;  // a track move is remembered
@@ -81,11 +83,9 @@ module mth_trim
   // THRESHOLD STAGE
   logic threshold_valid_r;
   logic [M-1:1] above_r;
-  logic [M-1:1] far_r;  // past the threshold by the reverse margin
   logic [M-1:1] dt_negative_r;
   logic [M-1:1][JUMP_W-1:0] jump_r;
   logic [M-1:1] above;
-  logic [M-1:1] far;
   logic [M-1:1] negative;
   logic [M-1:1][JUMP_W-1:0] jump;
 
@@ -99,6 +99,8 @@ module mth_trim
   logic [M-1:1] reverse;
   logic [M-1:1] bisect_pending_r;
   logic [M-1:1] bisect_pending;
+  logic [M-1:1][SIZE_W-1:0] width_pending_r;
+  logic [M-1:1][SIZE_W-1:0] width_pending;
   logic [M-1:1][BLOCKS_W-1:0] count_pending_r;
   logic [M-1:1][BLOCKS_W-1:0] count_pending;
   logic [M-1:1] negative_pending_r;
@@ -121,6 +123,8 @@ module mth_trim
   logic [M-1:1] end_stop;
   logic [M-1:1] reverse_out_r;
   logic [M-1:1][MOVE_W-1:0] jump_size;
+  logic [M-1:1] jumped;
+  logic any_jump;
 
   // Channel 1 never moves, and most block fields belong to other units.
   logic unused_inputs;
@@ -199,28 +203,21 @@ module mth_trim
 
   // THRESHOLD AND JUMP
   // |dt_p| > TRIM_THR is tested as two parallel compares to keep the negation
-  // off the path, and so is the reverse margin.
+  // off the path.
   always_comb begin
     for (int c = 1; c < M; c++) begin
       logic signed [THR_CMP_W-1:0] dt_wide;
       logic signed [THR_CMP_W-1:0] thr_wide;
-      logic signed [THR_CMP_W-1:0] far_wide;
       logic signed [THR_CMP_W-1:0] high_margin;
       logic signed [THR_CMP_W-1:0] low_margin;
-      logic signed [THR_CMP_W-1:0] high_far;
-      logic signed [THR_CMP_W-1:0] low_far;
       logic [DT_W-JUMP_SHIFT-1:0] floor_part;
       logic inexact_negative;
 
       dt_wide = $signed({dt_r[c][DT_W-1], dt_r[c]});
       thr_wide = $signed(THR_CMP_W'(i_prev_cfg.loop.trim_thr));
-      far_wide = thr_wide + $signed(THR_CMP_W'(REV_MARGIN));
       high_margin = thr_wide - dt_wide;
       low_margin = dt_wide + thr_wide;
-      high_far = far_wide - dt_wide;
-      low_far = dt_wide + far_wide;
       above[c] = high_margin[THR_CMP_W-1] || low_margin[THR_CMP_W-1];
-      far[c] = high_far[THR_CMP_W-1] || low_far[THR_CMP_W-1];
       negative[c] = dt_r[c][DT_W-1];
 
       // -trunc(dt / 1024) = ~floor(dt / 1024) + 1, less one for an inexact
@@ -242,7 +239,6 @@ module mth_trim
   always_ff @(posedge i_clk) begin
     if (round_valid_r) begin
       above_r <= above;
-      far_r <= far;
       dt_negative_r <= negative;
       jump_r <= jump;
     end
@@ -257,8 +253,13 @@ module mth_trim
     for (int c = 1; c < M; c++) begin
       logic eligible;
       logic turned;
-      logic [JUMP_W-1:0] half_high;
-      logic [JUMP_W-1:0] half_low;
+      logic [SIZE_W:0] narrowed;
+      logic [SIZE_W-1:0] bracket;
+      logic [HALF_W-1:0] half;
+      logic signed [BOUND_W-1:0] jump_wide;
+      logic signed [BOUND_W-1:0] half_wide;
+      logic signed [BOUND_W-1:0] high_room;
+      logic signed [BOUND_W-1:0] low_room;
       logic [JUMP_W-1:0] halved;
       logic [BLOCKS_W-1:0] count_base;
       logic [BLOCKS_W:0] count_run;
@@ -272,17 +273,35 @@ module mth_trim
       logic track_move;
 
       // Acquire jump
-      // A jump against the last one means the code has passed the skew, and
-      // from then on each jump is cut to half the one before.
+      // A jump against the last one brackets the skew between the last two
+      // codes, and a jump along it while bracketed shows that the last jump
+      // fell short. The bracket is chosen before eligibility is known, so
+      // only the final select waits for the wait compare.
       eligible = jump_en_r && (wait_r[c] >= i_prev_cfg.loop.acq_wait) && (jump_r[c] != '0);
-      turned = jump_made_r[c] && (jump_down_r[c] != jump_r[c][JUMP_W-1]);
+      turned   = jump_made_r[c] && (jump_down_r[c] != jump_r[c][JUMP_W-1]);
+      narrowed = {1'b0, width_r[c]} - {1'b0, last_jump_r[c]};
+      if (turned) begin
+        bracket = last_jump_r[c];
+      end else if (bisect_r[c]) begin
+        // The last size is taken again when no jump followed it, so the width
+        // stops at zero.
+        bracket = narrowed[SIZE_W] ? '0 : narrowed[SIZE_W-1:0];
+      end else begin
+        bracket = width_r[c];
+      end
       bisect_pending[c] = bisect_r[c] || (eligible && turned);
-      half_high = JUMP_W'(half_r[c]);
-      half_low = -half_high;
-      if ($signed(jump_r[c]) > $signed(half_high)) begin
-        halved = half_high;
-      end else if ($signed(jump_r[c]) < $signed(half_low)) begin
-        halved = half_low;
+      width_pending[c] = eligible ? bracket : width_r[c];
+
+      // Clamp to half the bracket, two parallel compares as for the threshold
+      half = bracket[SIZE_W-1:1];
+      jump_wide = $signed({jump_r[c][JUMP_W-1], jump_r[c]});
+      half_wide = $signed(BOUND_W'(half));
+      high_room = half_wide - jump_wide;
+      low_room = jump_wide + half_wide;
+      if (high_room[BOUND_W-1]) begin
+        halved = JUMP_W'(half);
+      end else if (low_room[BOUND_W-1]) begin
+        halved = -JUMP_W'(half);
       end else begin
         halved = jump_r[c];
       end
@@ -304,7 +323,7 @@ module mth_trim
       opposite = last_valid_r[c] && (last_down_r[c] == dt_negative_r[c]);
       reverse_move = want && opposite;
       holdoff_active = holdoff_forever || (since_now < i_prev_cfg.loop.trim_holdoff)
-          || (reversed_r[c] && !far_r[c]);
+          || reversed_r[c];
       reverse[c] = reverse_move && holdoff_active;
       track_move = want && !reverse[c];
 
@@ -370,6 +389,7 @@ module mth_trim
       step_r <= step;
       reverse_r <= reverse;
       bisect_pending_r <= bisect_pending;
+      width_pending_r <= width_pending;
       count_pending_r <= count_pending;
       negative_pending_r <= negative_pending;
       last_valid_pending_r <= last_valid_pending;
@@ -439,33 +459,45 @@ module mth_trim
   always_comb begin
     for (int c = 1; c < M; c++) begin
       jump_size[c] = size_of(move_r[c]);
+      jumped[c] = move_r[c] != '0;
     end
   end
+
+  assign any_jump = |jumped;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_r <= '0;
       jump_made_r <= '0;
       jump_down_r <= '0;
-      half_r <= '0;
+      last_jump_r <= '0;
       bisect_r <= '0;
+      width_r <= '0;
     end else if (i_commit && ready_r) begin
       for (int c = 1; c < M; c++) begin
         if (acquire_clear_r) begin
           wait_r[c] <= '0;
           jump_made_r[c] <= 1'b0;
           jump_down_r[c] <= 1'b0;
-          half_r[c] <= '0;
+          last_jump_r[c] <= '0;
           bisect_r[c] <= 1'b0;
+          width_r[c] <= '0;
         end else if (acquire_run_r) begin
           bisect_r[c] <= bisect_pending_r[c];
-          if (move_r[c] != '0) begin
+          width_r[c]  <= width_pending_r[c];
+
+          // In acquire the end-stop flag needs a step, so it marks an
+          // eligible jump, cut to zero when no channel jumped.
+          if (any_jump || end_stop_r[c]) begin
             wait_r[c] <= '0;
-            jump_made_r[c] <= 1'b1;
-            jump_down_r[c] <= move_r[c][MOVE_W-1];
-            half_r[c] <= jump_size[c][HALF_W:1];
           end else begin
             wait_r[c] <= count_up(wait_r[c]);
+          end
+
+          if (jumped[c]) begin
+            jump_made_r[c] <= 1'b1;
+            jump_down_r[c] <= move_r[c][MOVE_W-1];
+            last_jump_r[c] <= jump_size[c][SIZE_W-1:0];
           end
         end
       end
@@ -607,10 +639,16 @@ module mth_trim
   ) && $stable(
       jump_down_r
   ) && $stable(
-      half_r
+      last_jump_r
   ) && $stable(
       bisect_r
+  ) && $stable(
+      width_r
   ));
+
+  a_jump_restarts_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit && ready_r && i_prev_cfg.mode == MODE_ACQUIRE && o_move != '0 |=> wait_r == '0);
 
   // Per channel
   for (genvar c = 1; c < M; c++) begin : g_channel
@@ -619,12 +657,12 @@ module mth_trim
         o_move_valid && o_move[c] != '0 && i_prev_cfg.mode == MODE_ACQUIRE
         |-> wait_r[c] >= i_prev_cfg.loop.acq_wait);
 
-    a_bisect_within_half :
+    a_bisect_within_width :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_move_valid && i_prev_cfg.mode == MODE_ACQUIRE && bisect_pending_r[c]
         |-> size_of(
         o_move[c]
-    ) <= MOVE_W'(half_r[c]));
+    ) <= MOVE_W'(width_pending_r[c][SIZE_W-1:1]));
 
     a_blocked_holds_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -637,10 +675,10 @@ module mth_trim
         i_commit && ready_r && i_prev_cfg.mode == MODE_ACQUIRE |=> count_r[c] == '0
         && !last_valid_r[c] && since_r[c] == '0 && !reversed_r[c]);
 
-    a_second_reverse_far :
+    a_no_second_reverse :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_commit && ready_r && last_valid_r[c] && reversed_r[c] && move_r[c] != '0
-        && i_prev_cfg.mode == MODE_TRACK && move_r[c][MOVE_W-1] != last_down_r[c] |-> far_r[c]);
+        i_commit && ready_r && i_prev_cfg.mode == MODE_TRACK && last_valid_r[c] && reversed_r[c]
+        && move_r[c] != '0 |-> move_r[c][MOVE_W-1] == last_down_r[c]);
   end
 
   // COVER POINTS

@@ -182,7 +182,8 @@ module mth_formal_handoff
 
   function automatic logic trim_state_clear();
     return (u_trim.wait_r == '0) && (u_trim.jump_made_r == '0) && (u_trim.jump_down_r == '0) &&
-        (u_trim.half_r == '0) && (u_trim.bisect_r == '0) && (u_trim.count_r == '0) &&
+        (u_trim.last_jump_r == '0) && (u_trim.bisect_r == '0) && (u_trim.width_r == '0) &&
+        (u_trim.count_r == '0) &&
         (u_trim.negative_r == '0) && (u_trim.last_valid_r == '0) && (u_trim.last_down_r == '0) &&
         (u_trim.since_r == '0) && (u_trim.reversed_r == '0);
   endfunction
