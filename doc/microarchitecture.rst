@@ -406,11 +406,12 @@ reset to zero and change only in the commit cycle.
 ===================  ====  =====================  =================================
 Register             Bits  Specification field    Written from
 ===================  ====  =====================  =================================
-wait_r               8     WAIT                   held move, at the commit
+wait_r               8     WAIT                   held moves, at the commit
 jump_made_r,         1, 1  JSIGN                  held move, at the commit
 jump_down_r
-half_r               6     HALF                   held move, at the commit
+last_jump_r          7     LASTJ                  held move, at the commit
 bisect_r             1     BIS                    decide stage
+width_r              7     WIDTH                  decide stage
 count_r              8     COUNT                  decide stage
 negative_r           1     CNEG                   decide stage
 last_valid_r,        1, 1  LAST                   decide stage
@@ -426,30 +427,42 @@ The work runs on the guard clock in four stages after the first cycle of
    flags: jumps allowed, the waits count, the acquire state clears, the
    commit is replaced (load or drift event), track counting allowed, an
    idle track block, and a track entry.
-#. Threshold. j = −trunc(dt_p/1024) and the compares of \|dt_p\| with
-   TRIM_THR and with TRIM_THR + 2048 (the reverse margin), each as two
-   parallel signed compares so that no negation sits on the path.
-#. Decide. A jump is eligible when WAIT ≥ ACQ_WAIT and j ≠ 0. BIS is set
-   by an eligible j against JSIGN, and with BIS set the jump is clamped to
-   ±HALF. The track count, the reverse test with the hold-off and REVL, and
-   the next track fields are formed here and held as pending values.
+#. Threshold. j = −trunc(dt_p/1024) and the compare of \|dt_p\| with
+   TRIM_THR, as two parallel signed compares so that no negation sits on
+   the path.
+#. Decide. A jump is eligible when WAIT ≥ ACQ_WAIT and j ≠ 0. The bracket
+   width is chosen from the sign of j alone: LASTJ for a reversal,
+   WIDTH − LASTJ for a jump along JSIGN with BIS set, and WIDTH otherwise.
+   Eligibility then only selects between it and the old WIDTH. With BIS
+   set the jump is clamped to ±floor(WIDTH/2), again by two parallel
+   compares. The track count, the reverse test (hold-off, TRIM_HOLDOFF = 255
+   or REVL) and the next track fields are formed here, and all of it is
+   held as pending values.
 #. End stop. The code plus the step is clamped to −64 to 63, and the move,
    the end-stop and reverse flags are held for the guard until the commit.
 
 ``o_move_valid`` therefore pulses at block cycle DECIDE_CYCLE + 8, and the
 guard's move stage is ready one cycle later, nine cycles before the commit.
-In the commit cycle the track fields take their pending values, and the
-acquire fields are formed from the held move (JSIGN from its sign, HALF from
-half its size, WAIT cleared by a jump and counted up otherwise), because they
-follow the applied jump after the end stop. The clear events of the
-specification are the latched flags: a replaced commit clears every field,
-a commit outside the skew phase clears the acquire fields, and an acquire
-commit forgets the last track move.
+In the commit cycle the track fields, BIS and WIDTH take their pending
+values. JSIGN and LASTJ are formed from the held move, because they follow
+the applied jump after the end stop. WAIT clears when any channel's held
+move is not zero, one OR over the channels, or when the channel's own
+end-stop flag is set, and counts up otherwise. In acquire the end-stop flag
+needs a nonzero step, so with no move anywhere it marks an eligible jump
+that the end stop cut to zero. The clear events of the specification are
+the latched flags: a replaced commit clears every field, a commit outside
+the skew phase clears the acquire fields, and an acquire commit forgets the
+last track move.
+
+The specification does not bound WIDTH − LASTJ from below. It can go
+negative only when WIDTH is 1 or 0, where the clamp cuts every eligible
+jump to zero and a further jump along JSIGN takes the same LASTJ again. We
+stop WIDTH at zero there, which keeps the channel still.
 
 We keep the channels parallel. A sequential walk over the channels would
 take M − 1 cycles plus the pipeline, 19 cycles at M = 16, and the 14 cycles
-from the proposals to the commit do not hold it. The state is 37 flops per
-channel with 21 more for the pending track fields and BIS.
+from the proposals to the commit do not hold it. The state is 45 flops per
+channel with 28 more for the pending track fields, BIS and WIDTH.
 
 ==============  ===  ================  ==========================================
 Port            Dir  Type              Meaning
@@ -465,7 +478,8 @@ i_prev_cfg      in   mth_cfg_t         block that ended (mode, phase, est, loop)
 o_move_valid    out  1                 pulses 4 cycles after the first
                                        cycle of i_prop_valid
 o_move          out  M×MOVE_W          applied move s', held until the commit
-o_end_stop      out  M                 the end-stop clamp shortened the move
+o_end_stop      out  M                 the end-stop clamp shortened the move,
+                                       to zero included
 o_reverse       out  M                 a reverse move was blocked
 ==============  ===  ================  ==========================================
 
