@@ -138,7 +138,8 @@ module mth_regs_status
 
   // COMMIT STATUS UPDATE
   // FREEZE_STAT, CLAMP_STAT.CLAMP and TRIM_STAT follow estimation commits
-  // only, CLAMP_STAT.SAT and the counters every commit.
+  // only, CLAMP_STAT.SAT and the counters every commit. A commit that a load
+  // or a drift event replaces clears TRIM_STAT, estimating or not.
   assign commit = i_report.valid;
   assign est_commit = i_report.valid && i_report.est;
 
@@ -157,6 +158,10 @@ module mth_regs_status
       clamp_nxt = M'(i_status.clamp);
       end_stop_nxt = M'(i_status.end_stop);
       reverse_nxt = M'(i_status.reverse);
+    end
+    if (commit && (i_report.load || i_report.rollback)) begin
+      end_stop_nxt = '0;
+      reverse_nxt  = '0;
     end
     if (commit) begin
       sat_nxt = M'(i_status.sat);
