@@ -431,7 +431,7 @@ The work runs on the guard clock in four stages after the first cycle of
    TRIM_THR, as two parallel signed compares so that no negation sits on
    the path.
 #. Decide. A jump is eligible when WAIT ≥ ACQ_WAIT and j ≠ 0. The bracket
-   width is chosen from the sign of j alone: LASTJ for a reversal,
+   width is chosen from the sign of j, JSIGN and BIS: LASTJ for a reversal,
    WIDTH − LASTJ for a jump along JSIGN with BIS set, and WIDTH otherwise.
    Eligibility then only selects between it and the old WIDTH. With BIS
    set the jump is clamped to ±floor(WIDTH/2), again by two parallel
