@@ -123,7 +123,8 @@ Address                  Name         Access  Contents
 Bit c of a per-channel field is channel c+1, and bits of channels the build
 does not have read zero. The counters saturate at 0xFFFF. FREEZE_STAT,
 CLAMP_STAT.CLAMP and TRIM_STAT describe the last commit after an estimation
-block and hold at other commits. CLAMP_STAT.SAT follows the loop state at
+block and hold at other commits, except that TRIM_STAT clears at every
+commit that a factory load or a drift event replaces. CLAMP_STAT.SAT follows the loop state at
 every commit: a channel's bit is set while its loop state is −2^23 or
 2^23 − 1. The DTSAT cause is set by a commit whose saturating 24-bit add
 clipped a channel's loop state, so a factory load that lands exactly on the
