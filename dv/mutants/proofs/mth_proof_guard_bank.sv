@@ -13,7 +13,7 @@ module mth_proof_guard_bank
     input logic                                 i_step_valid,
     input logic        [M-1:0][ DT_STATE_W-1:0] i_step,
     input logic                                 i_stat_valid,
-    input logic        [M-1:0][      OFS_W-1:0] i_ofs_step,
+    input logic        [M-1:0][ OFS_STEP_W-1:0] i_ofs_step,
     input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
     input logic                                 i_det_valid,
     input mth_freeze_t                          i_freeze,
@@ -44,6 +44,7 @@ module mth_proof_guard_bank
 
   logic gold_set_valid;
   logic [M-1:0][OFS_W-1:0] gold_offset;
+  logic [M-1:0][OFS_STATE_W-1:0] gold_ofs_state;
   logic [M-1:0][GAIN_W-1:0] gold_gain;
   logic [M-1:0][DT_W-1:0] gold_dt;
   logic [M-1:0][DT_STATE_W-1:0] gold_dt_state;
@@ -108,7 +109,7 @@ module mth_proof_guard_bank
       .i_update(u_guard.u_bank.i_update),
       .i_snap_take(u_guard.u_bank.i_snap_take),
       .i_ref_take(u_guard.u_bank.i_ref_take),
-      .i_upd_offset(u_guard.u_bank.i_upd_offset),
+      .i_upd_ofs_state(u_guard.u_bank.i_upd_ofs_state),
       .i_upd_gain(u_guard.u_bank.i_upd_gain),
       .i_upd_state(u_guard.u_bank.i_upd_state),
       .i_upd_code(u_guard.u_bank.i_upd_code),
@@ -118,6 +119,7 @@ module mth_proof_guard_bank
       .i_fact_code(u_guard.u_bank.i_fact_code),
       .o_set_valid(gold_set_valid),
       .o_offset(gold_offset),
+      .o_ofs_state(gold_ofs_state),
       .o_gain(gold_gain),
       .o_dt(gold_dt),
       .o_dt_state(gold_dt_state),
@@ -159,9 +161,10 @@ module mth_proof_guard_bank
   // cleared until its end.
   a_same_outputs :
   assert property (@(posedge i_clk) init_r ||
-      {gold_set_valid, gold_offset, gold_gain, gold_dt, gold_dt_state, gold_code,
-       gold_trim_code, gold_z_ref, gold_sat}
-      == {u_guard.u_bank.o_set_valid, u_guard.u_bank.o_offset, u_guard.u_bank.o_gain,
+      {gold_set_valid, gold_offset, gold_ofs_state, gold_gain, gold_dt, gold_dt_state,
+       gold_code, gold_trim_code, gold_z_ref, gold_sat}
+      == {u_guard.u_bank.o_set_valid, u_guard.u_bank.o_offset, u_guard.u_bank.o_ofs_state,
+          u_guard.u_bank.o_gain,
           u_guard.u_bank.o_dt, u_guard.u_bank.o_dt_state, u_guard.u_bank.o_code,
           u_guard.u_bank.o_trim_code, u_guard.u_bank.o_z_ref, u_guard.u_bank.o_sat});
 
