@@ -89,6 +89,30 @@ formed at full width, so the fault adds 2^−19 of an output LSB instead of
 catches it, and its test is the skew unit testbench (unit:skew_m4), which
 drives the rounding boundaries directly.
 
+A fourth draw (``--seed 20270514 --per-class 3 --units mth_guard_det,
+mth_correct,mth_gainoff``) added m57 to m62 from the units changed by the
+exact quiet check, the 26-bit offset step and the narrower correction
+stages:
+
+=====  ==============  ==========================  =============================
+Row    Unit            File                        Test
+=====  ==============  ==========================  =============================
+m57    mth_guard_det   mth_guard_det_quiet.sv      unit:guard_det_m4
+m58    mth_correct     mth_correct.sv              tests:est_overrange_gaps
+m59    mth_gainoff     mth_gainoff.sv              tests:plan_offset_convergence
+m60    mth_guard_det   mth_guard_det_mac.sv        unit:guard_det_m4
+m61    mth_gainoff     mth_gainoff.sv              unit:guard_det_m4
+m62    mth_correct     mth_correct_skew.sv         unit:skew_m4
+=====  ==============  ==========================  =============================
+
+m36 left the table at the same time. The valid chain it mutated
+(``hq_valid_r``) was removed when the quiet check moved into
+mth_guard_det_quiet, whose stages carry their own valid bits. The line of
+m34 (``if (i_commit) begin`` in mth_guard_bank) now occurs twice, so it is
+no longer found by its text alone. Its recorded line was moved to the
+occurrence in the saturation flags, which is the one it was drawn from, and
+the other rows of the changed units got their present line numbers.
+
 Running
 -------
 
@@ -124,12 +148,18 @@ bad-test    the test does not pass on the unchanged RTL
 Only ``killed``, ``proved`` and ``waived`` pass. The target fails unless every
 row that it runs passes, and it fails when the selection is empty.
 
+The ``differs`` outcome also covers a proof that does not elaborate, and
+``no-build`` also covers a compiler that was stopped from outside. Neither
+passes. A row is only dropped for a build failure after its log shows an
+error in the mutated RTL, and the row is rerun otherwise.
+
 Deliberate test bugs
 --------------------
 
 These are deliberate test bugs. They are applied to copies only and never
-reach the RTL. The line numbers in the table file are those of the draw, and
-the old text is found again when a line has moved.
+reach the RTL. The line numbers in the table are brought up to date when the
+RTL of a unit changes, and the old text is found again when a line has moved
+since.
 
 Every row of ``dv/mutants/mutants.tsv`` is such a bug, with its old and new
 text and its test.
@@ -137,8 +167,9 @@ text and its test.
 Waivers and proofs
 ------------------
 
-No row is waived. m28 is killed by an assertion (below), and m46 left the
-table with the code it mutated.
+No row is waived. Two rows were waived before. m28 is now killed by the
+assertion a_rounded (below), and m46 left the table when the half-sum
+accumulators of mth_gainoff it mutated were removed.
 
 Three rows are proved equivalent by the script's proof runner, each with a
 miter in dv/mutants/proofs that instantiates the unchanged and the mutated
@@ -150,15 +181,16 @@ like the others, and the proofs show that no test can catch them.
   at every decision before it is read): abc pdr, no assumption beyond the
   reset, about 90 s.
 * m44 (reset value of the snapshot state of mth_guard_bank): abc pdr, about
-  100 s. The miter runs one mth_guard with free inputs and the unchanged
-  bank beside the mutated one, and assumes that no commit follows a track
-  block before a commit with a track entry or a factory load, which the
-  sequencer provides (the mode leaves reset outside track, and the first
-  track block after another mode is a track entry). That the top level
-  guarantees this order is not proved. Without the assumption the miter
-  differs at step 10.
+  110 s. The miter runs one mth_guard with free inputs and the unchanged
+  bank beside the mutated one, and compares every bank output, including
+  the 26-bit offset loop state (``o_ofs_state``). It assumes that no commit
+  follows a track block before a commit with a track entry or a factory
+  load, which the sequencer provides (the mode leaves reset outside track,
+  and the first track block after another mode is a track entry). That the
+  top level guarantees this order is not proved. Without the assumption the
+  miter differs at step 10.
 * m37 (the count operand register of mth_guard_det also loads outside its
-  pass): abc scorr and pdr, about 47 s, with registers that have no reset
+  pass): abc scorr and pdr, about 85 s, with registers that have no reset
   starting at zero in both copies (setundef -zero -init). The proof without
   that start state did not finish in 25 minutes, so the row is proved only
   for a zero power-up state of those registers.
@@ -184,31 +216,50 @@ disabled, so the assertion fires in that test.
 Status
 ------
 
-The runs below used the RTL as it stands with this table, on 8 cores shared
-with other jobs.
+The table has 55 rows (m01 to m62 without m07, m09, m14, m15, m19, m36 and
+m46). Every unit is listed in ``dv/mutants/ci_units.txt``. The runs below
+used the RTL of this branch on 8 cores shared with other jobs.
 
-* ``python3 scripts/mutants.py run --units mth_trim,mth_guard,mth_guard_det,
-  mth_gainoff,mth_pwrseq,mth_guard_bank -j 4`` over the 24 new rows: every
-  baseline test passed, 19 rows were killed and 5 survived (m37, m39, m44,
-  m46 and m53), in 295 s. m53 was then killed by the new unit testbench
-  unit:guard_det_m4 (``--only m46 m53``), m37, m39 and m44 were proved
-  (``--only m37 m39 m44``), and m46 is waived.
-* ``bash .ci/run`` in a fresh clone ran every row (every unit is in
-  dv/mutants/ci_units.txt): 46 killed, 3 proved, 2 waived, and m09 gone, in
-  567 s of wall time. m09 then left the table, which now has 51 rows, and a
-  second ``bash .ci/run`` passed all 51 (46 killed, 3 proved, 2 waived) in
-  644 s.
+After the changes to the correction stages, the differentiator lanes, the
+offset loop state, the quiet check, the detector lanes and the KOFF limit,
+we ran the 27 rows of the changed units::
 
-* When the quiet check moved to every channel, the half-sum accumulators of
-  mth_gainoff and the quiet pipeline of mth_guard_det were rewritten, and
-  the detector lanes moved to mth_guard_det_mac. m46 (a waived row on the
-  removed half accumulators) left the table, m36 now holds the valid chain
-  of the new quiet pipeline stuck at zero, and m45 points at its line in
-  mth_guard_det_mac. The table has 50 rows. ``python3 scripts/mutants.py
-  run --only m36 m45 -j 2`` killed both (baselines passed) in 152 s, and
-  ``--only m37`` proved m37 again with the miter reading mth_guard_det_mac
-  in 75 s. The other rows were not rerun after the change.
+  python3 scripts/mutants.py run --units mth_correct,mth_deriv,mth_gainoff,\
+      mth_guard_det,mth_guard,mth_guard_bank,mth_regs -j 2
+
+Its 14 baseline tests passed, so no row had a bad test. Of the rows, 22 were
+killed, m37 was proved again, m36 was gone, m44 came out as ``differs`` and
+m02 and m05 as ``no-build``, in 1477 s.
+
+* m44 did not elaborate, because the bank miter still connected the old
+  offset port. With the miter updated to the 26-bit offset state it was
+  proved (``--only m44``). The same miter with m51's fault in place of m44's
+  failed at step 6, so it is not vacuous.
+* The build logs of m02 and m05 show both C++ compiles stopped by a
+  termination signal from outside at the same moment, with no error in the
+  mutated RTL. Both were killed by tests:regs_reset_default when rerun.
+* m36 left the table, as described under Drawing.
+
+The six new rows were committed with an empty test column, given their
+tests in a second commit and then run together with the rerun of m02 and
+m05 (``--only m02 m05 m57 m58 m59 m60 m61 m62 -j 2``). The five baseline tests
+passed and all eight rows were killed, in 365 s. m59 is killed by the
+assertion a_step0_zero of mth_gainoff, which requires a zero step for
+channel 0 and sees the low bit forced on at the first clock. The bias that
+the fault adds to the steps of the other channels was not checked on its
+own.
+
+Taken together, the 33 rows of the changed units are now 30 killed, 2
+proved (m37, m44) and 1 gone (m36), and none survived or is waived. No new
+test case or unit testbench check was needed.
+
+Earlier runs, before these changes, covered every row in a fresh clone
+(``bash .ci/run``, 46 killed, 3 proved, 2 waived). The rows of mth_clk_gate,
+mth_ingress, mth_solve, mth_xcorr, mth_trim and mth_pwrseq, and the proof of
+m39, were not rerun on this branch. The rows of mth_trim and mth_pwrseq
+were left as they are, since those units are still being changed.
 
 Not run: mutants of the top level, the packages and the generated tables,
-the unit-test configurations other than the ones named in the table, and a
-completed equivalence proof of any row by eqy or mcy.
+the unit-test configurations other than the ones named in the table, a
+full run of every row after these changes, and an equivalence proof of any
+row by eqy or mcy.
