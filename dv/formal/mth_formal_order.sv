@@ -53,8 +53,9 @@ module mth_formal_order
   logic [CNT_W-1:0] stat_frames;
   logic [M-1:0][STAT_SUM_W-1:0] stat_half_sum;
   logic [M-1:0][STAT_SQ_W-1:0] stat_half_sq;
+  logic [CNT_W-1:0] stat_half_frames;
   logic step_done;
-  logic [M-1:0][OFS_W-1:0] ofs_step;
+  logic [M-1:0][OFS_STEP_W-1:0] ofs_step;
   logic [M-1:0][GAIN_STEP_W-1:0] gain_step;
   logic det_done;
   mth_freeze_t det_freeze;
@@ -158,6 +159,7 @@ module mth_formal_order
       .o_frames(stat_frames),
       .o_half_sum(stat_half_sum),
       .o_half_sq(stat_half_sq),
+      .o_half_frames(stat_half_frames),
       .o_step_done(step_done),
       .o_ofs_step(ofs_step),
       .o_gain_step(gain_step)
@@ -174,6 +176,7 @@ module mth_formal_order
       .i_sq(stat_sq),
       .i_half_sum(stat_half_sum),
       .i_half_sq(stat_half_sq),
+      .i_half_frames(stat_half_frames),
       .i_frames(stat_frames),
       .i_r(blk_r),
       .i_cnt(blk_cnt),
