@@ -97,7 +97,7 @@ for lanes, in_w, in_shift, taps in DERIV_BUILDS:
 for m, deriv2 in ((4, 1), (8, 1), (16, 1), (4, 0)):
     CONFIGS.append(
         dict(
-            name=f"skew_m{m}" + ("" if deriv2 else "_nox2"),
+            name=("skew_" if deriv2 else "skew_nox2_") + f"m{m}",
             bench="skew",
             top="mth_correct_skew",
             packages=["mth_pkg.sv"],
