@@ -552,6 +552,11 @@ _k112, _k224                     with skew set s04 and every threshold, bound an
                                  mean, acquire reaches its skew phase, and the SNDR
                                  ends within 3 dB of the zero-skew reference of the
                                  bit-accurate chain
+plan_settle_peak_m4              the stimulus of plan_gain_settle_k096 with the
+                                 gain threshold at 16: windows whose mean is within
+                                 the budget but whose steps pass the peak bound of
+                                 256 must not settle; SEQ_STATUS is read at every
+                                 boundary against the model
 plan_settle_moving_m4            gain errors of ±2·10⁻⁴ on channels 2 and 3 at
                                  k_gain 8: the loop keeps moving with scaled steps
                                  below the peak bound and with opposite signs on
@@ -600,7 +605,8 @@ AC power of every channel   guard_quiet_dc_m4, est_track_fs16_m4 (at the
                             reset QUIET_THR), guard_config_mid_block
 Settle windows              plan_gain_settle_k096, _k112, _k224 (window
                             mean), plan_settle_moving_m4 (mean per channel
-                            below the peak bound), seq_timeout_m4 (window
+                            below the peak bound), plan_settle_peak_m4 (peak
+                            bound), seq_timeout_m4 (window
                             ends and timeout), plan_offset_plausible (a
                             flag held until its window ends)
 Level-stage dither          model_check (dither rounding, its mean over the
