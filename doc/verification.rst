@@ -553,10 +553,10 @@ _k112, _k224                     with skew set s04 and every threshold, bound an
                                  ends within 3 dB of the zero-skew reference of the
                                  bit-accurate chain
 plan_settle_peak_m4              the stimulus of plan_gain_settle_k096 with the
-                                 gain threshold at 16: windows whose mean is within
-                                 the budget but whose steps pass the peak bound of
-                                 256 must not settle; SEQ_STATUS is read at every
-                                 boundary against the model
+                                 gain threshold at 1: every window has steps past
+                                 the peak bound of 16 and must not settle, so the
+                                 gain phase holds for 30 blocks; SEQ_STATUS is read
+                                 at every boundary against the model
 plan_settle_moving_m4            gain errors of ±2·10⁻⁴ on channels 2 and 3 at
                                  k_gain 8: the loop keeps moving with scaled steps
                                  below the peak bound and with opposite signs on
