@@ -105,6 +105,27 @@ m61    mth_gainoff     mth_gainoff.sv              unit:guard_det_m4
 m62    mth_correct     mth_correct_skew.sv         unit:skew_m4
 =====  ==============  ==========================  =============================
 
+A fifth draw (``--seed 20270515 --per-class 2 --units mth_trim,mth_pwrseq``)
+added m63 to m66 from the revised trim handoff and the settle windows:
+
+=====  ==============  ==========================  ==============================
+Row    Unit            File                        Test
+=====  ==============  ==========================  ==============================
+m63    mth_trim        mth_trim.sv                 proof: mth_proof_trim.sby
+m64    mth_pwrseq      mth_pwrseq.sv               tests:seq_settle_restart_m4
+m65    mth_trim        mth_trim.sv                 tests:trim_track_latch_k249_m4
+m66    mth_pwrseq      mth_pwrseq.sv               tests:plan_settle_peak_m4
+=====  ==============  ==========================  ==============================
+
+m63 holds the direction of a channel's last track move at one when acquire
+clears it. The direction is read only while the channel has a last move, so
+no port can show the fault, and the row runs the trim miter. m66 drops the
+peak mark of the gain window. The first test given to it
+(plan_settle_moving_m4), and plan_settle_peak_m4 with gain thresholds of 16
+and 8, did not catch it, because in those runs no window that the mark
+failed would otherwise have settled. plan_settle_peak_m4 now sets the gain
+threshold to 1, so nearly every gain step passes the peak bound.
+
 m36 left the table at the same time. The valid chain it mutated
 (``hq_valid_r``) was removed when the quiet check moved into
 mth_guard_det_quiet, whose stages carry their own valid bits. The line of
