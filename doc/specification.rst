@@ -689,11 +689,11 @@ factory load that changes a code lands the same way.
 Loop gain above the differentiator band
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These are engineering notes on the rules above, not rules. The figures come
-from ``dv/scripts/double_model.py`` on the M = 4 build with 31 taps, at the
+These notes explain the rules above and add none. The figures come from
+``dv/scripts/double_model.py`` on the M = 4 build with 31 taps, at the
 sweep's case parameters (L = 4096, μ = 1/16, 88 skew-phase blocks, TLAT and
-INL as in sweep.py) unless stated. ``--before`` selects the rules before this
-change, ``--grid`` runs single tones on the sweep's skew sets, and
+INL as in sweep.py) unless stated. ``--before`` selects the earlier jump at
+every block, ``--grid`` runs single tones on the sweep's skew sets, and
 ``--gain-probe`` measures the gains of one block.
 
 For one tone at θ = 2πf/fs of power P, with ε = π − θ, R'ss ≈ −2P·sin²θ and
