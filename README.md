@@ -96,9 +96,11 @@ are for the slow (WC) and fast (BC) ASAP7 corners at 320 MHz.
 | Single-tone sweep, CI subset (112 points on four skew sets) | within 3 dB of zero skew, never below bypass | 112 of 112 within (71.50 to 73.98 dB), 249/512 included, every point above its bypass SNDR | `make test` (sweep_ci_*) |
 | Single tones above the differentiator band from reset, 252/512 | no runaway, within 3 dB, never below bypass | no end stop and no saturation on any set; 3 of 4 sets within 3 dB (73.17 to 73.40 dB), s03 24.91 dB, 0.04 dB below bypass | `make test` (trim_runaway_k252_*) |
 | Acquire then track at 249 and 252/512 | within 3 dB, no code moved back | 7 of 8 within (72.47 to 74.88 dB), 252/512 s03 25.05 dB | `make test` (plan_reverse_move_*) |
+| Single-tone sweep, full grid, set s00 (252 frequencies) | within 3 dB of zero skew, never below bypass | 235 of 235 points within (71.30 to 95.53 dB), 17 excluded as within two bins of a critical frequency, 249 to 252/512 included; sets s01 to s19 not run | `make sweep MTH_SETS=s00` |
 | Gain settle at coherent tones 96, 112 and 224/512, reset thresholds | skew phase reached, within 3 dB | all three (94.34, 77.65 and 93.44 dB) | `make test` (plan_gain_settle_*) |
 | Trim handoff, total applied skew | change within the DAC nonlinearity | within the bound at every handoff of every test that moves a code | `make test` (handoff check) |
-@@SYNTH@@
+| Cells of the changed correction units, M = 4, before → after the width review | none stated | mth_correct 77,319 → 74,734, mth_correct_skew 46,964 → 45,315, mth_correct_coef 2,379 → 1,476, mth_deriv (x') 70,002 → 69,639, mth_deriv (x'') 73,814 → 69,856, generic Yosys cells | Yosys `synth -flatten` per unit (see the microarchitecture, Correction path widths) |
+| Cells and setup slack of the whole block | none stated, ≥ 0 | not measured on this revision (`make synth` was started and stopped before it finished) | `make synth MTH_BUILD=m4`, `make synth` |
 | Layout, M = 4, current RTL | routed, no DRC, no negative slack | every unit below: 0 unrouted nets, 0 DRC, no negative setup or hold slack at WC and BC | `make pnr MTH_UNIT=<unit>` |
 | mth_xcorr (23,316 cells) | | setup +1321.6 ps WC, +1696.4 ps BC; hold +63.3 ps WC, +8.4 ps BC | `make pnr MTH_UNIT=mth_xcorr` |
 | mth_solve (7,948 cells) | | setup +551.6 ps WC, +1269.8 ps BC; hold +68.5 ps WC, +7.1 ps BC | `make pnr MTH_UNIT=mth_solve` |
@@ -107,12 +109,11 @@ are for the slow (WC) and fast (BC) ASAP7 corners at 320 MHz.
 | mth_correct_coef (3,694 cells) | | setup +1411.0 ps WC, +1624.2 ps BC; hold +76.4 ps WC, +10.0 ps BC | `make pnr MTH_UNIT=mth_correct_coef` |
 | mth_pwrseq with its settle windows (8,078 cells) | | setup +238.2 ps WC, +589.2 ps BC; hold +68.0 ps WC, +7.7 ps BC | `make pnr MTH_UNIT=mth_pwrseq` |
 | mth_trim (3,408 cells) | | setup +1240.6 ps WC, +1563.5 ps BC; hold +69.2 ps WC, +8.3 ps BC | `make pnr MTH_UNIT=mth_trim` |
-@@MORELAYOUT@@
-| Gate level, M = 4 netlist from X | control outputs known after reset, one test | @@GLS@@ | `make gls` |
+| Gate level, M = 4 netlist from X | control outputs known after reset, one test | not run on this revision, because it needs the netlist of `make synth MTH_BUILD=m4` | `make gls` |
 | Formal, M = 4 | proofs complete | 7 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback and frozen blocks, duty cycle, block-end order for every L), 2,000,000-cycle twin simulation clean | `make formal` |
-| Coverage of the RTL by the ci cases | 90 % of lines and branches | @@COV@@ | `make coverage` |
-| Mutants | every one killed, at most two waived | @@MUT@@ | `make mutants MUTANT_UNITS=ci` (every unit is listed) |
-| CI (`.ci/run`) | about 30 minutes | @@CI@@ | `bash .ci/run` |
+| Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.0 % of lines, 97.6 % of branches, 16 of 16 cover points | `make coverage` |
+| Mutants | every one killed, at most two waived | 59 rows: 55 killed, 4 proved equivalent (m37, m39, m44, m63), none waived | `make mutants MUTANT_UNITS=ci` (every unit is listed) |
+| CI (`.ci/run`) | about 30 minutes | 73 min 13 s in a fresh clone with an empty HOME on 8 cores, while a sweep set ran on 3 of them: 236 passed, 0 failed, 3 known failures; 7 proofs pass; coverage passes; 59 mutants pass (coverage took 20 min and the mutants 27 min) | `bash .ci/run` |
 | Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | not measured: the share needs every unit's routed netlist on the current RTL. Per routed unit with activity replayed into the netlist (earlier revisions of trim and pwrseq): mth_xcorr 0.2025 mW, mth_trim 0.0165 mW, mth_pwrseq 0.0411 mW | `make power` |
 
 ## Known issues
@@ -133,9 +134,10 @@ check only.
   bracket rule that replaced it fixes a stall found by the design review but
   loses s01. Both misses are listed. The specification's notes under Loop
   gain above the differentiator band give the mechanism.
-- The full sweep grid (`make sweep`, 252 frequencies with 20 sets) was not
-  run on this revision, because the machine was taken by layouts. No set of
-  the full grid has been run on the present acquire and settle rules.
+- The full sweep grid (`make sweep`, 252 frequencies with 20 sets) was run
+  for set s00 only (235 of 235 within). Sets s01 to s19 were not run, because
+  at about 25 s per point each set needs about half an hour on this machine;
+  `MTH_SETS` runs them set by set.
 - The 23-tap M = 4 build reaches 81.84 dB on the five-tone set, below 85 dB,
   as the design review predicts for 23 taps. The target build has 31 taps.
 - The power target is not measured. `make power` replays each unit's port
@@ -143,13 +145,22 @@ check only.
   routed netlist and fails while any unit has no routed netlist, which is
   the case today. The x'' differentiator lanes are laid out as their own unit
   (`mth_deriv_lane_x2`), which has not been run.
-- Not every unit is laid out on the present RTL: @@NOTLAIDOUT@@. The block
+- Not every unit is laid out on the present RTL: mth_correct_level, mth_correct_skew, the x'' lane
+  (mth_deriv_lane_x2), mth_gainoff, mth_guard_det, mth_guard and mth_regs were
+  started and stopped before they finished. The block
   is laid out unit by unit because it is past 40,000 cells, and
   mth_correct_skew (about 45,000 cells) is itself past that limit.
+- `make synth` for the M = 4 and default builds and `make gls` were not run
+  to completion on this revision, so the block's cell count, its timing
+  before placement and the gate-level reset check are from no present
+  netlist. The unit layouts above are the timing figures of this revision.
 - The operand widths of the correction path were reviewed against the
   formats. The formats need nearly every bit, so the M = 4 block shrank by
   only a few per cent, and it remains far above the architecture's estimate
   of 70,000 to 90,000 cells.
+- The last CI run took 73 minutes against a target of about 30, with a
+  sweep set running beside it. Coverage (20 minutes) and the mutants
+  (27 minutes) dominate. Neither was made faster on this revision.
 - mth_regs is about 663 lines of logic, past the team's guide of about 600.
 - Above the differentiator band the settled Δt is τ/g, so the static skew
   moves by s·(1/g − 1) after a track move settles. A DRIFT_LIM below
