@@ -1,556 +1,706 @@
 Design review
 =============
 
-The architecture was reviewed against the requirements before design work,
-by working concrete cases through it and keeping only the faults that a case
-could show. A second review added six cases, and the changes to the
-architecture made while the correction path and the skew loop were built went
-through the same kind of review. Every finding is listed here with the fix and
-what covers it. Every covering test named here is in the ci suite unless
-the row says otherwise.
+The architecture was reviewed against the requirements before any RTL was
+written. The reviewers worked concrete cases through it and kept only the
+faults that a case could show. Every later change to the architecture went
+through the same kind of review, and running the closed loops found a few
+faults that no review had found. We list every finding once, in the table
+under Findings, with its failing case, severity, fix and covering test.
 
-Severity is high when the case corrupts data, stops calibration or misses a
-stated target, medium when it breaks a stated behaviour in a corner, and low
-when it costs margin only.
+Severity follows what the failing case does:
+
+* high: wrong output data, a hang or a runaway
+* medium: a missed figure or a loop that stalls
+* low: documentation or margin only
+
+A covering test is a case in dv/tests/cases, a unit testbench configuration
+(``unit_CONFIGURATION``), a proof of ``make formal`` or an RTL assertion. It
+runs in the ci suite unless its row says otherwise. Where nothing covers a
+finding the row says "none", and where the fix is none the row gives the
+reason.
+
+Reviews
+-------
 
 First review
-------------
+~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 8 32 20
-
-   * - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - Drift checked on Δt + 1024·code reads a routine trim move (code 28 to
-       27, Δt +700 to −324) as 2048 LSBs of drift, so every move rolls back.
-     - high
-     - Drift is checked on the static skew Δt − 1024·code, which a move leaves
-       unchanged.
-     - plan_drift_static_skew and the guard unit testbench.
-   * - An offset step of −(mean_m − mean_1)·2^−k_off grows a +2 LSB offset by
-       12.5 % per block, because the level stage subtracts the offset.
-     - high
-     - The offset moves by +(mean_m − mean_1)·2^−k_off.
-     - plan_offset_convergence.
-   * - Even-k critical-frequency detectors read channel means, so an offset
-       pattern [0, +6, 0, −6] freezes every block and nothing adapts.
-     - high
-     - In the offset phase the even-k detectors do not freeze the offset loop.
-       The plausibility rule of case 4 of the second review extends this.
-     - plan_offset_convergence.
-   * - A factory load changed only the current set, so the next drift window
-       rolled the bank back to zero forever.
-     - high
-     - A factory load and every entry into track write current, snapshot and
-       window reference together.
-     - plan_factory_load_track and the hold_factory cases against the
-       model.
-   * - Above about 0.47 fs the differentiator gain falls, the loop settles at
-       residual/G and the trim rule toggles a code forever.
-     - high
-     - A move that reverses the previous move is blocked until a hold-off,
-       acquire, load or rollback.
-     - plan_reverse_move_k249_s00 to s03 pass. At 252/512 the acquire loop
-       runs away before track (known failures plan_reverse_move_k252_*).
-   * - An 18-bit integrator rounds a five-tone step to zero below a 16 LSB
-       residual, which caps SFDR near 84 dB.
-     - high
-     - The loop state is 24 bits and the skew stage gets the rounded 18-bit Δt.
-     - The ``est_*`` cases, whose loop-state reads are compared with the model.
-   * - A 23-tap differentiator leaves the five-tone set near −84 dB for one
-       channel and −75 dB for three aligned channels.
-     - high
-     - The M = 4 target build uses 31 taps. The 23-tap figure is reported
-       beside it.
-     - est_five_tone_m4 (31 taps) and est_five_tone_m4_t23. Both miss
-       85 dB without the trim handoff, see the known issues.
-   * - The M = 4 build is about 70,000 to 90,000 cells, past the 40,000-cell
-       limit for one layout.
-     - high
-     - make pnr lays out the M = 4 target build unit by unit from one config
-       and SDC.
-     - make synth MTH_BUILD=m4 measured 237,939 cells, well past the
-       architecture's estimate, so mth_correct and mth_deriv are past the limit themselves
-       and make pnr has sub-unit tops. make pnr MTH_UNIT=mth_ingress,
-       mth_guard_bank and mth_solve were run.
-   * - With a rotation, a one-cycle gap zeroes samples of two aligned cycles
-       that were marked valid.
-     - medium
-     - o_valid means every sample of the cycle came from a valid input cycle.
-     - gaps_default against the model.
-   * - Off gated the block timer and changes waited for a boundary, so off
-       could only be left through reset.
-     - medium
-     - In off the timer stands at a boundary every cycle, so a mode write
-       applies two cycles later.
-     - regs_collisions_default.
-   * - A configuration committed at the boundary between blocks j and j+1
-       reached block j's end work.
-     - medium
-     - The block-end work uses the configuration latched with the block
-       (the previous-block copy in ingress).
-     - est_config_boundary against the model.
-   * - A gain residual δ biases the skew estimate by about δ·cot(ω)/ω.
-     - medium
-     - The gain carries 22 fractional bits.
-     - plan_gain_coupling.
-   * - N = M·Γ⁻¹ applied without the 1/M makes the M = 16 loop diverge.
-     - low
-     - The full scaling, −(N·d)·2^(20 − k − log2 M)/R in Δt LSBs, is
-       specified.
-     - unit_xcorr_solve_m4, _m8 and _m16, est_single_tone_default and
-       est_single_tone_m16.
+The architecture was reviewed for ordinary operation, for limits, errors and
+mode changes, and for its budgets. Its thirteen findings (A1 to A13) were
+fixed in the architecture before design work started.
 
 Second review
--------------
+~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 8 32 20
-
-   * - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - Track used group 0 only. With M = 4 and a tone at fs/16 every channel's
-       y² and every product repeat each cycle and never average, so the gain
-       loop drives channel 4 towards 2.6 times its gain and the skew estimate
-       is biased. No detector sees it.
-     - high
-     - The track window accumulates group 0 in its first half and group 1 in
-       its second half. The two halves are a quarter period apart at every
-       odd multiple of fs/(4M), so the constant terms cancel.
-     - est_track_fs16_m4 (skew loop) and plan_gain_track_fs16 (gain loop).
-   * - Whole-frame exclusion on overrange removes the phases where y(3) or
-       y(4) peak but not their mirror images, so a clipping tone at zero skew
-       biases d_1 and d_3 and the loop walks to a −53 dBc spur.
-     - high
-     - Each correlator has its own exclusion on y(m−1), y(m) and y(m+1), and
-       R'ss on y(1) to y(3). The sets are symmetric, so zero skew gives zero
-       d_m.
-     - est_clip_zero_skew.
-   * - A quiet input at start-up lets every phase end on zero steps or a
-       timeout, so track starts uncalibrated and the drift limit then rolls
-       back every real correction.
-     - high
-     - Only unfrozen blocks count towards settling and timeout. A timeout
-       raises its flag and interrupt and stays in the phase. Track is entered
-       only after all three loops have settled.
-     - plan_quiet_start.
-   * - An offset pattern that appears after a long hold freezes every loop,
-       offset included, through the even-k detectors, and nothing clears it.
-     - high
-     - In every phase the offset loop keeps running under an even-k detection
-       while every channel-mean difference is below a programmed largest
-       plausible offset error. Above it the offset loop freezes too.
-     - plan_offset_plausible.
-   * - After a rollback, a window that is half hold and half adaptation stays
-       under the drift limit and becomes the snapshot, so the snapshot walks
-       away one step per pair of windows.
-     - high
-     - The drift window restarts when a hold ends and counts only blocks that
-       adapt. The snapshot is updated only after a full window of them.
-     - plan_snapshot_after_hold.
-   * - A synchronous reset does not reach registers behind a closed clock
-       gate, so o_trim_code and the bank can keep old values after reset.
-     - high
-     - Every clock-gate enable is forced high while i_rst_n is low, so one
-       reset cycle reaches every register.
-     - reset_x2_gated_m4 against the model, and the a_x2_gated assertion.
+A second review of the same architecture worked six more cases (B1 to B6).
 
 Review of the changed architecture
-----------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 8 32 20
-
-   * - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - M = 4 with 31 taps has LAT = 22, so a legal lane delay of 3 puts a
-       sample 25 cycles behind its input, past the 24-cycle limit.
-     - high
-     - Lane delays are clamped to DLY_MAX = min(3, 24 − LAT), which BUILD
-       reports.
-     - regs_dly_m4, bypass_dly3_m4 and bypass_align_m4.
-   * - With per-correlator counts, channel 2 overrange in 60 % of the frames
-       of an M = 8 block gives count ratios of 2.5, and a tone near 0.49 fs
-       then has a loop eigenvalue of −1.46, so the skew loop diverges.
-     - medium
-     - The solver gives zero steps when the smallest count is below seven
-       eighths of the largest, so the ratio stays within 8/7.
-     - unit_xcorr_solve_m4, _m8 and _m16 (count balance cases).
-   * - Bypass by identity coefficients made lvl of bypass cycles differ from
-       the specification, so x' near a bypass-to-acquire boundary disagreed
-       with the model by hundreds of LSBs.
-     - medium
-     - The specification defines offset 0 and gain 1.0 at the level stage and
-       Δt = 0 at the skew stage for bypass cycles.
-     - bypass_hold_boundary_default against the model.
-   * - The cycle in which a factory load samples the FACT registers and the
-       capture cycle were not given, so a FACT write in block cycle 318
-       could be read either way.
-     - medium
-     - FACT is sampled in block cycle 318, and RB and IRQ_RAW.CAPT change at
-       the end of cycle 319.
-     - regs_collisions_default.
-   * - Registered outputs still show traffic in the first cycle of a
-       synchronous reset, which the interface text forbade.
-     - medium
-     - The interface states the outputs from the first reset edge on, and
-       only o_pready follows i_rst_n directly.
-     - reset_strict_default, reset_traffic_default and the a_reset_outputs
-       assertion.
-   * - It was not stated whether a commit uses the TRIM_LAT and x'' enable of
-       the ending or the new block.
-     - medium
-     - The commit frame, the x'' enable and load and capture belong to the
-       new block. Only μ and the estimation attribute come from the block
-       that ended.
-     - est_config_boundary and the ``commit_*`` cases against the model.
-   * - The trim code direction was not stated, so the drift quantity could
-       move on every move.
-     - medium
-     - A positive code delays sampling, a move of s codes changes Δt by
-       +1024·s, and the static skew Δt − 1024·code is invariant.
-     - plan_drift_static_skew and make formal (handoff with trim moves).
-   * - Off was not carried per aligned cycle, so o_valid around a change into
-       or out of off was undefined.
-     - low
-     - Aligned cycles of an off block are invalid, so o_valid follows the
-       block's mode at the output latency.
-     - regs_collisions_default and random_default against the model.
-   * - At k = 15 a five-tone step rounds to zero below a residual of
-       128 Δt LSBs, which leaves a spur near −75 dBc.
-     - low
-     - None. The default k is 6 and the five-tone figure is run at k = 6. The
-       limit is listed among the known issues of the README.
-     - Not run.
-   * - STATUS.BMODE and CONFIG.X2EN reset values disagreed between the
-       interface and the package.
-     - low
-     - BMODE resets to 1 (bypass) and X2EN is masked by DERIV2.
-     - regs_reset_default.
-   * - Coefficients change on the commit frame, not at a block boundary.
-     - low
-     - The specification states that coefficients change only on the commit
-       frame in the settle interval, which is the property proved.
-     - make formal (commit alignment at M = 4).
-   * - The x'' term was added as +½Δt²·x''. The differentiator skips the
-       centre sample, so x' and x'' are derivatives at the nominal instant,
-       and the added term doubles the channel's own second-order error
-       instead of cancelling it. Five tones with digital correction only
-       settle at 2.4·10⁻³ T with the term against 1.5·10⁻³ T without it.
-     - high
-     - The term is subtracted, y = x − Δt·x' − ½Δt²·x'', which settles at
-       1.3·10⁻³ T in the same model.
-     - Every hold and estimation test compares the output with the model
-       sample for sample, and the double-precision model runs the five-tone
-       set.
-
+The changes made while the correction path and the skew loop were built
+went through the same review (C1 to C12).
 
 Review of the calibration loops
--------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The rules for the gain and offset loops, the guard, the trim handoff and
 power sequencing were reviewed the same way before their RTL was written.
 The reviewer had only the requirements and the changed specification and
-interface documents.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 8 32 20
-
-   * - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - Whole-frame exclusion keeps frames whose peaks fall on the outer
-       channels. A tone at 373/2048 fs driven 0.17 dB over range on M = 4
-       keeps 53 % of the frames and settles channels 2 and 3 at a gain error
-       of −13 %.
-     - high
-     - A clipped reason freezes offset and gain when N < L − L/64.
-     - guard_overrange_burst (clipped reason in FREEZE_STAT).
-   * - On M = 8 and 16 a −6 dBFS tone at 0.125 fs is an even-k detection
-       with mean differences up to 32,768 output LSBs, inside the old
-       OFS_PLAUS default of 0xFFFF, so the offset loop learned the tone and
-       removed it in about 20 blocks.
-     - high
-     - OFS_PLAUS resets to 128 output LSBs, and the specification says why
-       it must be small.
-     - guard_tone_fs8 and plan_offset_plausible.
-   * - DET_THR had an LSB of ρ = 1/128, while a critical-frequency tone of
-       ρ = 10⁻³ already pulls the skew loop by 1.2·10⁻³ T (−68 dBc). At
-       k = M the test was twice as sensitive.
-     - high
-     - DET_THR is 16 bits with an LSB of ρ = 2^−16, and E_M is halved.
-     - guard_tone_fs8 and the model self-check of the detector energy.
-   * - At M = 16 one complex MAC needs 256 products after the statistics
-       are ready near block cycle 56, past DECIDE_CYCLE = 300. The solver's
-       contract said COMMIT_CYCLE − 2.
-     - high
-     - The detectors use as many MAC lanes as M = 16 needs, and the solver
-       and detectors assert completion by DECIDE_CYCLE.
-     - The a_results_by_decide assertions in every M = 16 test.
-   * - With every guard check off at reset, a constant input with settled
-       offsets of [0, +1, −2, +1] output LSBs gives d = [0, −2(D+1)L, 0],
-       and channels 2 and 4 walk to ±0.25 T in 16 blocks.
-     - high
-     - QUIET_THR resets to 256 output LSB² (about −63 dBFS of AC power), so
-       a constant input freezes every loop.
-     - guard_dc_mid_block and guard_zero_mid_block.
-   * - The skew loop counted as settled on its step. With SETTLE_SKEW = 4096
-       and a loop gain of 0.031 it settled at a residual of 3.9·10⁻³ T, and a
-       step limit below the threshold made every clamped step look settled.
-     - medium
-     - Steps are scaled by the inverse step size before the compare, a clamp
-       clears the skew count, and SETTLE_K = 0 acts as one.
-     - est_five_tone_m4 (through the phases into track) and plan_quiet_start.
-   * - With HOLD = 0, z_ref was rebased only when a hold ended, so after a
-       rollback every later block rolled back again.
-     - medium
-     - A rollback sets z_ref to the snapshot's static skews and clears the
-       window mark.
-     - plan_snapshot_after_hold and the guard unit testbench.
-   * - The trim logic shared the estimator's clock, so a factory load in
-       hold or bypass did not clear its counters or its last move, and the
-       move back to the loaded code was blocked as a reverse for ever.
-     - medium
-     - Trim runs on the guard's clock, which is open from DECIDE_CYCLE to
-       COMMIT_CYCLE of every block.
-     - plan_factory_load_track.
-   * - TRIM_HOLDOFF reset to 255 (never), so after three −1 moves a drift
-       reversal left 3072 Δt LSBs in the digital Δt for ever.
-     - medium
-     - TRIM_HOLDOFF resets to 16 adapting blocks.
-     - plan_reverse_move_k249_s00 to s03.
-   * - A factory load meeting a drift event, and CMD.CLR meeting a counter
-       increment, had no stated outcome.
-     - medium
-     - Both are rows of the collision table of the interface specification.
-     - regs_count_clear_m4 for CMD.CLR. No directed test meets a load with a
-       drift event; the guard unit testbench's random blocks may, uncounted.
-   * - KGAIN of 0 or 1 gives a gain loop gain of up to 4 or 2, which
-       diverges or never shrinks.
-     - low
-     - A KGAIN write below 2 stores 2.
-     - regs_loop_pstrb_default.
-   * - Round half up gives the offset loop an asymmetric dead band of −2 to
-       +1 output LSBs.
-     - low
-     - None. The band is 1/8 of an input LSB at 12 bits, and the quiet check
-       now covers the constant-input case it fed.
-     - Not needed.
-   * - The 31-tap differentiator's gain spread over the five tones is 2.3 %,
-       not under 1 %, which leaves spurs near −96 dBc for one channel and
-       −87 dBc for three aligned channels.
-     - low
-     - None. The five-tone target is still met, with less margin.
-     - est_five_tone_m4.
+interface documents (D1 to D13).
 
 Closing the loops
------------------
+~~~~~~~~~~~~~~~~~
 
 Running the closed loops over the sweep and the corner cases showed four
-faults that no review had found. Each was fixed in the specification first
-and then in the RTL and the model.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 8 32 20
-
-   * - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - A single tone at 249/512 or 252/512 fs drives every trim code to an
-       end stop and leaves 5 to 12 dB of SNDR, below bypass. The loop settles
-       at Δt/g with a differentiator gain g of 0.3 to 0.5 there, so an
-       acquire jump overshoots by 1/g, and with a jump at every block the
-       analog path has a loop gain of μ·θ/sinθ, 2.2 at 249/512 and μ = 1/16.
-     - high
-     - A channel jumps only after ACQ_WAIT adapting blocks on its present
-       code, and after its first reversal every jump is at most half its
-       previous one. In track a second move back needs Δt two trim LSBs
-       past the threshold. STEP_LIM resets to two trim LSBs per block.
-     - sweep_ci_k249_s00 to s03 and plan_reverse_move_k252_s00 to s03, with
-       the bypass check.
-   * - A coherent single tone at 96, 112 or 224/512 fs keeps the gain loop
-       in a limit cycle of about ±35 gain LSBs per block, so the largest
-       scaled step never meets the gain threshold and acquire never reaches
-       its skew phase.
-     - high
-     - Settling is judged by the mean scaled step over a window of SETTLE_K
-       adapting commits, with a peak bound of 16 times the threshold.
-     - plan_gain_settle_k096, plan_gain_settle_k112, plan_gain_settle_k224
-       and plan_settle_moving_m4.
-   * - With a whole-output-LSB offset, plant offsets at the worst rounding
-       point leave errors of half an output LSB in the pattern that puts a
-       spur at fs/4 of −80.5 dBc against one five-tone carrier, above the
-       −85 dBc that the five-tone target needs.
-     - high
-     - The offset has four fractional bits and its loop six more.
-     - est_five_tone_ofs_m4.
-   * - The quiet check read channel 1 only, which in track sees one sample in
-       2M. A tone at fs/16 on M = 4 whose samples on channel 1 fall on zero
-       crossings made every track block quiet, so the tone was never
-       calibrated in track.
-     - medium
-     - The check takes the mean AC power of every channel in each half.
-     - est_track_fs16_m4 at the reset QUIET_THR and guard_quiet_fs16_m4.
+faults that no review had found (E1 to E4). Each was fixed in the
+specification first and then in the RTL and the model.
 
 Review of the loop closure changes
-----------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The offset format, the quiet check and the settle windows were reviewed as
-the plan was, by a reviewer who had only the requirements and the changed
-specification and interface documents.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 8 32 20
-
-   * - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - At a gain of exactly 1.0 the level stage rounds xs − offset/16 the
-       same way for every sample, so the offset's fraction never reaches the
-       output. Plant offset differences of −25.4, 23.5 and −17.6 output LSBs
-       leave errors of about half an output LSB and a spur at fs/4 of
-       −86.8 dBc, and other differences reach −79.1 dBc.
-     - high
-     - The rounding constant of the level stage is a dither from a 32-bit
-       LFSR, an odd number of 1/32 output LSB per lane and cycle.
-     - plan_offset_gain_one_m4.
-   * - The offset loop rests anywhere within 2^(k_off−1) offset LSBs, so at
-       k_off = 4 the fs/4 spur bound is −80.5 dBc again.
-     - medium
-     - The offset loop keeps six more bits, and KOFF is limited to 6.
-     - plan_offset_koff6_m4.
-   * - The quiet check floored the mean before squaring it. A noisy DC input
-       at 8192.8 output LSBs read 13132 LSB² of AC power and was not quiet,
-       and at −8192.8 the bias went the other way.
-     - high
-     - The check compares Σ(N_h·Q − S²) with M·QUIET_THR·N_h² exactly.
-     - guard_quiet_dc_noise_m4.
-   * - The quiet check divided by 2^(l−1) whatever frames a gap removed, so
-       one input gap on a DC input read 163440 LSB² and every loop adapted.
-     - high
-     - The check uses the half's own frame count N_h.
-     - guard_quiet_gap_m4.
-   * - SETTLE_K lowered below a window's running count ended the window
-       never, which stalled the offset phase.
-     - medium
-     - A window ends at the first commit whose count is at or above K, and
-       it is judged against the sum of the thresholds of its commits.
-     - plan_settle_k_change_m4.
-   * - A factory load inside the skew phase's window let the next window end
-       on the unmeasured set, so acquire could enter track on it. A rollback
-       and a change of mode carried stale partial sums the same way.
-     - medium
-     - A load or rollback commit counts in no window, and clears every
-       window and settled flag. A change of mode clears every window.
-     - plan_settle_load_m4.
-   * - On M = 4 in acquire, a tone at 0.125 fs (odd k) is not quiet and the
-       detectors reset off, so the reset configuration does not guard it.
-     - medium
-     - None in the design. The specification says DET_THR must be
-       programmed, because the quiet check does not stand in for the
-       detectors at odd k.
-     - guard_tone_fs8 and guard_tone_fs8_default, which program DET_THR.
-   * - Exact window sums need up to 48 bits per channel and loop, and
-       SETTLE_CFG.K was still described as settled blocks in a row.
-     - low
-     - A design may limit each scaled step to ±(16·THR + 1) before adding
-       it. The field is described as the window length.
-     - Not needed.
-   * - Eight rules could be read two ways: the step that is scaled, a load
-       commit in a window, a timeout at a window end, acquire requested
-       again in its offset phase, a threshold changed in mid-window, windows
-       across a mode change, half counts under exclusion, and when a count
-       reaches K.
-     - medium
-     - Each is now stated once in the specification (Freeze checks and
-       Power sequencing).
-     - The settle and quiet cases above.
+The offset format, the quiet check and the settle windows were reviewed the
+same way, by a reviewer who had only the requirements and the changed
+specification and interface documents (F1 to F9).
 
 Review of the trim handoff change
----------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The acquire jump rule, the track reverse rule and the new STEP_LIM reset
 that removed the runaway above the differentiator band were reviewed the
 same way, by a reviewer with only the requirements and the changed
-specification and interface documents.
+specification and interface documents (G1 to G8).
+
+Findings without a covering test
+--------------------------------
+
+Five findings have no covering test: C9, D12, F8, G4 and G6. Each is a
+limit that the specification states, or a margin, and its fix is none or a
+description. Parts of two more are not covered by a directed case:
+
+* D6: the window mark of a clamped skew step, and SETTLE_K = 0.
+* F6: the window clear at a rollback and at a change of mode.
+
+Findings
+--------
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 8 32 20
+   :widths: 6 18 26 8 20 22
 
-   * - Failing case
+   * - Id
+     - Finding
+     - Failing case
      - Severity
      - Fix
      - Covered by
-   * - Channel 2 with a skew of 20 trim LSBs at 252/512 settles with trim
-       off at Δt = 69.2, and trim is then enabled. The first jump is cut to
-       −64 at the end stop, the next reading is taken while the loop still
-       slews, and halving the last jump stops the code at −42 where −20 is
-       right. At 23 taps the state saturates. The halving followed the last
-       jump, not the interval that holds the skew.
+   * - A1
+     - The guard checked drift on Δt + 1024·code, which every trim move
+       changes.
+     - A track move from code 28 to 27 takes Δt from +700 to −324 and reads as
+       2048 LSBs of drift, so a drift limit under two trim LSBs rolls back
+       every move and the move repeats for ever.
+     - high
+     - Drift is checked on the static skew Δt − 1024·code, which a move leaves
+       unchanged.
+     - plan_drift_static_skew (two moves under a limit of one trim LSB, no
+       rollback) and unit_guard_m4, _m8 and _m16.
+   * - A2
+     - The offset step had the wrong sign for a level stage that subtracts the
+       offset.
+     - With a step of −(mean_m − mean_1)·2^−k_off, channel 2 with a +2 LSB
+       offset and k_off = 3 grows its error by 12.5 % per block until the
+       register saturates.
+     - high
+     - The offset moves by +(mean_m − mean_1)·2^−k_off.
+     - plan_offset_convergence (plant offsets on every channel).
+   * - A3
+     - Offset differences between channels look like an even-k
+       critical-frequency tone to the detectors.
+     - On M = 4, offsets of [0, +6, 0, −6] LSB under a −40 dBFS tone put −10.7
+       dB of the block energy at fs/4, so every block freezes and nothing
+       adapts.
+     - medium
+     - An even-k detection does not freeze the offset loop while every
+       channel-mean difference is plausible (B4, D2).
+     - plan_offset_convergence (that pattern, through the offset and gain
+       phases).
+   * - A4
+     - A factory load changed only the current set.
+     - The next drift window compares the loaded set with the reference taken
+       at reset and rolls the bank back to zero, and every later window does
+       the same.
+     - high
+     - A factory load and every entry into track write the current set, the
+       snapshot and the window reference together and restart the window.
+     - plan_factory_load_track and guard_image_drift (loads in track with a
+       drift limit, no rollback).
+   * - A5
+     - Above about 0.47 fs the low differentiator gain makes the track rule
+       toggle a code.
+     - The loop settles at residual/g. At 252/512 with a skew of 20.4 trim LSBs
+       the code cycles between −21 and −20 every 8 blocks, and at 249/512 three
+       of six skew sets toggle and lose 14 to 18 dB of SNDR.
+     - high
+     - A move that reverses the previous move waits for the hold-off, an
+       acquire, a load or a rollback, and after one move back the next is
+       blocked (G3).
+     - plan_reverse_move_k249_s00 to s03 and plan_reverse_move_k252_s00 to s03
+       with the reverse check, and trim_track_latch_k249_m4.
+       plan_reverse_move_k252_s03 is a known failure on its SNDR (25.05 dB) and
+       moves no code back.
+   * - A6
+     - An 18-bit Δt used as the loop integrator rounds small five-tone steps to
+       zero.
+     - At a loop gain of 0.031 per block the step is zero below a residual of
+       16 LSBs, and residuals of [0, −16, +16, −16] leave an SFDR of 83.6 dB.
+     - medium
+     - The loop state is 24 bits, and the skew stage gets the rounded 18-bit
+       Δt.
+     - est_five_tone_m4 (89.03 dB), with every loop-state read compared with
+       the model.
+   * - A7
+     - A 23-tap differentiator is not accurate enough at 937/2048 fs for the
+       five-tone target.
+     - Its gain there is 4.5 to 6 % below its gain at the other tones, which
+       leaves a spur near −84 dBc for one channel and −75 dBc for three aligned
+       channels.
+     - medium
+     - The M = 4 target build uses 31 taps, and the 23-tap figure is reported
+       beside it.
+     - est_five_tone_m4 (31 taps, 89.03 dB) and est_five_tone_m4_t23 (full
+       suite, 81.84 dB, a known failure).
+   * - A8
+     - The M = 4 build is too large for one layout.
+     - About 40 multipliers, 16 differentiator instances and 8,000 to 10,000
+       flops give 70,000 to 90,000 ASAP7 cells, past the 40,000-cell limit of
+       one layout.
+     - medium
+     - make pnr lays out the M = 4 build unit by unit from one config and SDC,
+       with sub-unit tops for units that are past the limit themselves.
+     - Outside CI. make synth MTH_BUILD=m4 gave 237,939 cells on an earlier
+       revision and has not finished on this one. make pnr has routed
+       mth_xcorr, mth_solve, mth_ingress, mth_deriv_lane, mth_correct_coef,
+       mth_pwrseq and mth_trim, and the other units are not laid out on this
+       revision.
+   * - A9
+     - o_valid did not account for samples that a gap zeroes after the
+       rotation.
+     - With ROT = 5 a one-cycle input gap puts zeroed samples into two aligned
+       cycles, and a cycle with zeroed samples was marked valid.
+     - high
+     - o_valid means that every sample of the aligned cycle came from a valid
+       input cycle, so a gap can cost two output cycles.
+     - gaps_default against the model.
+   * - A10
+     - Off could be left only through reset.
+     - Off gated the block timer while mode changes waited for a block
+       boundary, so a CTRL write out of off never applied.
+     - high
+     - In off the timer stands at a boundary every cycle, so a mode write
+       applies two cycles later.
+     - regs_collisions_default and seq_off_acquire_m4.
+   * - A11
+     - A configuration committed at a block boundary reached the end-of-block
+       work of the block before it.
+     - An L change from 2^16 to 2^10 at the boundary between blocks j and j+1
+       made the offset step of block j 64 times too large.
+     - high
+     - The block-end work uses the configuration latched with the block (the
+       previous-block copy in ingress).
+     - est_config_boundary and guard_config_mid_block against the model.
+   * - A12
+     - A gain residual biases the skew estimate by about δ·cot(ω)/ω.
+     - At 3/512 fs half an LSB of a 14-bit gain fraction moves channel 3 by
+       0.023 T (11 trim codes) and costs about 4 dB of SNDR.
+     - medium
+     - The gain carries 22 fractional bits.
+     - plan_gain_coupling (low-frequency points with gain mismatch, every loop
+       state within 0.002 T).
+   * - A13
+     - The solver applied N = M·Γ⁻¹ without the 1/M.
+     - At M = 16 with a tone at 0.45 fs and μ = 1/64 the loop gain is 2.3
+       instead of 0.14, and the loop diverges.
+     - high
+     - The full scaling, −(N·d)·2^(20 − k − log2 M)/R in Δt LSBs, is specified.
+     - unit_xcorr_solve_m4, _m8 and _m16, est_single_tone_default and
+       est_single_tone_m16.
+   * - B1
+     - Track used group 0 only, which gives no averaging at odd multiples of
+       fs/(4M).
+     - With M = 4 and a tone at fs/16 every channel's y² and every product
+       repeat each cycle, so the gain loop drives channel 4 towards 2.6 times
+       its gain and the skew estimate is biased. No detector sees it.
+     - high
+     - The track window takes group 0 in its first half and group 1 in its
+       second. The halves are a quarter period apart at these frequencies, so
+       the constant terms cancel.
+     - est_track_fs16_m4 (skew loop) and plan_gain_track_fs16 (gain loop).
+   * - B2
+     - Whole-frame exclusion on overrange is not symmetric for the correlators.
+     - A clipping tone at zero skew loses the frames where y(3) or y(4) peak
+       but not their mirror images, which biases d_1 and d_3, and the loop
+       walks to a −53 dBc spur.
+     - high
+     - Each correlator excludes on its own y(m−1), y(m) and y(m+1), and R'ss on
+       y(1) to y(3). The sets are symmetric, so zero skew gives zero d_m.
+     - est_clip_zero_skew and est_overrange_gaps.
+   * - B3
+     - A quiet start let acquire pass every phase uncalibrated.
+     - With a quiet input at start-up every phase ends on zero steps or a
+       timeout, so track starts uncalibrated and the drift limit then rolls
+       back every real correction.
+     - medium
+     - Only unfrozen blocks count towards settling and timeout. A timeout
+       raises its flag and interrupt and stays in the phase, and track is
+       entered only after all three loops have settled.
+     - plan_quiet_start.
+   * - B4
+     - An offset pattern that appears late freezes every loop for good.
+     - After a long hold an offset pattern freezes every loop, the offset loop
+       included, through the even-k detectors, and nothing clears it.
+     - medium
+     - In every phase the offset loop keeps running under an even-k detection
+       while every channel-mean difference is below OFS_PLAUS. Above it the
+       offset loop freezes too.
+     - plan_offset_plausible.
+   * - B5
+     - A drift window that mixes hold and adaptation lets the snapshot walk.
+     - After a rollback a window that is half hold and half adaptation stays
+       under the drift limit and becomes the snapshot, so the snapshot walks
+       away one step per pair of windows.
+     - high
+     - The drift window restarts when a hold ends and counts only adapting
+       blocks. The snapshot is updated only after a full window of them.
+     - plan_snapshot_after_hold.
+   * - B6
+     - A synchronous reset did not reach registers behind a closed clock gate.
+     - A reset while a gate is closed leaves o_trim_code and the bank at their
+       old values.
+     - high
+     - Every clock-gate enable is forced high while i_rst_n is low, so one
+       reset cycle reaches every register.
+     - reset_x2_gated_m4 and reset_short_default against the model, and the
+       a_reset_outputs assertion.
+   * - C1
+     - A legal lane delay could break the 24-cycle latency limit.
+     - M = 4 with 31 taps has LAT = 22, so a lane delay of 3 puts a sample 25
+       cycles behind its input.
+     - medium
+     - Lane delays are clamped to DLY_MAX = min(3, 24 − LAT), which BUILD
+       reports.
+     - regs_dly_m4, bypass_dly3_m4 and bypass_align_m4.
+   * - C2
+     - Unequal correlator counts change the loop gain of each channel.
+     - Channel 2 overrange in 60 % of the frames of an M = 8 block gives count
+       ratios of 2.5, and a tone near 0.49 fs then has a loop eigenvalue of
+       −1.46, so the skew loop diverges.
+     - high
+     - The solver gives zero steps when the smallest count is below seven
+       eighths of the largest, which keeps the ratio within 8/7.
+     - unit_xcorr_solve_m4, _m8 and _m16 (counts on both sides of seven
+       eighths).
+   * - C3
+     - Bypass by identity coefficients made the level-stage output of bypass
+       cycles differ from the specification.
+     - Near a boundary between bypass and acquire, x' disagreed with the model
+       by hundreds of LSBs.
+     - high
+     - The specification defines offset 0 and gain 1.0 at the level stage and
+       Δt = 0 at the skew stage for bypass cycles.
+     - bypass_hold_boundary_default against the model.
+   * - C4
+     - The cycles in which a factory load samples FACT and a capture lands were
+       not given.
+     - A FACT write in block cycle 318 of a load block could be read either
+       way.
+     - low
+     - FACT is sampled in block cycle 318, and RB and IRQ_RAW.CAPT change at
+       the end of cycle 319.
+     - regs_fact_edge_default (writes with access phases in cycles 317 and 318)
+       and regs_collisions_default.
+   * - C5
+     - Registered outputs were not defined in the first cycle of a reset.
+     - Registered outputs still show traffic in the first cycle of a
+       synchronous reset, which the interface text forbade.
+     - low
+     - The interface states the outputs from the first reset edge on, and only
+       o_pready follows i_rst_n directly.
+     - reset_strict_default, reset_traffic_default, and the a_reset_outputs and
+       a_pready_in_reset assertions.
+   * - C6
+     - The block whose TRIM_LAT and x'' enable a commit uses was not stated.
+     - A configuration committed at the boundary before a commit could place
+       the commit frame with either TRIM_LAT.
+     - low
+     - The commit frame, the x'' enable, load and capture belong to the new
+       block. Only μ and the estimation attribute come from the block that
+       ended.
+     - est_config_boundary, the ``commit_*`` cases, and random_default and
+       random_m4_1 to _3, whose random CONFIG and CMD writes are compared with
+       the model.
+   * - C7
+     - The direction of the trim code was not stated.
+     - With the opposite convention a move changes Δt − 1024·code by two trim
+       LSBs, so the drift quantity moves at every move.
+     - low
+     - A positive code delays sampling, a move of s codes changes Δt by
+       +1024·s, and the static skew Δt − 1024·code is invariant.
+     - plan_drift_static_skew, the ``commit_*`` cases (code 40 with Δt 40·1024,
+       every output sample close to the ideal one) and the handoff alignment
+       proof.
+   * - C8
+     - Off was not carried per aligned cycle.
+     - o_valid around a change into or out of off was undefined.
+     - low
+     - Aligned cycles of an off block are invalid, so o_valid follows the
+       block's mode at the output latency.
+     - regs_collisions_default and random_default against the model.
+   * - C9
+     - At μ = 2^−15 a five-tone step rounds to zero below a residual of about
+       128 Δt LSBs.
+     - The five-tone set at k = 15 would leave a spur near −75 dBc (an
+       estimate, not measured).
+     - medium
+     - None. The default k is 6, and the five-tone figure is measured at k = 6.
+       The limit is among the known issues of the README.
+     - none
+   * - C10
+     - The reset values of STATUS.BMODE and CONFIG.X2EN disagreed between the
+       interface and the package.
+     - A read after reset returns a value that the interface does not give.
+     - low
+     - BMODE resets to 1 (bypass), and X2EN is masked by DERIV2.
+     - regs_reset_default.
+   * - C11
+     - The specification let coefficients change at a block boundary, while the
+       design changes them on the commit frame.
+     - A reader expects new coefficients from block cycle 0, and they arrive on
+       block frame 640 + TRIM_LAT.
+     - low
+     - The specification states that coefficients change only on the commit
+       frame in the settle interval, which is the property proved.
+     - The commit-frame proof of make formal (M = 4).
+   * - C12
+     - The x'' term was added where it must be subtracted.
+     - The differentiator skips the centre sample, so x' and x'' are
+       derivatives at the nominal instant, and +½Δt²·x'' doubles the channel's
+       own second-order error. Five tones with digital correction only settle
+       at 2.4·10⁻³ T with the term and 1.5·10⁻³ T without it.
+     - high
+     - The term is subtracted, y = x − Δt·x' − ½Δt²·x'', which settles at
+       1.3·10⁻³ T in the same model.
+     - est_five_tone_m4 (x'' on, 89.03 dB), and every hold and estimation case
+       compares the output with the model sample for sample.
+   * - D1
+     - Whole-frame exclusion keeps biased frames for the gain and offset loops
+       under clipping.
+     - A tone at 373/2048 fs driven 0.17 dB over range on M = 4 keeps 53 % of
+       the frames, those whose peaks fall on the outer channels, and settles
+       channels 2 and 3 at a gain error of −13 %.
+     - high
+     - A clipped reason freezes offset and gain when N < L − L/64.
+     - guard_overrange_burst (clipped reason in FREEZE_STAT).
+   * - D2
+     - The OFS_PLAUS default let the offset loop learn a tone.
+     - On M = 8 and 16 a −6 dBFS tone at 0.125 fs is an even-k detection with
+       mean differences up to 32,768 output LSBs, inside the old default of
+       0xFFFF, so the offset loop removed the tone in about 20 blocks.
+     - high
+     - OFS_PLAUS resets to 128 output LSBs, and the specification says why it
+       must be small.
+     - guard_tone_fs8_default (fs/8 on eight channels freezes the offset loop),
+       plan_offset_plausible and regs_reset_default.
+   * - D3
+     - DET_THR was too coarse for tones that already pull the skew loop.
+     - DET_THR had an LSB of ρ = 1/128, while a critical-frequency tone of ρ =
+       10⁻³ pulls the skew loop by 1.2·10⁻³ T (−68 dBc). At k = M the test was
+       twice as sensitive.
+     - high
+     - DET_THR is 16 bits with an LSB of ρ = 2^−16, and E_M is halved.
+     - guard_tone_fs8, unit_guard_det_m4, _m8 and _m16, and the detector energy
+       checks of model_check.
+   * - D4
+     - One complex MAC cannot finish the M = 16 detectors before the decision.
+     - At M = 16 the detectors need 256 products after the statistics are ready
+       near block cycle 56, which ends past DECIDE_CYCLE = 300. The solver's
+       contract said COMMIT_CYCLE − 2.
+     - high
+     - The detectors use as many MAC lanes as M = 16 needs, and the solver and
+       detectors must finish by DECIDE_CYCLE.
+     - The a_results_by_decide assertion in est_single_tone_m16, the one M = 16
+       case that estimates, and the block-end order proof at M = 4.
+   * - D5
+     - With every guard check off at reset, a constant input makes the skew
+       loop run away.
+     - A constant input with settled offsets of [0, +1, −2, +1] output LSBs
+       gives d = [0, −2(D+1)L, 0], and channels 2 and 4 walk to ±0.25 T in 16
+       blocks.
+     - high
+     - QUIET_THR resets to 256 output LSB² (about −63 dBFS of AC power), so a
+       constant input freezes every loop.
+     - guard_quiet_dc_m4 (at the reset QUIET_THR), guard_dc_mid_block and
+       guard_zero_mid_block.
+   * - D6
+     - The skew loop was judged settled on its raw step.
+     - With SETTLE_SKEW = 4096 and a loop gain of 0.031 the loop settled at a
+       residual of 3.9·10⁻³ T, and a step limit below the threshold made every
+       clamped step look settled.
+     - medium
+     - Steps are scaled by the inverse step size before the compare, a clamped
+       skew step marks the settle window (E2 replaced the count by the window),
+       and SETTLE_K = 0 acts as one.
+     - est_five_tone_m4 and plan_quiet_start for the scaled steps. The clamp
+       mark and SETTLE_K = 0: none.
+   * - D7
+     - With HOLD = 0 the drift reference was never rebased after a rollback.
+     - With HOLD = 0, z_ref was rebased only when a hold ended, so after one
+       rollback every later block rolled back again.
+     - medium
+     - A rollback sets z_ref to the snapshot's static skews and clears the
+       window mark.
+     - unit_guard_m4, _m8 and _m16 (HOLD from 0 to 4 in most random blocks,
+       rollbacks against an independent model). plan_snapshot_after_hold runs
+       with HOLD 8.
+   * - D8
+     - The trim unit missed factory loads made in hold or bypass.
+     - Trim shared the estimator's clock, so a factory load in hold or bypass
+       cleared neither its counters nor its last move, and the move back to the
+       loaded code was blocked as a reverse.
+     - medium
+     - Trim runs on the guard's clock, which is open from DECIDE_CYCLE to
+       COMMIT_CYCLE of every block.
+     - trim_load_hold_reverse_m4 (a load in hold, then three moves against the
+       last move before it) and plan_factory_load_track.
+   * - D9
+     - TRIM_HOLDOFF reset to 255, which blocks every move back.
+     - After three −1 moves a drift reversal left 3072 Δt LSBs in the digital
+       Δt for ever.
+     - medium
+     - TRIM_HOLDOFF resets to 16 adapting blocks.
+     - trim_track_latch_k249_m4 (TRIM_CFG at reset, a move back after 16
+       blocks) and regs_reset_default.
+   * - D10
+     - Two register collisions had no stated outcome.
+     - A factory load meeting a drift event at one commit, and CMD.CLR meeting
+       a counter increment in one cycle.
+     - low
+     - Both are rows of the collision table of the interface specification.
+     - guard_load_drift_m4 for the load and regs_count_clear_m4 for CMD.CLR.
+   * - D11
+     - KGAIN of 0 or 1 makes the gain loop unstable.
+     - KGAIN of 0 or 1 gives a gain loop gain of up to 4 or 2, which diverges
+       or never shrinks.
+     - high
+     - A KGAIN write below 2 stores 2.
+     - regs_loop_pstrb_default.
+   * - D12
+     - Round half up gives the offset loop an asymmetric dead band.
+     - A residual offset from −2 to +1 output LSBs gives a zero step.
+     - low
+     - None. The band is 1/8 of an input LSB at 12 bits, and the quiet check
+       now covers the constant-input case it fed.
+     - none
+   * - D13
+     - The gain spread of the 31-tap differentiator over the five tones is 2.3
+       %, not under 1 %.
+     - One channel leaves spurs near −96 dBc and three aligned channels near
+       −87 dBc.
+     - low
+     - None. The five-tone target is still met, with less margin.
+     - est_five_tone_m4.
+   * - E1
+     - Single tones near fs/2 drove the trim codes to their end stops.
+     - A tone at 249/512 or 252/512 fs leaves 5 to 12 dB of SNDR, below bypass.
+       The loop settles at Δt/g with g of 0.3 to 0.5 there, so an acquire jump
+       overshoots by 1/g, and with a jump at every block the analog path has a
+       loop gain of μ·θ/sinθ, 2.2 at 249/512 and μ = 1/16.
+     - high
+     - A channel jumps only after ACQ_WAIT adapting blocks on its present code,
+       its jumps are bounded by the interval that holds the skew (G1), a track
+       code moves back at most once (G3), and STEP_LIM resets to two trim LSBs
+       per block.
+     - sweep_ci_k249_s00 to s03, trim_runaway_k252_s00 to s03 and
+       plan_reverse_move_k252_s00 to s03, with the bypass check. No
+       trim_runaway_k252 case reaches an end stop. trim_runaway_k252_s01 (62.07
+       dB), trim_runaway_k252_s03 (24.91 dB, 0.04 dB below bypass) and
+       plan_reverse_move_k252_s03 (25.05 dB) are known failures.
+   * - E2
+     - A coherent tone keeps the gain loop in a limit cycle that never meets
+       the threshold.
+     - At 96, 112 or 224/512 fs the gain loop moves by about ±35 gain LSBs per
+       block, so the largest scaled step never meets the gain threshold and
+       acquire never reaches its skew phase.
+     - medium
+     - Settling is judged by the mean scaled step over a window of SETTLE_K
+       adapting commits, with a peak bound of 16 times the threshold.
+     - plan_gain_settle_k096, _k112 and _k224, plan_settle_moving_m4 and
+       plan_settle_peak_m4.
+   * - E3
+     - A whole-output-LSB offset leaves a spur above the five-tone target.
+     - Plant offsets at the worst rounding point leave errors of half an output
+       LSB in the pattern that puts a spur at fs/4 of −80.5 dBc against one
+       five-tone carrier, above the −85 dBc that the target needs.
+     - medium
+     - The offset has four fractional bits and its loop six more.
+     - est_five_tone_ofs_m4 (89.97 dB).
+   * - E4
+     - The quiet check read channel 1 only.
+     - In track channel 1 sees one sample in 2M. A tone at fs/16 on M = 4 whose
+       channel 1 samples fall on zero crossings made every track block quiet,
+       so the tone was never calibrated in track.
+     - medium
+     - The check takes the mean AC power of every channel in each half.
+     - est_track_fs16_m4 at the reset QUIET_THR and guard_quiet_fs16_m4.
+   * - F1
+     - At a gain of exactly 1.0 the fraction of the offset never reaches the
+       output.
+     - The level stage rounds xs − offset/16 the same way for every sample.
+       Plant offset differences of −25.4, 23.5 and −17.6 output LSBs leave
+       errors of about half an output LSB and a spur at fs/4 of −86.8 dBc, and
+       other differences reach −79.1 dBc.
+     - medium
+     - The rounding constant of the level stage is a dither from a 32-bit LFSR,
+       an odd number of 1/32 output LSB per lane and cycle.
+     - plan_offset_gain_one_m4.
+   * - F2
+     - The offset loop rests anywhere within 2^(k_off−1) offset LSBs.
+     - At k_off = 4 the bound on the fs/4 spur is −80.5 dBc again.
+     - medium
+     - The offset loop keeps six more bits, and KOFF is limited to 6.
+     - plan_offset_koff6_m4 and regs_loop_pstrb_default (a KOFF above 6 stores
+       6).
+   * - F3
+     - The quiet check floored the mean before squaring it.
+     - A noisy DC input at 8192.8 output LSBs read 13132 LSB² of AC power and
+       was not quiet, and at −8192.8 the bias went the other way.
+     - high
+     - The check compares Σ(N_h·Q − S²) with M·QUIET_THR·N_h² exactly.
+     - guard_quiet_dc_noise_m4.
+   * - F4
+     - The quiet check assumed a full half of frames.
+     - It divided by 2^(l−1) whatever frames a gap removed, so one input gap on
+       a DC input read 163440 LSB² and every loop adapted.
+     - high
+     - The check uses the half's own frame count N_h.
+     - guard_quiet_gap_m4.
+   * - F5
+     - Lowering SETTLE_K below the running count of a window stalled the
+       window.
+     - The window never ended, so the offset phase stalled.
+     - medium
+     - A window ends at the first commit whose count is at or above K, and it
+       is judged against the sum of the thresholds of its commits.
+     - plan_settle_k_change_m4 and seq_settle_restart_m4.
+   * - F6
+     - A load, a rollback or a change of mode left stale sums in the settle
+       windows.
+     - A factory load inside the window of the skew phase let the next window
+       end on the unmeasured set, so acquire could enter track on it.
+     - medium
+     - A load or rollback commit counts in no window and clears every window
+       and settled flag. A change of mode clears every window.
+     - plan_settle_load_m4 and seq_settle_restart_m4 for the load. The rollback
+       and the change of mode: none.
+   * - F7
+     - The reset configuration does not guard a tone at an odd-k critical
+       frequency in acquire.
+     - On M = 4 in acquire a tone at 0.125 fs (k = 1) is not quiet, and the
+       detectors are off at reset, so the tone pulls the loops.
+     - high
+     - None in the design. The specification says that DET_THR must be
+       programmed, because the quiet check does not stand in for the detectors
+       at odd k.
+     - guard_tone_fs8 (DET_THR programmed, every loop freezes).
+   * - F8
+     - Exact window sums need wide adders, and SETTLE_CFG.K was still described
+       as settled blocks in a row.
+     - The sums need up to 48 bits per channel and loop.
+     - low
+     - A design may limit each scaled step to ±(16·THR + 1) before adding it.
+       The field is described as the window length.
+     - none
+   * - F9
+     - Eight settle and quiet rules could be read two ways.
+     - The step that is scaled, a load commit in a window, a timeout at a
+       window end, acquire requested again in its offset phase, a threshold
+       changed in mid-window, windows across a change of mode, half counts
+       under exclusion, and when a count reaches K.
+     - low
+     - Each is stated once in the specification (Freeze checks and Power
+       sequencing).
+     - seq_settle_restart_m4, seq_timeout_m4, seq_request_collision_m4,
+       plan_settle_k_change_m4, plan_settle_load_m4 and guard_quiet_gap_m4
+       against the model.
+   * - G1
+     - Halving the last jump does not bound the acquire jumps above the band.
+     - Channel 2 with a skew of 20 trim LSBs at 252/512 settles with trim off
+       at Δt = 69.2, and trim is then enabled. The first jump is cut to −64 at
+       the end stop, the next reading is taken while the loop still slews, and
+       halving the last jump stops the code at −42 where −20 is right. At 23
+       taps the state saturates.
      - high
      - WIDTH keeps the interval known to hold the skew (set by a reversal,
-       reduced by a jump that did not reach it) and bounds each jump to
-       half of it. A jump that an end stop cuts to zero restarts the wait.
+       reduced by a jump that did not reach it) and bounds each jump to half of
+       it. A jump that an end stop cuts to zero restarts the wait.
      - trim_acquire_halve_k249_m4, trim_acquire_endstop_wait_m4 and
        trim_runaway_k252_s00 to s03.
-   * - With skews of 9, 0 and 0 trim LSBs at 249/512, channel 2's jump of −18
-       moves the readings of channels 3 and 4 by −2, and both jump +2 while
-       their true skew is zero.
+   * - G2
+     - A jump of one channel moves the readings of the others.
+     - With skews of 9, 0 and 0 trim LSBs at 249/512, the jump of −18 on
+       channel 2 moves the readings of channels 3 and 4 by −2, and both jump +2
+       while their skew is zero.
      - medium
-     - A jump of any channel restarts every channel's wait.
+     - A jump of any channel restarts the wait of every channel.
      - trim_acquire_wait_m4.
-   * - Above the band both codes next to the skew read \|Δt\| = d/(2g), so at
-       g = 0.247 and a DAC step of 1.3 LSBs the reading is 2.63 trim LSBs,
-       past the margin of 2.5, and a track code toggles every TRIM_HOLDOFF
-       blocks for ever.
-     - medium
-     - After a move back no further move back is made until a move in the
-       last direction. The margin is gone.
+   * - G3
+     - Above the band a track code toggles past any margin.
+     - Both codes next to the skew read \|Δt\| = d/(2g), so at g = 0.247 and a
+       DAC step of 1.3 LSBs the reading is 2.63 trim LSBs, past the margin of
+       2.5, and a code toggles every TRIM_HOLDOFF blocks for ever.
+     - high
+     - After a move back no further move back is made until a move in the last
+       direction. The margin is gone.
      - trim_track_latch_k249_m4.
-   * - Above the band z moves by s·(1/g − 1) after a track move settles, so
-       a drift limit of one trim LSB at 252/512 rolls back every move and
-       raises ROLL every 13 estimation blocks.
+   * - G4
+     - Above the band the drift limit fights the track loop.
+     - The static skew moves by s·(1/g − 1) after a track move settles, so a
+       drift limit of one trim LSB at 252/512 rolls back every move and raises
+       ROLL every 13 estimation blocks.
      - medium
-     - None. DRIFT_LIM is off at reset, and the specification states the
-       bound below which it fights the track loop above the band.
-     - Not covered by a test.
-   * - Acquire stops at \|τ\| < g and track moves at \|τ\| > g/2, so above the
-       band a channel can make one needless track move and one move back.
+     - None. DRIFT_LIM is off at reset, and the specification states the bound
+       below which it fights the track loop above the band.
+     - none
+   * - G5
+     - Acquire and track use different thresholds above the band.
+     - Acquire stops at \|τ\| < g and track moves at \|τ\| > g/2, so a channel
+       can make one needless track move and one move back.
      - low
      - None. The move back is then the last reverse move the channel makes.
-     - plan_reverse_move_k252_s00 to s03.
-   * - At μ = 1/16 near fs/2 the step after a trim move is 2.7 trim LSBs and
-       the reset STEP_LIM clamps it, which marks the settle and drift
-       windows and raises CLAMP.
+     - trim_track_latch_k249_m4 (one move and one move back, then blocked).
+   * - G6
+     - The reset STEP_LIM clamps the step after a trim move near fs/2.
+     - At μ = 1/16 near fs/2 the step after a trim move is 2.7 trim LSBs, which
+       the reset STEP_LIM clamps, so the settle and drift windows are marked
+       and CLAMP is raised.
      - low
-     - None. Stated in the specification.
-     - Not covered by a test.
-   * - The notes proposed a dithered stimulus and smaller skew sets to meet
-       the sweep limit near fs/2, which would change the required stimulus.
-     - high
+     - None. The specification states it.
+     - none
+   * - G7
+     - The notes proposed a change of the required stimulus near fs/2.
+     - A dithered stimulus and smaller skew sets would meet the sweep limit
+       near fs/2 while the design misses it for the required stimulus.
+     - medium
      - The stimulus stays as required, and the sweep points that miss are
        listed as misses with their figures.
-     - sweep_ci_k249_s00 to s03 and the full grid (make sweep).
-   * - Six rules could be read two ways: SINCE after a blocked move, SINCE
-       with trim off, the first track commit's COUNT, the end-stop flag of a
-       jump cut to zero, which skew the handoff check compares, and the
-       TRIM_STAT flags at a load or drift commit.
-     - medium
-     - Each is now stated once in the Trim handoff section.
-     - The trim cases above.
+     - sweep_ci_k249_s00 to s03, and make sweep outside CI (set s00 only).
+   * - G8
+     - Six trim rules could be read two ways.
+     - SINCE after a blocked move, SINCE with trim off, the COUNT of the first
+       track commit, the end-stop flag of a jump cut to zero, which skew the
+       handoff check compares, and the TRIM_STAT flags at a load or drift
+       commit.
+     - low
+     - Each is stated once in the Trim handoff section of the specification.
+     - trim_end_stop_m4, trim_acquire_endstop_wait_m4, trim_track_latch_k249_m4
+       and the handoff check of every case that moves a code.
