@@ -443,8 +443,9 @@ and ``o_trim_code`` are compared with them bit for bit. A load in track
 also sets z_ref, so while no drift window closes every committed loop
 state lies within DRIFT_LIM of the loaded one. Bounds on converged values
 are set from the plant and from ``dv/scripts/double_model.py`` runs of the
-same stimulus. Every case of this list runs in the ci suite, each in a few
-seconds.
+same stimulus. Every case of this list runs in the ci suite, each in under
+half a minute, except guard_fs8_acquire_reset_m4 and
+guard_fs16_reset_default, which run in the full suite.
 
 ===============================  ==================================================
 Test                             Checks
@@ -587,6 +588,42 @@ regs_irq_trim_m4                 DTSAT at the loop-state end (RB −2^23,
 regs_reset_loops_m4              reset alone in the window and in the settle
                                  interval of running acquire blocks, with an access
                                  in the first cycle after each
+seq_settle_k_zero_m4             silent input with SETTLE_K 0: each phase settles
+                                 on its first counted commit, then automatic track
+                                 entry
+trim_count_zero_m4               the stimulus of plan_drift_static_skew with
+                                 TRIM_COUNT 0: one move at each of the first two
+                                 commits after trim is enabled, both handoffs
+                                 checked
+guard_window_zero_m4             WINDOW 0 with STEP_LIM off: a walk of 0.0004 T per
+                                 block for 20 blocks never rolls back, and a jump
+                                 of 0.016 T rolls back to the set of the block
+                                 before
+guard_load_drift_m4              a factory load requested in the block whose
+                                 commit would roll back: no ROLL cause or count, no
+                                 hold, FREEZE_STAT zero, RB equal to FACT; the
+                                 commit after it rolls back
+guard_fs8_acquire_m4             fs/8 on M = 4 from reset in acquire with DET_THR
+                                 4096 and the skews of set s01: det_odd freezes
+                                 every commit, the offset phase holds, RB stays at
+                                 the reset set and the SNDR equals the bypass
+                                 figure of the plant formula
+guard_fs8_acquire_reset_m4       the same at the reset DET_THR for 140 blocks, SNDR
+                                 not below bypass (full suite, known failure)
+guard_fs16_reset_default         a clean tone at fs/16 on M = 8 with every register
+                                 at reset and acquire requested, SNDR not below
+                                 that of the plant's codes after 40 blocks (full
+                                 suite, known failure)
+seq_off_block_end_m4             off from the boundary after a track estimation
+                                 block, then track again: no BLK cause in off,
+                                 every count of the first block after off equal
+                                 to L, the BLK cause in every block, loop state
+                                 within 0.002 T of the plant skew
+seq_clip_acquire_m4              persistent clipping in acquire with TIMEOUT 4:
+                                 every commit frozen as clipped, no timeout and no
+                                 phase change after eleven commits, and a track
+                                 request leaves the phase with the skew loop
+                                 adapting
 ===============================  ==================================================
 
 The changes of the specification to the offset format, the level-stage
@@ -650,6 +687,377 @@ No runaway above the band   trim_runaway_k252_s00 to _s03
 
 plan_quiet_start writes STEP_LIM 0, because its counts were derived without
 a step clamp.
+
+Requirements map
+----------------
+
+Every target and corner case of the requirements, and the rules of the
+specification that a test can reach, are mapped below to the cases, unit
+configurations and proofs that check them. Every case named here contains
+the check given beside it. Lockstep means the comparison of every port in
+every cycle and of every APB read with the model, which every case has, so
+a row names it only when nothing else checks the item. A row that says
+"not tested" gives the reason.
+
+Estimator and builds
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Requirement
+     - Tests
+     - Check
+   * - Differenced adjacent-channel products, M correlators and R'ss
+     - unit_xcorr_solve_m4, _m8, _m16, est_config_boundary,
+       est_overrange_gaps
+     - sums against mth_est_model in every block of the unit testbench, and
+       RESULT_LO, RESULT_HI and RESULT_CNT reads at the top level
+   * - Γ by the cyclic-shift rule with channel 1 as the reference
+     - unit_xcorr_solve_m4, _m8, _m16
+     - Γ·N = M·I
+   * - Γ⁻¹ of the reference paper for M = 4 (required test value)
+     - unit_xcorr_solve_m4
+     - N equals four times the paper's Γ⁻¹
+   * - Γ⁻¹ and μ by shifts and adds, R'ss by leading-one detect and a 64-entry
+       reciprocal table
+     - unit_xcorr_solve_m4, _m8, _m16
+     - steps over μ, R'ss classes and rounding ties against the model.
+       That no divider is used is a property of the RTL source, not a test
+   * - Block update Δt[j+1] = Δt[j] − μΓ⁻¹d/R'ss
+     - est_single_tone_default, est_single_tone_m16
+     - RB_DT_STATE within 3000 and 4000 loop LSBs of the double model
+   * - μ = 2^−k with k from 0 to 15
+     - est_llog16_m4 (k = 15 and 0, full suite), sweep_ci_* (4),
+       est_five_tone_m4 (6)
+     - RB_DT_STATE within 12 LSBs of two steps of 2^−15 of the plant skew,
+       and within 0.002 T of the plant skew after one block at k = 0
+   * - L from 2^10 to 2^16
+     - est_config_boundary (2^10 to 2^12), est_llog16_m4 (2^16 in acquire
+       and track, full suite), regs_pstrb_default (LLOG clamp)
+     - RESULT_CNT equal to the block's own L
+   * - M = 4, 8 and 16 at two lanes per channel, IN_W 12 to 14, 15 to 31 taps
+     - bypass_VARIANT and hold_factory_VARIANT on every variant of the Builds
+       table (IN_W 14 on m8_t15 and m16_t19, 13 on m4_w13 and m8_t27)
+     - check_bypass, check_latency, lockstep with factory coefficients
+   * - Differentiator with CSD coefficients, usable to 0.45 fs
+     - unit deriv configurations
+     - bit-exact against the formula, and tones from 0.01 to 0.46 fs within
+       the largest relative error of the Differentiator coefficients document
+   * - Optional x'' stage
+     - hold_factory_VARIANT, hold_factory_nox2_default, reset_x2_gated_m4,
+       unit skew and skew_nox2 configurations
+     - lockstep with x'' on, off and gated
+   * - 48-bit saturating correlator sums
+     - unit_xcorr_solve_m4, _m8, _m16
+     - saturation and recovery. No top-level case reaches it (see Coverage)
+
+Interfaces and datapath
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Requirement
+     - Tests
+     - Check
+   * - 16 lanes of 12 bits with overrange in, 16 lanes of 16 bits out
+     - bypass_default and every bypass_VARIANT
+     - check_bypass (code times 2^(16 − IN_W) and its tag, LAT cycles later)
+   * - No backpressure, 16 samples accepted and delivered every cycle
+     - every bypass_VARIANT
+     - check_full, check_latency
+   * - Valid gaps
+     - gaps_default, est_overrange_gaps, reset_m16, random_*
+     - lockstep under ``gap`` and ``gaps``
+   * - Overrange tags and saturation
+     - saturation_default, saturation_m4, guard_overrange_burst
+     - check_bypass tags, lockstep of ``o_ovr``
+   * - Lane alignment and rotation map
+     - bypass_align_m4, _m16, bypass_dly2_m4, bypass_dly3_m4,
+       bypass_dly3_default, align_change_m4, _m16, regs_dly_m4
+     - check_bypass under ``misalign``, latency LAT + DLY per lane, DLY clamp
+   * - Channel M of cycle k − 1 paired with channel 1 of cycle k
+     - unit_xcorr_solve_m4, _m8, _m16
+     - y(0) pairing across cycles
+   * - Offset, gain, x − Δt·x' − ½Δt²·x'', rounding, saturation, one latency
+     - hold_factory_*, saturation_*, commit_even_*, commit_odd_*, model_check,
+       unit skew configurations
+     - lockstep, check_ideal within 150 LSBs, model_check against doubles
+   * - A pair with an overrange sample is excluded
+     - guard_overrange_burst, est_overrange_gaps
+     - RESULT_CNT of every correlator
+   * - One channel group per cycle in track
+     - est_track_fs16_m4, guard_overrange_burst
+     - loop state within 0.002 T of the plant skew, counts per burst
+
+Loops, guard, trim and sequencing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Requirement
+     - Tests
+     - Check
+   * - Gain and offset against channel 1, sign-data LMS with shift steps
+     - plan_offset_convergence, plan_offset_gain_one_m4, plan_gain_coupling,
+       plan_gain_track_fs16
+     - RB_OFFSET and RB_GAIN exact or within stated bounds of the plant
+   * - Start-up order offset, gain, skew, with each loop settled first
+     - seq_timeout_m4, seq_settle_k_zero_m4, plan_settle_load_m4,
+       est_five_tone_m4
+     - SEQ_STATUS reads, ``wait_phase``
+   * - Freeze on quiet input
+     - guard_zero_mid_block, guard_dc_mid_block, guard_quiet_*
+     - FREEZE_STAT quiet, COUNT0, RB equal to the loaded set
+   * - Freeze on low \|R'ss\|
+     - guard_rss_low_m4
+     - FREEZE_STAT rss_low
+   * - Detectors at the M critical frequencies
+     - guard_tone_fs8, guard_tone_fs8_default, guard_fs8_acquire_m4,
+       unit guard_det configurations
+     - FREEZE_STAT det_odd, det_even and HITS, DET cause, ``o_irq``
+   * - Per-block step limit
+     - regs_irq_guard_m4, trim_runaway_k252_*
+     - CLAMP_STAT, CLAMP cause, COUNT0
+   * - Windowed drift limit
+     - plan_snapshot_after_hold, plan_drift_static_skew, guard_image_drift,
+       guard_window_zero_m4
+     - COUNT1 rollbacks, RB within DRIFT_LIM of the loaded set
+   * - Last-good snapshot, exact rollback and its interrupt
+     - regs_irq_guard_m4, plan_snapshot_after_hold, guard_window_zero_m4,
+       mth_formal_guard, mth_formal_bank
+     - ROLL cause, ``o_irq`` and HOLD, and the exact rollback proved
+   * - Acquire jump by the whole integer part of Δt
+     - trim_acquire_wait_m4, trim_acquire_halve_k249_m4
+     - expect_trim after every jump
+   * - Track move of one LSB after a programmed count
+     - plan_drift_static_skew (count 4), trim_count_zero_m4 (count 0),
+       trim_track_latch_k249_m4
+     - expect_trim, COUNT1 moves, ``check_reverse``
+   * - Δt drops by the nominal step on the frame where the analog change lands
+     - commit_even_*, commit_odd_* (TLAT 5 to 33), every case whose codes
+       move, mth_formal_handoff, mth_formal_commit
+     - handoff check and both proofs
+   * - End stop holds and flags
+     - trim_end_stop_m4, trim_acquire_endstop_wait_m4, regs_irq_trim_m4
+     - TRIM_STAT.END, END cause, ``o_irq``, code held at −64 or 63
+   * - Modes off, bypass, acquire, track and hold
+     - seq_off_acquire_m4, bypass_hold_boundary_default,
+       regs_collisions_default, seq_request_collision_m4
+     - STATUS.BMODE, BLOCK_COUNT, ``o_valid`` in off
+   * - One estimation block in 2^n in track
+     - seq_duty_track_m4, mth_formal_duty
+     - SEQ_STATUS.EST and the BLK cause in every block, and progress proved
+   * - Idle estimator, solver and guard logic kept from toggling
+     - not tested
+     - the harness sees the ports only, the clock gates are not proved, and
+       ``make power`` fails while units lack a routed netlist
+   * - APB4, shadow sets committed only at block boundaries
+     - regs_*, regs_collisions_default, mth_formal_commit
+     - read values and the collision table, and the commit frame proved
+   * - Factory load and readback
+     - hold_factory_*, plan_factory_load_track, guard_tone_fs8
+     - RB and ``o_trim_code`` equal to the FACT registers
+   * - Status and interrupts
+     - regs_irq_guard_m4, regs_irq_trim_m4, regs_count_clear_m4,
+       seq_timeout_m4
+     - IRQ_RAW, IRQ_EN, expect_irq
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Target
+     - Tests
+     - Check
+   * - Bypass five-tone SFDR of 26.4 dB within 1 dB, M = 4
+     - sfdr_fivetone_m4
+     - ``sfdr 8192 25.4 27.4``
+   * - Five-tone SFDR of 85 dB within 512 blocks of reset, M = 4
+     - est_five_tone_m4, est_five_tone_ofs_m4
+     - ``sfdr 65536 85 200`` after 510 boundaries
+   * - Five-tone SFDR on the 23-tap M = 4 build (reported)
+     - est_five_tone_m4_t23 (full suite)
+     - the same line, a known failure at 81.84 dB
+   * - Single-tone sweep, every eighth k on four sets, within 3 dB of zero
+       skew, never below bypass
+     - sweep_ci_* (112 cases)
+     - ``bypass_sndr`` against the plant formula, ``sndr`` from the
+       zero-skew reference less 3 dB with ``above_bypass``
+   * - The same near fs/2
+     - trim_runaway_k252_*, plan_reverse_move_k249_*, _k252_*,
+       trim_track_noise_k252_s07 (0.5 LSB of noise, full suite)
+     - the same lines, with four cases listed as known failures
+   * - Full grid, 252 frequencies with 20 sets
+     - ``make sweep``
+     - set s00 run, sets s01 to s19 not run
+   * - Fixed latency of at most 24 cycles
+     - every bypass_VARIANT, regs_dly_m4
+     - check_latency (LAT 15 to 22), DLY_MAX of 2 on the M = 4 builds
+   * - Power of estimator, solver, guard and trim at most 10 % in track at
+       duty 1/16
+     - ``make power``
+     - not measured (see Power)
+
+Correctness and proofs
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Requirement
+     - Tests
+     - Check
+   * - Per-block d, R'ss and Δt equal the bit-accurate model
+     - every case that reads RESULT or RB registers
+     - lockstep of those reads. The model's Δt also enters every output
+       sample, but d and R'ss are compared only when a case reads them, not
+       in every block
+   * - The same within a stated quantization bound of the double model
+     - ``dv/scripts/double_model.py`` (outside CI), est_single_tone_default,
+       est_single_tone_m16
+     - d, R'ss and step bounds in every block of the script's own
+       bit-accurate chain, not of the RTL, and loop state bounds in the two
+       cases
+   * - Corrected output matches the model sample for sample
+     - every case
+     - lockstep of ``o_data``, ``o_ovr`` and ``o_valid``
+   * - Total applied skew across a handoff within the trim nonlinearity
+     - every case whose codes move
+     - handoff check. A move within three boundaries of a LOAD write is
+       counted as ``handoffs_skipped`` and not checked
+   * - Handoff alignment
+     - mth_formal_handoff, mth_formal_commit
+     - unbounded proofs at M = 4
+   * - Commit only at block boundaries
+     - mth_formal_commit
+     - unbounded proof at M = 4
+   * - Exact rollback
+     - mth_formal_guard, mth_formal_bank
+     - unbounded proofs at M = 4
+   * - No adaptation while frozen
+     - mth_formal_guard
+     - unbounded proof at M = 4
+   * - Duty-cycle progress within its bound
+     - mth_formal_duty
+     - unbounded proof at M = 4
+
+Corner cases and reset
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Corner case
+     - Tests
+     - Check
+   * - Tone at 0.125 fs, the guard holds the last-good values
+     - guard_tone_fs8 (track), guard_fs8_acquire_m4 (acquire from reset),
+       guard_tone_fs8_default (M = 8, even k)
+     - FREEZE_STAT, RB and ``o_trim_code`` equal to the last-good set, SNDR
+       equal to bypass
+   * - The same at the reset DET_THR of zero, in acquire
+     - guard_fs8_acquire_reset_m4, guard_fs16_reset_default (both
+       full suite)
+     - ``sndr`` not below the bypass figure of the plant. Both cases fail
+       and are listed as known failures
+   * - Image-coincident set, 373/2048 moved to 312/2048, drift limits hold
+     - guard_image_drift
+     - RB within DRIFT_LIM of the loaded set over 60 blocks. The case starts
+       from a factory load close to the converged set, not from a converged
+       run
+   * - Input falling to zero or to DC in mid-block
+     - guard_zero_mid_block, guard_dc_mid_block, guard_quiet_dc_m4,
+       guard_quiet_gap_m4
+     - quiet freeze of that block only, RB equal to the loaded set, COUNT0
+   * - Trim at an end stop
+     - trim_end_stop_m4, trim_acquire_endstop_wait_m4, regs_irq_trim_m4
+     - as in the end-stop row above
+   * - μ or L written in mid-block
+     - est_config_boundary, guard_config_mid_block
+     - RESULT_CNT of each block equal to its own L, offset readback
+   * - Overrange bursts on one channel
+     - guard_overrange_burst, est_overrange_gaps, saturation_*
+     - counts, clipped and frames freezes, COUNT0
+   * - Persistent clipping in acquire
+     - seq_clip_acquire_m4
+     - offset phase held without a timeout, left by a track request
+   * - Off entered at the boundary after an estimation block
+     - seq_off_block_end_m4
+     - RESULT_CNT equal to L in the first estimation block after off, and
+       the loop state within 0.002 T of the plant skew. This case fails,
+       because the RTL keeps the sums of the window that off cut
+   * - Reset alone, in mid-traffic, and an access in the first cycle after it
+     - reset_traffic_default, regs_reset_loops_m4, est_reset_mid_block,
+       reset_m16
+     - register values and lockstep after each reset
+   * - No transfer accepted in reset
+     - reset_strict_default, reset_short_default, reset_two_cycles_m4
+     - ``o_pready`` low from the first reset cycle, outputs cleared from
+       the second
+   * - Random initial state
+     - every case
+     - Verilator random initial values seeded from the case
+
+Rules of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Rule
+     - Tests
+     - Check
+   * - SETTLE_K of 0 acts as 1
+     - seq_settle_k_zero_m4
+     - each phase settles on its first counted commit
+   * - TRIM_COUNT of 0 acts as 1
+     - trim_count_zero_m4
+     - a move at each of the first two commits with trim enabled
+   * - WINDOW of 0 acts as 1
+     - guard_window_zero_m4
+     - a walk past DRIFT_LIM over 20 blocks does not roll back, a jump rolls
+       back to the set of the block before
+   * - Factory load and drift event at one commit
+     - guard_load_drift_m4
+     - no ROLL cause or count, no hold, ADAPT zero, RB equal to FACT
+   * - Other collisions of the interface specification
+     - regs_collisions_default, seq_request_collision_m4, regs_count_clear_m4
+     - the outcome of each row
+   * - LLOG, KOFF, KGAIN and DLY clamps, ROT modulo LANES
+     - regs_pstrb_default, plan_offset_koff6_m4, regs_loop_pstrb_default,
+       regs_dly_m4, regs_reset_default
+     - read values
+   * - Offset spur at least 6 dB under −85 dBc
+     - plan_offset_gain_one_m4, plan_offset_koff6_m4
+     - RB_OFFSET exact, and the spur itself by calculation
+   * - Counters and the phase counter stop at 0xFFFF
+     - not tested
+     - needs 65,535 counted commits, about 67 million cycles at L = 1024
+   * - BLOCK_COUNT wraps after 2^32 boundaries
+     - not tested
+     - out of reach in simulation
+   * - TRIM_LAT below 2·(2 + max DLY)
+     - not tested
+     - the plant's DAC model needs TRIM_LAT of 4 or more
+   * - Every clock gate open while ``i_test_mode`` is high
+     - not tested
+     - the harness ties ``i_test_mode`` low
+
+The CI and sign-off targets (lint, elab, coverage, formal, mutants,
+layout, gate level and synthesis) are checked by their own make targets, and
+their state on this revision is in the README.
 
 Gate-level simulation
 ---------------------

@@ -139,6 +139,9 @@ est_single_tone_default         default  loop state after the skew phase against
 est_single_tone_m16             m16      the same on sixteen channels, within 4000
 est_config_boundary             m4       L and μ written mid-block; counts show that
                                          each block uses its own L
+est_llog16_m4                   m4       L = 2^16 in acquire and track, counts equal
+                                         to L, one block at μ = 2^−15 and one at
+                                         μ = 1 against the plant skew (full suite)
 est_overrange_gaps              m4       overrange bursts on one channel and gaps
 est_clip_zero_skew              m4       clipping tone at zero skew in track, loop
                                          state within 2048 loop LSBs of zero
@@ -172,6 +175,11 @@ trim_track_latch_k249_m4        m4       249/512 fs, track at the reset TRIM_CFG
 trim_runaway_k252_*             m4       252/512 fs on the four CI sets with every
                                          threshold, bound and count at reset: no
                                          end stop, no DTSAT, SNDR not below bypass
+trim_track_noise_k252_s07       m4       252/512 fs with 0.5 LSB of noise on set
+                                         s07, acquire then 120 track blocks at the
+                                         reset TRIM_CFG: SNDR within 3 dB of the
+                                         zero-skew figure with noise and not below
+                                         bypass (full suite)
 sweep_ci_*                      m4       single-tone sweep subset
 ==============================  =======  ===========================================
 
