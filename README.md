@@ -129,8 +129,11 @@ check only.
   21.3 trim LSBs against a capture range of about 16 trim LSBs, ends at
   24.91 dB in trim_runaway_k252_s03 (0.04 dB below its bypass SNDR) and
   25.05 dB in plan_reverse_move_k252_s03. No code reaches an end stop and no
-  state saturates. Two acquire rules were tried: the halving rule passed s01
-  and left s03 0.76 dB above bypass, which is the best figure, and the
+  state saturates in these cases. With 0.5 LSB of plant noise, set s07 does
+  run away: two codes reach −64, two loop states saturate, and
+  trim_track_noise_k252_s07 ends 15.6 dB below its bypass SNDR (listed).
+  Two acquire rules were tried: the halving rule passed s01 and left s03
+  0.76 dB above bypass, which is the best figure, and the
   bracket rule that replaced it fixes a stall found by the design review but
   loses s01. Both misses are listed. The specification's notes under Loop
   gain above the differentiator band give the mechanism.
@@ -169,13 +172,31 @@ check only.
   step after a move. After two reversals of a drift the digital Δt carries
   the rest, because a track code does not move back twice.
 - DET_THR resets to zero, so the reset configuration does not guard a tone
-  at a critical frequency of odd k in acquire (0.125 fs on M = 4).
+  at a critical frequency of odd k in acquire (0.125 fs on M = 4). Each
+  channel samples such a tone at its own fixed phase, and the gain loop
+  equalizes the channel powers. guard_fs8_acquire_reset_m4 ends 38.4 dB
+  below its bypass SNDR, and guard_fs16_reset_default, a clean tone at
+  fs/16 on the default build with every register at reset, ends 65.2 dB
+  below it with one gain at its clamp (both listed). guard_fs8_acquire_m4,
+  with DET_THR programmed, holds the reset set.
+- seq_off_block_end_m4 fails against the model. When off starts at the
+  boundary after an estimation block, the last cycles of its window (about
+  18 at M = 4) have not reached the estimator tap when off closes the
+  estimator clock. The RTL keeps the partial sums and adds them to the next
+  estimation block (RESULT_CNT 2030 at L = 1024), while the model lets the
+  cut window finish and starts the next one from zero, so the first commit
+  after off differs. The case goes from track to off. Every acquire block
+  estimates, so a change from acquire to off is expected to do the same,
+  which was not run. The specification does not say what happens to a
+  window that off cuts.
 - In track each window half holds one group, so a tone at any critical
   frequency reads as quiet there and freezes every loop.
 - Under persistent clipping (fewer than L − L/64 whole frames) the clipped
   reason freezes the offset loop in every block, so acquire stays in its
-  offset phase with its timeout flag set. est_clip_zero_skew runs in track
-  for this reason.
+  offset phase. A frozen commit does not advance the phase counter, so
+  neither the timeout flag nor the TOUT cause is set, and only a mode
+  request leaves the phase (seq_clip_acquire_m4). est_clip_zero_skew runs
+  in track for this reason.
 - The second-order term is subtracted, y = x − Δt·x' − ½Δt²·x'', while the
   requirements write it with a plus. The differentiator gives derivatives at
   the nominal instant, for which the minus is right (see the Skew stage
