@@ -729,13 +729,13 @@ Estimator and builds
      - est_single_tone_default, est_single_tone_m16
      - RB_DT_STATE within 3000 and 4000 loop LSBs of the double model
    * - μ = 2^−k with k from 0 to 15
-     - est_llog16_m4 (k = 15 and 0, full suite), sweep_ci_* (4),
+     - est_llog16_m4 (k = 15 and 0), sweep_ci_* (4),
        est_five_tone_m4 (6)
      - RB_DT_STATE within 12 LSBs of two steps of 2^−15 of the plant skew,
        and within 0.002 T of the plant skew after one block at k = 0
    * - L from 2^10 to 2^16
      - est_config_boundary (2^10 to 2^12), est_llog16_m4 (2^16 in acquire
-       and track, full suite), regs_pstrb_default (LLOG clamp)
+       and track), regs_pstrb_default (LLOG clamp)
      - RESULT_CNT equal to the block's own L
    * - M = 4, 8 and 16 at two lanes per channel, IN_W 12 to 14, 15 to 31 taps
      - bypass_VARIANT and hold_factory_VARIANT on every variant of the Builds
@@ -1132,6 +1132,17 @@ measured 26.43 dB.
 
 Not run: lint of the harness sources, any stimulus with TRIM_LAT below 4,
 and BLOCK_COUNT past its wrap.
+
+The cases added with the requirements map were run on their own against the
+RTL of this release with ``python3 dv/run_tests.py -j 1 NAME``, not in a
+whole suite. seq_settle_k_zero_m4, trim_count_zero_m4, guard_window_zero_m4,
+guard_load_drift_m4, guard_fs8_acquire_m4, seq_clip_acquire_m4 and
+est_llog16_m4 passed. guard_fs8_acquire_reset_m4, guard_fs16_reset_default
+and trim_track_noise_k252_s07 miss their SNDR and bypass figures and are
+reported as known failures. seq_off_block_end_m4 fails with a mismatch
+between the RTL and the model (RESULT_CNT 2030 against 1024 in the first
+estimation block after off), which the known-failure list cannot excuse, so
+the ci suite fails until the RTL or the specification changes.
 
 The model and the cases then followed three changes of the specification:
 the offset's four fractional bits, the quiet check on every channel and the

@@ -140,8 +140,8 @@ est_single_tone_m16             m16      the same on sixteen channels, within 40
 est_config_boundary             m4       L and μ written mid-block; counts show that
                                          each block uses its own L
 est_llog16_m4                   m4       L = 2^16 in acquire and track, counts equal
-                                         to L, one block at μ = 2^−15 and one at
-                                         μ = 1 against the plant skew (full suite)
+                                         to L, two blocks at μ = 2^−15 and one at
+                                         μ = 1 against the plant skew
 est_overrange_gaps              m4       overrange bursts on one channel and gaps
 est_clip_zero_skew              m4       clipping tone at zero skew in track, loop
                                          state within 2048 loop LSBs of zero
@@ -366,8 +366,13 @@ release. None of them is a mismatch between the RTL and the model.
   code −14 and jumps on to −32. The bracket set by its reversal excludes its
   skew near code −9 and closes at −15, and the digital Δt carries the rest
   at a differentiator gain of 0.29.
+* trim_track_noise_k252_s07 (7.53 dB, 15.59 dB below bypass, full suite).
+  With 0.5 LSB of noise set s07 runs away in the acquire skew phase, as the
+  double model's grid predicts for it. Channels 2 and 3 reach code −64, the
+  loop states of channels 3 and 4 saturate, and in track channel 4 walks one
+  code every four blocks. This case ran against the RTL without a mismatch.
 
-The last two cases passed under the rule with halving and a reverse margin
+The s01 and s03 cases passed under the rule with halving and a reverse margin
 (s03 at 53.97 dB in plan_reverse_move_k252_s03, s01 within 3 dB), so the
 bracket rule costs these two sets at 252/512 on the model. The double
 model's CI sets at 252/512 end at 35.4 to 71.0 dB under the bracket rule
