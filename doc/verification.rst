@@ -691,8 +691,8 @@ a step clamp.
 Requirements map
 ----------------
 
-Every target and corner case of the requirements, and the rules of the
-specification that a test can reach, are mapped below to the cases, unit
+Every target and corner case of the requirements, and the special values
+and limits of the specification, are mapped below to the cases, unit
 configurations and proofs that check them. Every case named here contains
 the check given beside it. Lockstep means the comparison of every port in
 every cycle and of every APB read with the model, which every case has, so
@@ -739,7 +739,8 @@ Estimator and builds
      - RESULT_CNT equal to the block's own L
    * - M = 4, 8 and 16 at two lanes per channel, IN_W 12 to 14, 15 to 31 taps
      - bypass_VARIANT and hold_factory_VARIANT on every variant of the Builds
-       table (IN_W 14 on m8_t15 and m16_t19, 13 on m4_w13 and m8_t27)
+       table but m4_t23, which runs est_five_tone_m4_t23 (IN_W 14 on m8_t15
+       and m16_t19, 13 on m4_w13 and m8_t27)
      - check_bypass, check_latency, lockstep with factory coefficients
    * - Differentiator with CSD coefficients, usable to 0.45 fs
      - unit deriv configurations
