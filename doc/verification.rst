@@ -619,6 +619,8 @@ seq_off_block_end_m4             off from the boundary after a track estimation
                                  every count of the first block after off equal
                                  to L, the BLK cause in every block, loop state
                                  within 0.002 T of the plant skew
+seq_off_acquire_end_m4           the same from acquire, with the counts of the
+                                 first acquire block after off
 seq_clip_acquire_m4              persistent clipping in acquire with TIMEOUT 4:
                                  every commit frozen as clipped, no timeout and no
                                  phase change after eleven commits, and a track
@@ -994,9 +996,9 @@ Corner cases and reset
      - seq_clip_acquire_m4
      - offset phase held without a timeout, left by a track request
    * - Off entered at the boundary after an estimation block
-     - seq_off_block_end_m4
+     - seq_off_block_end_m4 (track), seq_off_acquire_end_m4 (acquire)
      - RESULT_CNT equal to L in the first estimation block after off, and
-       the loop state within 0.002 T of the plant skew. This case fails,
+       the loop state within 0.002 T of the plant skew. Both cases fail,
        because the RTL keeps the sums of the window that off cut
    * - Reset alone, in mid-traffic, and an access in the first cycle after it
      - reset_traffic_default, regs_reset_loops_m4, est_reset_mid_block,
@@ -1140,10 +1142,11 @@ whole suite. seq_settle_k_zero_m4, trim_count_zero_m4, guard_window_zero_m4,
 guard_load_drift_m4, guard_fs8_acquire_m4, seq_clip_acquire_m4 and
 est_llog16_m4 passed. guard_fs8_acquire_reset_m4, guard_fs16_reset_default
 and trim_track_noise_k252_s07 miss their SNDR and bypass figures and are
-reported as known failures. seq_off_block_end_m4 fails with a mismatch
-between the RTL and the model (RESULT_CNT 2030 against 1024 in the first
-estimation block after off), which the known-failure list cannot excuse, so
-the ci suite fails until the RTL or the specification changes.
+reported as known failures. seq_off_block_end_m4 and seq_off_acquire_end_m4
+fail with a mismatch between the RTL and the model (RESULT_CNT 2030 and 2012
+against 1024 in the first estimation block after off), which the
+known-failure list cannot excuse, so the ci suite fails until the RTL or the
+specification changes.
 
 The model and the cases then followed three changes of the specification:
 the offset's four fractional bits, the quiet check on every channel and the

@@ -185,10 +185,10 @@ check only.
   estimator clock. The RTL keeps the partial sums and adds them to the next
   estimation block (RESULT_CNT 2030 at L = 1024), while the model lets the
   cut window finish and starts the next one from zero, so the first commit
-  after off differs. The case goes from track to off. Every acquire block
-  estimates, so a change from acquire to off is expected to do the same,
-  which was not run. The specification does not say what happens to a
-  window that off cuts.
+  after off differs. seq_off_acquire_end_m4 shows the same from acquire
+  (RESULT_CNT 2012), so every change from acquire to off meets it, because
+  every acquire block estimates. The specification does not say what
+  happens to a window that off cuts.
 - In track each window half holds one group, so a tone at any critical
   frequency reads as quiet there and freezes every loop.
 - Under persistent clipping (fewer than L − L/64 whole frames) the clipped
