@@ -1268,6 +1268,9 @@ mth_trim.sv           223   TRIM_COUNT of 0 read as 1
 mth_guard.sv          503   WINDOW of 0 read as 1
 ====================  ====  ===========================================
 
+seq_settle_k_zero_m4, trim_count_zero_m4 and guard_window_zero_m4 were
+added since for the last three arms. Coverage has not been run with them.
+
 The test plan's cover points are cover properties at the end of four units,
 and the target fails when one is never hit. A second run with them in place
 (``make coverage``, 473 s on the shared machine) gave the same line and
