@@ -139,6 +139,9 @@ est_single_tone_default         default  loop state after the skew phase against
 est_single_tone_m16             m16      the same on sixteen channels, within 4000
 est_config_boundary             m4       L and μ written mid-block; counts show that
                                          each block uses its own L
+est_llog16_m4                   m4       L = 2^16 in acquire and track, counts equal
+                                         to L, two blocks at μ = 2^−15 and one at
+                                         μ = 1 against the plant skew
 est_overrange_gaps              m4       overrange bursts on one channel and gaps
 est_clip_zero_skew              m4       clipping tone at zero skew in track, loop
                                          state within 2048 loop LSBs of zero
@@ -172,6 +175,11 @@ trim_track_latch_k249_m4        m4       249/512 fs, track at the reset TRIM_CFG
 trim_runaway_k252_*             m4       252/512 fs on the four CI sets with every
                                          threshold, bound and count at reset: no
                                          end stop, no DTSAT, SNDR not below bypass
+trim_track_noise_k252_s07       m4       252/512 fs with 0.5 LSB of noise on set
+                                         s07, acquire then 120 track blocks at the
+                                         reset TRIM_CFG: SNDR within 3 dB of the
+                                         zero-skew figure with noise and not below
+                                         bypass (full suite)
 sweep_ci_*                      m4       single-tone sweep subset
 ==============================  =======  ===========================================
 
@@ -358,8 +366,13 @@ release. None of them is a mismatch between the RTL and the model.
   code −14 and jumps on to −32. The bracket set by its reversal excludes its
   skew near code −9 and closes at −15, and the digital Δt carries the rest
   at a differentiator gain of 0.29.
+* trim_track_noise_k252_s07 (7.53 dB, 15.59 dB below bypass, full suite).
+  With 0.5 LSB of noise set s07 runs away in the acquire skew phase, as the
+  double model's grid predicts for it. Channels 2 and 3 reach code −64, the
+  loop states of channels 3 and 4 saturate, and in track channel 4 walks one
+  code every four blocks. This case ran against the RTL without a mismatch.
 
-The last two cases passed under the rule with halving and a reverse margin
+The s01 and s03 cases passed under the rule with halving and a reverse margin
 (s03 at 53.97 dB in plan_reverse_move_k252_s03, s01 within 3 dB), so the
 bracket rule costs these two sets at 252/512 on the model. The double
 model's CI sets at 252/512 end at 35.4 to 71.0 dB under the bracket rule
