@@ -5,6 +5,7 @@ mth_clk_gate.sv
 mth_ingress.sv
 mth_correct_coef.sv
 mth_correct_level.sv
+mth_correct_skew_lane.sv
 mth_correct_skew.sv
 mth_correct.sv
 mth_deriv_lane.sv

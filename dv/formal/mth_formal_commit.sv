@@ -251,9 +251,9 @@ module mth_formal_commit
 
     assign level_op[s] = {u_correct.u_level.g_lane[s].offset, u_correct.u_level.g_lane[s].gain_nxt};
     assign skew_op[s] = {
-      u_correct.u_skew.g_lane[s].dt_nxt,
-      u_correct.u_skew.g_lane[s].c2_nxt,
-      u_correct.u_skew.g_lane[s].x2_on
+      u_correct.u_skew.g_lane[s].u_lane.dt_nxt,
+      u_correct.u_skew.g_lane[s].u_lane.c2_nxt,
+      u_correct.u_skew.g_lane[s].u_lane.x2_on
     };
 
     always_ff @(posedge i_clk) begin

@@ -103,7 +103,7 @@ for m, deriv2 in ((4, 1), (8, 1), (16, 1), (4, 0)):
             packages=["mth_pkg.sv"],
             params={"M": m, "DERIV2": deriv2},
             defines={"TB_M": m, "TB_DERIV2": deriv2},
-            sources=[RTL / "mth_correct_skew.sv"],
+            sources=[RTL / "mth_correct_skew_lane.sv", RTL / "mth_correct_skew.sv"],
             cpp=[
                 UNIT / "skew" / "tb_skew.cpp",
                 MODEL / "mth_model.cpp",
