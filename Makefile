@@ -14,7 +14,7 @@ PNR_BUILD := m4
 MTH_UNIT ?= mth_ingress
 UNITS := mth_ingress mth_guard_bank mth_guard mth_trim mth_gainoff mth_guard_det mth_pwrseq
 UNITS += mth_regs mth_xcorr mth_solve mth_deriv mth_correct
-UNITS += mth_correct_coef mth_correct_level mth_correct_skew mth_deriv_lane mth_deriv_lane_x2
+UNITS += mth_correct_coef mth_correct_level mth_correct_skew_lane mth_deriv_lane mth_deriv_lane_x2
 
 # Yosys abc hangs on a long TMPDIR.
 export TMPDIR := /tmp

@@ -35,10 +35,11 @@ mth_params_mth_guard_det := M $(mth_m)
 mth_params_mth_pwrseq := M $(mth_m)
 
 # Parts of the two units that are past the cell count of a unit layout at
-# M = 4 (mth_correct about 79,000 cells, mth_deriv about 56,000).
+# M = 4 (mth_correct about 79,000 cells, mth_deriv about 56,000). The skew
+# stage is itself past it, so it is laid out one lane at a time.
 mth_params_mth_correct_coef := M $(mth_m) DERIV2 $(mth_deriv2)
 mth_params_mth_correct_level := M $(mth_m) IN_W $(mth_in_w)
-mth_params_mth_correct_skew := M $(mth_m) DERIV2 $(mth_deriv2)
+mth_params_mth_correct_skew_lane := DERIV2 $(mth_deriv2)
 mth_params_mth_deriv_lane := XW 18 TAPS $(mth_taps)
 # The x'' lanes take x' rounded by 8, whose pair differences span 178,744
 # for the 31-tap table of the target build (mth_deriv sizes them the same way).

@@ -15,6 +15,7 @@ LEFT_OUT = ("top-level wiring between the units",
             "clock tree above the units",
             "clock gates u_est_gate, u_ctl_gate and g_deriv2.u_x2_gate",
             "delay lines and output register of mth_correct",
+            "active set, commit selection and sideband pipe of u_correct.u_skew",
             "input and history registers of u_deriv and g_deriv2.u_deriv2")
 
 
@@ -26,8 +27,9 @@ def instances(m, deriv2):
         ("u_ingress", "mth_ingress"),
         ("u_correct.u_coef", "mth_correct_coef"),
         ("u_correct.u_level", "mth_correct_level"),
-        ("u_correct.u_skew", "mth_correct_skew"),
     ]
+    table += [(f"u_correct.u_skew.g_lane[{lane}].u_lane", "mth_correct_skew_lane")
+              for lane in range(2 * m)]
     table += [(f"u_deriv.g_lane[{lane}].u_lane", "mth_deriv_lane") for lane in range(2 * m)]
     if deriv2:
         table += [(f"g_deriv2.u_deriv2.g_lane[{lane}].u_lane", "mth_deriv_lane_x2")
