@@ -107,6 +107,50 @@ COMMIT_CYCLE − 1, and the pending set must be complete, c2 included, before
 the commit frame reaches each stage. ``o_x2_busy`` is high while either the
 pending or the active set has the x'' stage enabled.
 
+mth_correct_skew and mth_correct_skew_lane
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The skew stage keeps the active dt and c2 of each channel, the active x''
+enable and the sideband pipe, and it instantiates one mth_correct_skew_lane
+per lane as ``g_lane[s].u_lane``. The lane holds everything that works on its
+sample: the choice of the pending or active dt and c2, the x' and negated
+x'' input registers, the level and overrange delays, both products, the sum
+with its rounding, the saturation and the result registers. The stage keeps
+its SKEW_LAT = 4 cycles.
+
+===============  ===  ======  ==================================================
+Port             Dir  Type    Meaning
+===============  ===  ======  ==================================================
+i_bypass         in   1       bypass bit of the lane's sideband
+i_commit         in   1       the commit frame is in this lane
+i_active_dt      in   DT_W    active dt of the lane's channel
+i_active_c2      in   C2_W    active c2 of the lane's channel
+i_active_x2_en   in   1       active x'' enable
+i_pending_dt     in   DT_W    pending dt of the lane's channel
+i_pending_c2     in   C2_W    pending c2 of the lane's channel
+i_pending_x2_en  in   1       pending x'' enable
+i_level          in   LVL_W   lvl, aligned with i_xd
+i_xd             in   XD_W    x'
+i_x2             in   X2_W    x'', the low X2_W bits of the stage's i_x2
+i_ovr            in   1       overrange tag
+o_y              out  OUT_W   y, SKEW_LAT cycles after the inputs
+o_ovr            out  1       overrange tag or saturation
+===============  ===  ======  ==================================================
+
+The lane has no reset, because it holds only datapath registers, and its
+only parameter is DERIV2. A lane of the second frame (s ≥ M) also takes
+the pending set when the commit falls on that frame. The skew stage forms
+this into ``i_commit``, so every lane is the same module with the same
+parameters, and one layout and one power replay serve all of them.
+
+The whole stage is about 45,000 generic cells at M = 4, which is past the
+40,000 cells of a unit layout, so we lay it out one lane at a time, as
+mth_deriv is laid out as mth_deriv_lane. A lane is 5,593 generic Yosys cells
+at M = 4. mth_correct_skew is no longer a layout unit, because a run of it
+would still contain all of its lanes. The logic outside the lanes (the
+active set, the commit choice and the sideband pipe) is in no unit layout,
+and the unit power sum leaves it out.
+
 mth_deriv
 ~~~~~~~~~
 

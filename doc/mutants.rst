@@ -102,8 +102,13 @@ m58    mth_correct     mth_correct.sv              tests:est_overrange_gaps
 m59    mth_gainoff     mth_gainoff.sv              tests:plan_offset_convergence
 m60    mth_guard_det   mth_guard_det_mac.sv        unit:guard_det_m4
 m61    mth_gainoff     mth_gainoff.sv              unit:guard_det_m4
-m62    mth_correct     mth_correct_skew.sv         unit:skew_m4
+m62    mth_correct     mth_correct_skew_lane.sv    unit:skew_m4
 =====  ==============  ==========================  =============================
+
+When the skew stage was split into lanes, m29 and m62 moved to
+mth_correct_skew_lane.sv with new line numbers and the same faults. The
+line of m29 lost only the lane index ``[s]`` of the level pipe, because a
+lane holds a single sample.
 
 A fifth draw (``--seed 20270515 --per-class 2 --units mth_trim,mth_pwrseq``)
 added m63 to m66 from the revised trim handoff and the settle windows:
