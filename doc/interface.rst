@@ -77,7 +77,7 @@ sign-extended to 32 bits and take their low bits on a write.
 =======================  ===========  ======  ========================================
 Address                  Name         Access  Contents
 =======================  ===========  ======  ========================================
-0x000                    ID           RO      0x4D54_4801
+0x000                    ID           RO      block name and release, 0x4D54_4810
 0x004                    BUILD        RO      M, IN_W, TAPS, DERIV2
 0x008                    CTRL         RW      requested mode
 0x00C                    CMD          WO      commit, load and capture requests
@@ -146,7 +146,9 @@ Fields
 ===========  =======  ======  ============================================  ================
 Register     Bits     Name    Meaning                                       Reset
 ===========  =======  ======  ============================================  ================
-ID           31:0             0x4D54_4801                                   constant
+ID           31:8     NAME    block name, ASCII "MTH"                       0x4D5448
+ID           7:4      MAJOR   major release                                 1
+ID           3:0      MINOR   minor release                                 0
 BUILD        4:0      M       channels                                      build
 BUILD        12:8     IN_W    input width                                   build
 BUILD        20:16    TAPS    differentiator taps                           build

@@ -671,7 +671,7 @@ The testbench checks that:
   with one gap leave on the same lanes multiplied by 16, with ``o_ovr`` equal
   to ``i_ovr`` and ``o_valid`` high exactly LAT = 22 cycles after each valid
   input cycle
-* ID reads 0x4D54_4801, BUILD reads 0x091F_0C04 and CTRL reads 1.
+* ID reads 0x4D54_4810, BUILD reads 0x091F_0C04 and CTRL reads 1.
 
 Expected values are computed in the testbench from the specification. A
 missing tool, cell model or netlist, a compile error and a run past 20 minutes

@@ -46,6 +46,10 @@ package mth_pkg;
   localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
   localparam int unsigned APB_PROT_W = 3;
 
+  // REGISTER FILE
+  localparam int unsigned RELEASE_MAJOR = 1;  // ID[7:4]
+  localparam int unsigned RELEASE_MINOR = 0;  // ID[3:0]
+
   // CONFIGURATION FIELDS
   localparam int unsigned MU_W = 4;  // μ = 2^-k, k 0..15
   localparam int unsigned LLOG_W = 5;  // L = 2^l, l 10..16

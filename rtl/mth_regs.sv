@@ -109,7 +109,12 @@ module mth_regs
   localparam logic [FIELD_W-1:0] FIELD_CODE = 2'd3;
 
   // FIELDS
-  localparam logic [DATA_W-1:0] ID_VALUE = 32'h4D54_4801;
+  localparam int unsigned ID_NAME_W = 24;
+  localparam int unsigned ID_RELEASE_W = 4;
+  localparam logic [ID_NAME_W-1:0] ID_NAME = 24'h4D_5448;  // ASCII MTH
+  localparam logic [DATA_W-1:0] ID_VALUE = {
+    ID_NAME, ID_RELEASE_W'(RELEASE_MAJOR), ID_RELEASE_W'(RELEASE_MINOR)
+  };
   localparam int unsigned BUILD_FIELD_W = 5;
   localparam int unsigned BUILD_M_LSB = 0;
   localparam int unsigned BUILD_IN_W_LSB = 8;
@@ -788,6 +793,10 @@ module mth_regs
 `ifndef SYNTHESIS
   if ((M & (M - 1)) != 0 || M < 2 || M > MAX_M) begin : g_m_check
     $error("mth_regs: M must be a power of two from 2 to MAX_M");
+  end
+
+  if (RELEASE_MAJOR >= 2 ** ID_RELEASE_W || RELEASE_MINOR >= 2 ** ID_RELEASE_W) begin : g_id_check
+    $error("mth_regs: a release number does not fit its ID field");
   end
 
   a_pready_reset :

@@ -50,7 +50,16 @@
 #define MTH_RB_CODE_OFFSET(c)      (0x30Cu + 16u * (unsigned)(c))
 
 /* ID */
-#define MTH_ID_VALUE 0x4D544801u
+#define MTH_ID_NAME_SHIFT  8u
+#define MTH_ID_NAME_MASK   0xFFFFFF00u
+#define MTH_ID_MAJOR_SHIFT 4u
+#define MTH_ID_MAJOR_MASK  0x000000F0u
+#define MTH_ID_MINOR_SHIFT 0u
+#define MTH_ID_MINOR_MASK  0x0000000Fu
+#define MTH_ID_NAME        0x4D5448u
+#define MTH_RELEASE_MAJOR  1u
+#define MTH_RELEASE_MINOR  0u
+#define MTH_ID_VALUE       0x4D544810u
 
 /* BUILD */
 #define MTH_BUILD_M_SHIFT    0u

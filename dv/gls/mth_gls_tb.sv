@@ -19,7 +19,7 @@ module mth_gls_tb;
   localparam int DMAX = (24 - LAT < 3) ? 24 - LAT : 3;
 
   // Register values from the interface specification.
-  localparam logic [31:0] ID_VALUE = 32'h4D54_4801;
+  localparam logic [31:0] ID_VALUE = 32'h4D54_4810;
   localparam logic [31:0] BUILD_VALUE = (DMAX << 26) | (DERIV2 << 24) | (TAPS << 16) | (IN_W << 8) | M;
   localparam logic [31:0] CTRL_BYPASS = 32'd1;
 

@@ -61,7 +61,7 @@ enum Mode { kOff = 0, kBypass = 1, kAcquire = 2, kTrack = 3, kHold = 4 };
 constexpr int kSettle = 512;
 constexpr int kResultCycle = 63;
 constexpr int kCommitCycle = 320;
-constexpr uint32_t kIdValue = 0x4D544801u;
+constexpr uint32_t kIdValue = 0x4D544810u;  // MTH, release 1.0
 constexpr uint32_t kGainOne = 1u << 22;
 
 // Register address from a name of the interface specification and the

@@ -112,7 +112,9 @@ struct Field {
 constexpr int64_t kBuildValue = -1;
 
 const Field kFields[] = {
-    {"ID", "ID", 31, 0, 0x4D544801, 0xFFFFFFFFu, kNoShift},
+    {"ID", "NAME", 31, 8, 0x4D5448, MTH_ID_NAME_MASK, MTH_ID_NAME_SHIFT},
+    {"ID", "MAJOR", 7, 4, 1, MTH_ID_MAJOR_MASK, MTH_ID_MAJOR_SHIFT},
+    {"ID", "MINOR", 3, 0, 0, MTH_ID_MINOR_MASK, MTH_ID_MINOR_SHIFT},
     {"BUILD", "M", 4, 0, kBuildValue, MTH_BUILD_M_MASK, MTH_BUILD_M_SHIFT},
     {"BUILD", "IN_W", 12, 8, kBuildValue, MTH_BUILD_IN_W_MASK, MTH_BUILD_IN_W_SHIFT},
     {"BUILD", "TAPS", 20, 16, kBuildValue, MTH_BUILD_TAPS_MASK, MTH_BUILD_TAPS_SHIFT},
@@ -209,6 +211,9 @@ struct Constant {
 };
 
 const Constant kConstants[] = {
+    {"MTH_ID_NAME", MTH_ID_NAME, 0x4D5448},
+    {"MTH_RELEASE_MAJOR", MTH_RELEASE_MAJOR, 1},
+    {"MTH_RELEASE_MINOR", MTH_RELEASE_MINOR, 0},
     {"MTH_MODE_OFF", MTH_MODE_OFF, 0},
     {"MTH_MODE_BYPASS", MTH_MODE_BYPASS, 1},
     {"MTH_MODE_ACQUIRE", MTH_MODE_ACQUIRE, 2},
