@@ -782,7 +782,7 @@ assertion sections           the ``ifndef SYNTHESIS`` section of every module,
                              of its assertions take their failing arm only
                              when an assertion fires.
 constant functions           nine in mth_deriv_lane, ten in mth_solve and
-                             built_lanes in mth_regs, which run only at
+                             built_lanes in mth_regs_config, which run only at
                              elaboration for localparams and generate
                              conditions
 mth_guard else arms          the else arm of the conditional operator in

@@ -45,7 +45,7 @@ EXCLUDED_FUNCTIONS = [
                  "row_weight_max", "term_nz_table", "term_neg_table", "term_shift_table",
                  "row_bias_table")
 ] + [
-    ("mth_regs.sv", "built_lanes", ELABORATION),
+    ("mth_regs_config.sv", "built_lanes", ELABORATION),
 ]
 
 # Single branch arms, as (file, regular expression on the line, arm, reason).

@@ -22,5 +22,6 @@ mth_guard.sv
 mth_pwrseq_settle.sv
 mth_pwrseq.sv
 mth_regs_status.sv
+mth_regs_config.sv
 mth_regs.sv
 mth_top.sv

@@ -49,6 +49,8 @@ package mth_pkg;
   // REGISTER FILE
   localparam int unsigned RELEASE_MAJOR = 1;  // ID[7:4]
   localparam int unsigned RELEASE_MINOR = 0;  // ID[3:0]
+  localparam int unsigned LOOP_WORDS = 11;  // LOOP_CFG to TRIM_CFG
+  localparam int unsigned COEF_FIELDS = 4;  // offset, gain, dt and trim code of a channel
 
   // CONFIGURATION FIELDS
   localparam int unsigned MU_W = 4;  // μ = 2^-k, k 0..15

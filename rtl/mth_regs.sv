@@ -1,4 +1,4 @@
-// APB4 register file with the shadow configuration and block requests.
+// APB4 slave of the register file, with its decode, read mux and block results.
 module mth_regs
   import mth_pkg::*;
 #(
@@ -58,7 +58,6 @@ module mth_regs
     output logic o_irq
 );
 
-  localparam int unsigned LANES = 2 * M;
   localparam int unsigned ADDR_W = APB_ADDR_W;
   localparam int unsigned DATA_W = APB_DATA_W;
   localparam int unsigned STRB_W = APB_STRB_W;
@@ -66,7 +65,7 @@ module mth_regs
   localparam int unsigned INDEX_W = $clog2(MAX_M);
   localparam int unsigned CHANNEL_W = (M > 1) ? $clog2(M) : 1;
   localparam int unsigned MODE_W = $bits(mth_mode_e);
-  localparam int unsigned BLOCK_COUNT_W = 32;
+  localparam int unsigned LOOP_INDEX_W = $clog2(LOOP_WORDS);
 
   // ADDRESS MAP
   localparam logic [ADDR_W-1:0] ADDR_ID = 12'h000;
@@ -101,12 +100,7 @@ module mth_regs
   localparam int unsigned CHANNEL_SPAN = $clog2(MAX_M * 16);
   localparam int unsigned RESULT_HIGH_BIT = 2;
   localparam int unsigned FIELD_LSB = 2;
-  localparam int unsigned FIELD_W = 2;
-
-  localparam logic [FIELD_W-1:0] FIELD_OFFSET = 2'd0;
-  localparam logic [FIELD_W-1:0] FIELD_GAIN = 2'd1;
-  localparam logic [FIELD_W-1:0] FIELD_DT = 2'd2;
-  localparam logic [FIELD_W-1:0] FIELD_CODE = 2'd3;
+  localparam int unsigned FIELD_W = $clog2(COEF_FIELDS);
 
   // FIELDS
   localparam int unsigned ID_NAME_W = 24;
@@ -127,70 +121,6 @@ module mth_regs
   localparam int unsigned CMD_LOAD_BIT = 1;
   localparam int unsigned CMD_CAPT_BIT = 2;
   localparam int unsigned CMD_CLR_BIT = 3;
-  localparam int unsigned STATUS_CFGP_BIT = 0;
-  localparam int unsigned STATUS_LOADP_BIT = 1;
-  localparam int unsigned STATUS_CAPTP_BIT = 2;
-  localparam int unsigned STATUS_MODEP_BIT = 3;
-  localparam int unsigned STATUS_BMODE_LSB = 4;
-  localparam int unsigned CONFIG_LLOG_LSB = 0;
-  localparam int unsigned CONFIG_MUK_LSB = 8;
-  localparam int unsigned CONFIG_X2EN_BIT = 16;
-  localparam int unsigned CONFIG_TLAT_LSB = 24;
-  localparam int unsigned ALIGN_ROT_LSB = 0;
-  localparam int unsigned DLY_PER_WORD = DATA_W / DLY_W;
-
-  // LOOP REGISTERS
-  // LOOP_CFG to TRIM_CFG are consecutive words that hold mth_loop_cfg_t.
-  localparam int unsigned LOOP_WORDS = 11;
-  localparam int unsigned LOOP_INDEX_W = $clog2(LOOP_WORDS);
-  localparam int unsigned LOOP_CFG_WORD = 0;
-  localparam int unsigned SETTLE_CFG_WORD = 1;
-  localparam int unsigned SETTLE_THR_WORD = 2;
-  localparam int unsigned SETTLE_SKEW_WORD = 3;
-  localparam int unsigned QUIET_THR_WORD = 4;
-  localparam int unsigned DET_CFG_WORD = 5;
-  localparam int unsigned OFS_PLAUS_WORD = 6;
-  localparam int unsigned STEP_LIM_WORD = 7;
-  localparam int unsigned DRIFT_LIM_WORD = 8;
-  localparam int unsigned WINDOW_CFG_WORD = 9;
-  localparam int unsigned TRIM_CFG_WORD = 10;
-  localparam int unsigned LOOP_KOFF_LSB = 0;
-  localparam int unsigned LOOP_KGAIN_LSB = 4;
-  localparam int unsigned LOOP_DUTY_LSB = 8;
-  localparam int unsigned LOOP_AUTO_BIT = 12;
-  localparam int unsigned LOOP_TRIM_BIT = 13;
-  localparam logic [KSHIFT_W-1:0] KOFF_MAX = KSHIFT_W'(6);  // offset dead band 1/32 output LSB
-  localparam logic [KSHIFT_W-1:0] KGAIN_MIN = KSHIFT_W'(2);  // gain loop unstable below
-  localparam int unsigned SETTLE_K_LSB = 0;
-  localparam int unsigned SETTLE_TOUT_LSB = 16;
-  localparam int unsigned SETTLE_OFS_LSB = 0;
-  localparam int unsigned SETTLE_GAIN_LSB = 16;
-  localparam int unsigned DET_THR_LSB = 0;
-  localparam int unsigned DET_RSS_LSB = 16;
-  localparam int unsigned WINDOW_WIN_LSB = 0;
-  localparam int unsigned WINDOW_HOLD_LSB = 8;
-  localparam int unsigned WINDOW_WAIT_LSB = 16;
-  localparam int unsigned TRIM_THR_LSB = 0;
-  localparam int unsigned TRIM_COUNT_LSB = 16;
-  localparam int unsigned TRIM_HOFF_LSB = 24;
-
-  // RESET VALUES
-  localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
-  localparam logic X2EN_RESET = CFG_RESET.x2_en && DERIV2;
-  localparam logic [ROT_W-1:0] ROT_MASK = ROT_W'(LANES - 1);
-
-  function automatic logic [MAX_LANES-1:0][DLY_W-1:0] built_lanes();
-    for (int lane = 0; lane < MAX_LANES; lane++) begin
-      built_lanes[lane] = (lane < LANES) ? '1 : '0;
-    end
-  endfunction
-
-  localparam logic [MAX_LANES-1:0][DLY_W-1:0] DLY_MASK = built_lanes();
-
-  // The latency limit covers the lane delay, so long delays are clamped.
-  function automatic logic [DLY_W-1:0] clamp_dly(logic [DLY_W-1:0] value);
-    return (value < DLY_LIMIT) ? value : DLY_LIMIT;
-  endfunction
 
   // HELPERS
   function automatic logic [DATA_W-1:0] merge_bytes(input logic [DATA_W-1:0] old_value,
@@ -201,127 +131,11 @@ module mth_regs
     end
   endfunction
 
-  function automatic logic [LLOG_W-1:0] clamp_llog(input logic [LLOG_W-1:0] value);
-    if (value < LLOG_W'(LLOG_MIN)) begin
-      clamp_llog = LLOG_W'(LLOG_MIN);
-    end else if (value > LLOG_W'(LLOG_MAX)) begin
-      clamp_llog = LLOG_W'(LLOG_MAX);
-    end else begin
-      clamp_llog = value;
-    end
-  endfunction
-
-  typedef logic [LOOP_WORDS-1:0][DATA_W-1:0] loop_words_t;
-
-  function automatic loop_words_t loop_pack(input mth_loop_cfg_t cfg);
-    loop_pack = '0;
-    loop_pack[LOOP_CFG_WORD][LOOP_KOFF_LSB+:KSHIFT_W] = cfg.k_off;
-    loop_pack[LOOP_CFG_WORD][LOOP_KGAIN_LSB+:KSHIFT_W] = cfg.k_gain;
-    loop_pack[LOOP_CFG_WORD][LOOP_DUTY_LSB+:DUTY_W] = cfg.duty;
-    loop_pack[LOOP_CFG_WORD][LOOP_AUTO_BIT] = cfg.auto_track;
-    loop_pack[LOOP_CFG_WORD][LOOP_TRIM_BIT] = cfg.trim_en;
-    loop_pack[SETTLE_CFG_WORD][SETTLE_K_LSB+:BLOCKS_W] = cfg.settle_k;
-    loop_pack[SETTLE_CFG_WORD][SETTLE_TOUT_LSB+:TIMEOUT_W] = cfg.timeout;
-    loop_pack[SETTLE_THR_WORD][SETTLE_OFS_LSB+:THR16_W] = cfg.settle_ofs;
-    loop_pack[SETTLE_THR_WORD][SETTLE_GAIN_LSB+:THR16_W] = cfg.settle_gain;
-    loop_pack[SETTLE_SKEW_WORD][DT_STATE_W-1:0] = cfg.settle_skew;
-    loop_pack[QUIET_THR_WORD][QUIET_W-1:0] = cfg.quiet_thr;
-    loop_pack[DET_CFG_WORD][DET_THR_LSB+:DET_THR_W] = cfg.det_thr;
-    loop_pack[DET_CFG_WORD][DET_RSS_LSB+:RSS_THR_W] = cfg.rss_thr;
-    loop_pack[OFS_PLAUS_WORD][THR16_W-1:0] = cfg.ofs_plaus;
-    loop_pack[STEP_LIM_WORD][DT_STATE_W-1:0] = cfg.step_lim;
-    loop_pack[DRIFT_LIM_WORD][DT_STATE_W-1:0] = cfg.drift_lim;
-    loop_pack[WINDOW_CFG_WORD][WINDOW_WIN_LSB+:BLOCKS_W] = cfg.window;
-    loop_pack[WINDOW_CFG_WORD][WINDOW_HOLD_LSB+:BLOCKS_W] = cfg.hold;
-    loop_pack[WINDOW_CFG_WORD][WINDOW_WAIT_LSB+:BLOCKS_W] = cfg.acq_wait;
-    loop_pack[TRIM_CFG_WORD][TRIM_THR_LSB+:TRIM_THR_W] = cfg.trim_thr;
-    loop_pack[TRIM_CFG_WORD][TRIM_COUNT_LSB+:BLOCKS_W] = cfg.trim_count;
-    loop_pack[TRIM_CFG_WORD][TRIM_HOFF_LSB+:BLOCKS_W] = cfg.trim_holdoff;
-  endfunction
-
-  function automatic mth_loop_cfg_t loop_unpack(input loop_words_t words);
-    loop_unpack.k_off = words[LOOP_CFG_WORD][LOOP_KOFF_LSB+:KSHIFT_W];
-    loop_unpack.k_gain = words[LOOP_CFG_WORD][LOOP_KGAIN_LSB+:KSHIFT_W];
-    loop_unpack.duty = words[LOOP_CFG_WORD][LOOP_DUTY_LSB+:DUTY_W];
-    loop_unpack.auto_track = words[LOOP_CFG_WORD][LOOP_AUTO_BIT];
-    loop_unpack.trim_en = words[LOOP_CFG_WORD][LOOP_TRIM_BIT];
-    loop_unpack.settle_k = words[SETTLE_CFG_WORD][SETTLE_K_LSB+:BLOCKS_W];
-    loop_unpack.timeout = words[SETTLE_CFG_WORD][SETTLE_TOUT_LSB+:TIMEOUT_W];
-    loop_unpack.settle_ofs = words[SETTLE_THR_WORD][SETTLE_OFS_LSB+:THR16_W];
-    loop_unpack.settle_gain = words[SETTLE_THR_WORD][SETTLE_GAIN_LSB+:THR16_W];
-    loop_unpack.settle_skew = words[SETTLE_SKEW_WORD][DT_STATE_W-1:0];
-    loop_unpack.quiet_thr = words[QUIET_THR_WORD][QUIET_W-1:0];
-    loop_unpack.det_thr = words[DET_CFG_WORD][DET_THR_LSB+:DET_THR_W];
-    loop_unpack.rss_thr = words[DET_CFG_WORD][DET_RSS_LSB+:RSS_THR_W];
-    loop_unpack.ofs_plaus = words[OFS_PLAUS_WORD][THR16_W-1:0];
-    loop_unpack.step_lim = words[STEP_LIM_WORD][DT_STATE_W-1:0];
-    loop_unpack.drift_lim = words[DRIFT_LIM_WORD][DT_STATE_W-1:0];
-    loop_unpack.window = words[WINDOW_CFG_WORD][WINDOW_WIN_LSB+:BLOCKS_W];
-    loop_unpack.hold = words[WINDOW_CFG_WORD][WINDOW_HOLD_LSB+:BLOCKS_W];
-    loop_unpack.acq_wait = words[WINDOW_CFG_WORD][WINDOW_WAIT_LSB+:BLOCKS_W];
-    loop_unpack.trim_thr = words[TRIM_CFG_WORD][TRIM_THR_LSB+:TRIM_THR_W];
-    loop_unpack.trim_count = words[TRIM_CFG_WORD][TRIM_COUNT_LSB+:BLOCKS_W];
-    loop_unpack.trim_holdoff = words[TRIM_CFG_WORD][TRIM_HOFF_LSB+:BLOCKS_W];
-  endfunction
-
-  // REQUESTS
-  mth_mode_e mode_r;
-  mth_mode_e mode_nxt;
-  logic mode_pending_r;
-  logic mode_pending_nxt;
-  logic commit_pending_r;
-  logic commit_pending_nxt;
-  logic load_pending_r;
-  logic load_pending_nxt;
-  logic capture_pending_r;
-  logic capture_pending_nxt;
-  logic [BLOCK_COUNT_W-1:0] block_count_r;
-  logic [BLOCK_COUNT_W-1:0] block_count_nxt;
-
-  // SHADOW CONFIGURATION
-  logic [LLOG_W-1:0] shadow_llog_r;
-  logic [LLOG_W-1:0] shadow_llog_nxt;
-  logic [MU_W-1:0] shadow_mu_k_r;
-  logic [MU_W-1:0] shadow_mu_k_nxt;
-  logic [TRIM_LAT_W-1:0] shadow_trim_lat_r;
-  logic [TRIM_LAT_W-1:0] shadow_trim_lat_nxt;
-  logic shadow_x2_en_r;
-  logic shadow_x2_en_nxt;
-  logic [ROT_W-1:0] shadow_rot_r;
-  logic [ROT_W-1:0] shadow_rot_nxt;
-  logic [MAX_LANES-1:0][DLY_W-1:0] shadow_dly_r;
-  logic [MAX_LANES-1:0][DLY_W-1:0] shadow_dly_nxt;
-  mth_loop_cfg_t shadow_loop_r;
-  mth_loop_cfg_t shadow_loop_nxt;
-
-  // ACTIVE CONFIGURATION
-  logic [LLOG_W-1:0] active_llog_r;
-  logic [MU_W-1:0] active_mu_k_r;
-  logic [TRIM_LAT_W-1:0] active_trim_lat_r;
-  logic active_x2_en_r;
-  logic [ROT_W-1:0] active_rot_r;
-  logic [MAX_LANES-1:0][DLY_W-1:0] active_dly_r;
-  mth_loop_cfg_t active_loop_r;
-
-  // FACTORY AND CAPTURED SETS
-  logic [M-1:0][OFS_W-1:0] fact_offset_r;
-  logic [M-1:0][OFS_W-1:0] fact_offset_nxt;
-  logic [M-1:0][GAIN_W-1:0] fact_gain_r;
-  logic [M-1:0][GAIN_W-1:0] fact_gain_nxt;
-  logic [M-1:0][DT_W-1:0] fact_dt_r;
-  logic [M-1:0][DT_W-1:0] fact_dt_nxt;
-  logic [M-1:0][TRIM_W-1:0] fact_code_r;
-  logic [M-1:0][TRIM_W-1:0] fact_code_nxt;
-  logic [M-1:0][OFS_W-1:0] rb_offset_r;
-  logic [M-1:0][GAIN_W-1:0] rb_gain_r;
-  logic [M-1:0][DT_STATE_W-1:0] rb_dt_state_r;
-  logic [M-1:0][TRIM_W-1:0] rb_code_r;
-  logic capture;
-
   // BLOCK RESULTS
   logic [M-1:0][ACC_W-1:0] result_r;
   logic [M-1:0][CNT_W-1:0] result_cnt_r;
   logic result_store;
+  logic capture;
 
   // DECODE
   logic access;
@@ -342,6 +156,7 @@ module mth_regs
   logic slave_error;
   logic write;
   logic [DATA_W-1:0] read_data;
+  logic [DATA_W-1:0] write_word;
 
   assign access = i_psel && i_penable;
   assign read_access = access && !i_pwrite;
@@ -369,11 +184,12 @@ module mth_regs
   logic [DATA_W-1:0] build_word;
   logic [DATA_W-1:0] ctrl_word;
   logic [DATA_W-1:0] status_word;
+  logic [DATA_W-1:0] block_count_word;
   logic [DATA_W-1:0] config_word;
   logic [DATA_W-1:0] align_word;
   logic [DATA_W-1:0] dly0_word;
   logic [DATA_W-1:0] dly1_word;
-  loop_words_t loop_word;
+  logic [LOOP_WORDS-1:0][DATA_W-1:0] loop_word;
 
   // STATUS BLOCK WORDS
   logic [DATA_W-1:0] irq_raw_word;
@@ -392,54 +208,19 @@ module mth_regs
     build_word[BUILD_TAPS_LSB+:BUILD_FIELD_W] = BUILD_FIELD_W'(TAPS);
     build_word[BUILD_D2_BIT] = DERIV2;
     build_word[BUILD_DMAX_LSB+:DLY_W] = DLY_LIMIT;
-
-    ctrl_word = '0;
-    ctrl_word[MODE_W-1:0] = mode_r;
-
-    status_word = '0;
-    status_word[STATUS_CFGP_BIT] = commit_pending_r;
-    status_word[STATUS_LOADP_BIT] = load_pending_r;
-    status_word[STATUS_CAPTP_BIT] = capture_pending_r;
-    status_word[STATUS_MODEP_BIT] = mode_pending_r;
-    status_word[STATUS_BMODE_LSB+:MODE_W] = i_blk_cfg.mode;
-
-    config_word = '0;
-    config_word[CONFIG_LLOG_LSB+:LLOG_W] = shadow_llog_r;
-    config_word[CONFIG_MUK_LSB+:MU_W] = shadow_mu_k_r;
-    config_word[CONFIG_X2EN_BIT] = shadow_x2_en_r;
-    config_word[CONFIG_TLAT_LSB+:TRIM_LAT_W] = shadow_trim_lat_r;
-
-    align_word = '0;
-    align_word[ALIGN_ROT_LSB+:ROT_W] = shadow_rot_r;
-
-    dly0_word = shadow_dly_r[DLY_PER_WORD-1:0];
-    dly1_word = shadow_dly_r[MAX_LANES-1:DLY_PER_WORD];
   end
-
-  assign loop_word = loop_pack(shadow_loop_r);
 
   // ARRAY REGISTER WORDS
   logic [M-1:0][DATA_W-1:0] result_lo_word;
   logic [M-1:0][DATA_W-1:0] result_hi_word;
   logic [M-1:0][DATA_W-1:0] result_cnt_word;
-  logic [M-1:0][FIELD_W**2-1:0][DATA_W-1:0] fact_word;
-  logic [M-1:0][FIELD_W**2-1:0][DATA_W-1:0] rb_word;
+  logic [M-1:0][COEF_FIELDS-1:0][DATA_W-1:0] fact_word;
+  logic [M-1:0][COEF_FIELDS-1:0][DATA_W-1:0] rb_word;
 
   for (genvar i = 0; i < M; i++) begin : g_result_word
     assign result_lo_word[i]  = result_r[i][DATA_W-1:0];
     assign result_hi_word[i]  = DATA_W'($signed(result_r[i][ACC_W-1:DATA_W]));
     assign result_cnt_word[i] = DATA_W'(result_cnt_r[i]);
-  end
-
-  for (genvar c = 0; c < M; c++) begin : g_channel_word
-    assign fact_word[c][FIELD_OFFSET] = DATA_W'($signed(fact_offset_r[c]));
-    assign fact_word[c][FIELD_GAIN] = DATA_W'(fact_gain_r[c]);
-    assign fact_word[c][FIELD_DT] = DATA_W'($signed(fact_dt_r[c]));
-    assign fact_word[c][FIELD_CODE] = DATA_W'($signed(fact_code_r[c]));
-    assign rb_word[c][FIELD_OFFSET] = DATA_W'($signed(rb_offset_r[c]));
-    assign rb_word[c][FIELD_GAIN] = DATA_W'(rb_gain_r[c]);
-    assign rb_word[c][FIELD_DT] = DATA_W'($signed(rb_dt_state_r[c]));
-    assign rb_word[c][FIELD_CODE] = DATA_W'($signed(rb_code_r[c]));
   end
 
   // READ MUX
@@ -462,7 +243,7 @@ module mth_regs
         ADDR_BUILD[ADDR_W-1:2]: read_data = build_word;
         ADDR_CTRL[ADDR_W-1:2]: read_data = ctrl_word;
         ADDR_STATUS[ADDR_W-1:2]: read_data = status_word;
-        ADDR_BLOCK_COUNT[ADDR_W-1:2]: read_data = block_count_r;
+        ADDR_BLOCK_COUNT[ADDR_W-1:2]: read_data = block_count_word;
         ADDR_CONFIG[ADDR_W-1:2]: read_data = config_word;
         ADDR_ALIGN[ADDR_W-1:2]: read_data = align_word;
         ADDR_LANE_DLY0[ADDR_W-1:2]: read_data = dly0_word;
@@ -501,7 +282,7 @@ module mth_regs
   logic write_irq_raw;
   logic write_irq_enable;
   logic write_loop;
-  logic [DATA_W-1:0] write_word;
+  logic write_fact;
   logic [CMD_W-1:0] cmd_bits;
   logic [DATA_W-1:0] strobed_data;
 
@@ -514,6 +295,7 @@ module mth_regs
   assign write_irq_raw = write && (word == ADDR_IRQ_RAW[ADDR_W-1:2]);
   assign write_irq_enable = write && (word == ADDR_IRQ_EN[ADDR_W-1:2]);
   assign write_loop = write && in_loop;
+  assign write_fact = write && in_fact;
 
   // Read-write registers merge the strobed bytes into their read value.
   // Command and clear bits are masked by the same strobes.
@@ -521,109 +303,54 @@ module mth_regs
   assign strobed_data = merge_bytes('0, i_pwdata, i_pstrb);
   assign cmd_bits = write_cmd ? CMD_W'(strobed_data) : '0;
 
-  // MODE REQUEST
-  // Only a write that strobes byte 0 requests a mode. Like the commands, a
-  // request written in the boundary cycle waits for the following boundary.
-  always_comb begin
-    mode_nxt = mode_r;
-    mode_pending_nxt = mode_pending_r && !i_blk_wrap;
-    if (write_ctrl && i_pstrb[0]) begin
-      mode_nxt = mth_mode_e'(mode_write);
-      mode_pending_nxt = 1'b1;
-    end
-  end
-
-  // SHADOW WRITES
-  always_comb begin
-    shadow_llog_nxt = shadow_llog_r;
-    shadow_mu_k_nxt = shadow_mu_k_r;
-    shadow_x2_en_nxt = shadow_x2_en_r;
-    shadow_trim_lat_nxt = shadow_trim_lat_r;
-    shadow_rot_nxt = shadow_rot_r;
-    shadow_dly_nxt = shadow_dly_r;
-    if (write_config) begin
-      shadow_llog_nxt = clamp_llog(write_word[CONFIG_LLOG_LSB+:LLOG_W]);
-      shadow_mu_k_nxt = write_word[CONFIG_MUK_LSB+:MU_W];
-      shadow_x2_en_nxt = write_word[CONFIG_X2EN_BIT] && DERIV2;
-      shadow_trim_lat_nxt = write_word[CONFIG_TLAT_LSB+:TRIM_LAT_W];
-    end
-    if (write_align) begin
-      shadow_rot_nxt = write_word[ALIGN_ROT_LSB+:ROT_W] & ROT_MASK;
-    end
-    for (int lane = 0; lane < MAX_LANES; lane++) begin
-      if ((lane < DLY_PER_WORD) ? write_dly0 : write_dly1) begin
-        shadow_dly_nxt[lane] = clamp_dly(write_word[DLY_W*(lane%DLY_PER_WORD)+:DLY_W]) &
-            DLY_MASK[lane];
-      end
-    end
-  end
-
-  // LOOP SHADOW WRITES
-  loop_words_t loop_write_word;
-
-  always_comb begin
-    loop_write_word = loop_word;
-    if (write_loop) begin
-      loop_write_word[loop_index] = write_word;
-    end
-    shadow_loop_nxt = loop_unpack(loop_write_word);
-    if (shadow_loop_nxt.k_off > KOFF_MAX) begin
-      shadow_loop_nxt.k_off = KOFF_MAX;
-    end
-    if (shadow_loop_nxt.k_gain < KGAIN_MIN) begin
-      shadow_loop_nxt.k_gain = KGAIN_MIN;
-    end
-  end
-
-  // NEXT BLOCK CONFIGURATION
-  // The sequencer fills in the block mode, phase and attributes.
-  always_comb begin
-    o_cfg_sw.mode = mode_r;
-    o_cfg_sw.phase = PHASE_NONE;
-    o_cfg_sw.est = 1'b0;
-    o_cfg_sw.track_entry = 1'b0;
-    o_cfg_sw.acq_entry = 1'b0;
-    o_cfg_sw.loop = commit_pending_r ? shadow_loop_r : active_loop_r;
-    o_cfg_sw.l_log2 = commit_pending_r ? shadow_llog_r : active_llog_r;
-    o_cfg_sw.mu_k = commit_pending_r ? shadow_mu_k_r : active_mu_k_r;
-    o_cfg_sw.trim_lat = commit_pending_r ? shadow_trim_lat_r : active_trim_lat_r;
-    o_cfg_sw.x2_en = commit_pending_r ? shadow_x2_en_r : active_x2_en_r;
-    o_cfg_sw.rot = commit_pending_r ? shadow_rot_r : active_rot_r;
-    o_cfg_sw.lane_dly = commit_pending_r ? shadow_dly_r : active_dly_r;
-    o_cfg_sw.load = load_pending_r && (mode_r != MODE_OFF);
-    o_cfg_sw.capture = capture_pending_r && (mode_r != MODE_OFF);
-  end
-
-  // REQUESTS
-  // A request written in the boundary cycle is set after the boundary has
-  // cleared the one it served, so it waits for the following boundary.
-  always_comb begin
-    commit_pending_nxt = commit_pending_r;
-    load_pending_nxt = load_pending_r;
-    capture_pending_nxt = capture_pending_r;
-    block_count_nxt = block_count_r;
-    if (i_blk_wrap) begin
-      commit_pending_nxt = 1'b0;
-      if (o_cfg_sw.load) begin
-        load_pending_nxt = 1'b0;
-      end
-      if (o_cfg_sw.capture) begin
-        capture_pending_nxt = 1'b0;
-      end
-      if (mode_r != MODE_OFF) begin
-        block_count_nxt = block_count_r + 1'b1;
-      end
-    end
-    if (cmd_bits[CMD_COMMIT_BIT]) begin
-      commit_pending_nxt = 1'b1;
-    end
-    if (cmd_bits[CMD_LOAD_BIT]) begin
-      load_pending_nxt = 1'b1;
-    end
-    if (cmd_bits[CMD_CAPT_BIT]) begin
-      capture_pending_nxt = 1'b1;
-    end
-  end
+  // CONFIGURATION
+  // Only a write that strobes byte 0 requests a mode.
+  mth_regs_config #(
+      .M(M),
+      .TAPS(TAPS),
+      .DERIV2(DERIV2)
+  ) u_config (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_mode_write(write_ctrl && i_pstrb[0]),
+      .i_mode(mth_mode_e'(mode_write)),
+      .i_commit_req(cmd_bits[CMD_COMMIT_BIT]),
+      .i_load_req(cmd_bits[CMD_LOAD_BIT]),
+      .i_capture_req(cmd_bits[CMD_CAPT_BIT]),
+      .i_config_write(write_config),
+      .i_align_write(write_align),
+      .i_dly0_write(write_dly0),
+      .i_dly1_write(write_dly1),
+      .i_loop_write(write_loop),
+      .i_loop_index(loop_index),
+      .i_fact_write(write_fact),
+      .i_channel(channel),
+      .i_field(field),
+      .i_write_word(write_word),
+      .i_blk_wrap(i_blk_wrap),
+      .i_blk_mode(i_blk_cfg.mode),
+      .o_cfg_sw(o_cfg_sw),
+      .o_mode_req(o_mode_req),
+      .o_fact_offset(o_fact_offset),
+      .o_fact_gain(o_fact_gain),
+      .o_fact_dt(o_fact_dt),
+      .o_fact_code(o_fact_code),
+      .i_capture(capture),
+      .i_set_offset(i_set_offset),
+      .i_set_gain(i_set_gain),
+      .i_set_dt_state(i_set_dt_state),
+      .i_set_code(i_set_code),
+      .o_ctrl_word(ctrl_word),
+      .o_status_word(status_word),
+      .o_block_count_word(block_count_word),
+      .o_config_word(config_word),
+      .o_align_word(align_word),
+      .o_dly0_word(dly0_word),
+      .o_dly1_word(dly1_word),
+      .o_loop_word(loop_word),
+      .o_fact_word(fact_word),
+      .o_rb_word(rb_word)
+  );
 
   // STATUS AND INTERRUPTS
   assign result_store = i_result_req && i_prev_est;
@@ -657,105 +384,6 @@ module mth_regs
       .o_irq(o_irq)
   );
 
-  // FACTORY WRITES
-  always_comb begin
-    fact_offset_nxt = fact_offset_r;
-    fact_gain_nxt = fact_gain_r;
-    fact_dt_nxt = fact_dt_r;
-    fact_code_nxt = fact_code_r;
-    for (int c = 0; c < M; c++) begin
-      if (write && in_fact && (channel[CHANNEL_W-1:0] == CHANNEL_W'(c))) begin
-        unique case (field)
-          FIELD_OFFSET: fact_offset_nxt[c] = OFS_W'(write_word);
-          FIELD_GAIN: fact_gain_nxt[c] = GAIN_W'(write_word);
-          FIELD_DT: fact_dt_nxt[c] = DT_W'(write_word);
-          FIELD_CODE: fact_code_nxt[c] = TRIM_W'(write_word);
-        endcase
-      end
-    end
-  end
-
-  // CONTROL REGISTERS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mode_r <= CFG_RESET.mode;
-      mode_pending_r <= 1'b0;
-      commit_pending_r <= 1'b0;
-      load_pending_r <= 1'b0;
-      capture_pending_r <= 1'b0;
-      block_count_r <= '0;
-    end else begin
-      mode_r <= mode_nxt;
-      mode_pending_r <= mode_pending_nxt;
-      commit_pending_r <= commit_pending_nxt;
-      load_pending_r <= load_pending_nxt;
-      capture_pending_r <= capture_pending_nxt;
-      block_count_r <= block_count_nxt;
-    end
-  end
-
-  // CONFIGURATION REGISTERS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shadow_llog_r <= CFG_RESET.l_log2;
-      shadow_mu_k_r <= CFG_RESET.mu_k;
-      shadow_trim_lat_r <= CFG_RESET.trim_lat;
-      shadow_x2_en_r <= X2EN_RESET;
-      shadow_rot_r <= CFG_RESET.rot;
-      shadow_dly_r <= CFG_RESET.lane_dly;
-      shadow_loop_r <= LOOP_CFG_RESET;
-      active_llog_r <= CFG_RESET.l_log2;
-      active_mu_k_r <= CFG_RESET.mu_k;
-      active_trim_lat_r <= CFG_RESET.trim_lat;
-      active_x2_en_r <= X2EN_RESET;
-      active_rot_r <= CFG_RESET.rot;
-      active_dly_r <= CFG_RESET.lane_dly;
-      active_loop_r <= LOOP_CFG_RESET;
-    end else begin
-      shadow_llog_r <= shadow_llog_nxt;
-      shadow_mu_k_r <= shadow_mu_k_nxt;
-      shadow_trim_lat_r <= shadow_trim_lat_nxt;
-      shadow_x2_en_r <= shadow_x2_en_nxt;
-      shadow_rot_r <= shadow_rot_nxt;
-      shadow_dly_r <= shadow_dly_nxt;
-      shadow_loop_r <= shadow_loop_nxt;
-      if (i_blk_wrap) begin
-        active_llog_r <= o_cfg_sw.l_log2;
-        active_mu_k_r <= o_cfg_sw.mu_k;
-        active_trim_lat_r <= o_cfg_sw.trim_lat;
-        active_x2_en_r <= o_cfg_sw.x2_en;
-        active_rot_r <= o_cfg_sw.rot;
-        active_dly_r <= o_cfg_sw.lane_dly;
-        active_loop_r <= o_cfg_sw.loop;
-      end
-    end
-  end
-
-  // COEFFICIENT REGISTERS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fact_offset_r <= '0;
-      fact_gain_r <= {M{GAIN_ONE}};
-      fact_dt_r <= '0;
-      fact_code_r <= '0;
-      rb_offset_r <= '0;
-      rb_gain_r <= {M{GAIN_ONE}};
-      rb_dt_state_r <= '0;
-      rb_code_r <= '0;
-    end else begin
-      fact_offset_r <= fact_offset_nxt;
-      fact_gain_r <= fact_gain_nxt;
-      fact_dt_r <= fact_dt_nxt;
-      fact_code_r <= fact_code_nxt;
-      if (capture) begin
-        rb_offset_r <= i_set_offset;
-        rb_gain_r <= i_set_gain;
-        rb_dt_state_r <= i_set_dt_state;
-        rb_code_r <= i_set_code;
-      end
-    end
-  end
-
   // RESULT REGISTERS
   // Result 0 is R'ss, whose count is the last entry of the block counts.
   always_ff @(posedge i_clk) begin
@@ -773,15 +401,9 @@ module mth_regs
   end
 
   // OUTPUTS
-  assign o_fact_offset = fact_offset_r;
-  assign o_fact_gain = fact_gain_r;
-  assign o_fact_dt = fact_dt_r;
-  assign o_fact_code = fact_code_r;
-
-  assign o_pready = i_rst_n;
+  assign o_pready  = i_rst_n;
   assign o_pslverr = slave_error && i_rst_n;
-  assign o_prdata = read_access ? read_data : '0;
-  assign o_mode_req = mode_pending_r;
+  assign o_prdata  = read_access ? read_data : '0;
 
   // UNUSED INPUTS
   // PPROT is ignored and the address is word aligned. Of the block
@@ -808,51 +430,8 @@ module mth_regs
   a_prdata_read :
   assert property (@(posedge i_clk) !read_access |-> o_prdata == '0);
 
-  a_mode_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_r <= MODE_HOLD);
-
-  a_commit_clears_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      commit_pending_r && !i_blk_wrap |=> commit_pending_r);
-
-  a_load_clears_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_pending_r && !i_blk_wrap |=> load_pending_r);
-
-  a_capture_clears_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      capture_pending_r && !i_blk_wrap |=> capture_pending_r);
-
-  a_mode_request_clears_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mode_pending_r && !i_blk_wrap |=> mode_pending_r);
-
   a_track_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_track_set |-> i_blk_wrap);
-
-  a_off_keeps_requests :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mode_r == MODE_OFF |-> !o_cfg_sw.load && !o_cfg_sw.capture);
-
-  a_rot_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(shadow_rot_r) < LANES && 32'(active_rot_r) < LANES);
-
-  a_koff_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_loop_r.k_off <= KOFF_MAX);
-
-  a_llog_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(shadow_llog_r) >= LLOG_MIN && 32'(shadow_llog_r) <= LLOG_MAX);
-
-  a_unbuilt_lanes_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (shadow_dly_r & ~DLY_MASK) == '0 && (active_dly_r & ~DLY_MASK) == '0);
-
-  if (!DERIV2) begin : g_x2_check
-    a_x2_not_built :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_cfg_sw.x2_en);
-  end
 `endif
 
 endmodule
