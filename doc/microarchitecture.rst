@@ -607,10 +607,58 @@ the software part of the next block's configuration, with CTRL.MODE as its
 mode and ``o_mode_req`` for a pending mode request. Status, counters and the
 causes take ``i_report``, ``i_status`` and ``i_seq_status`` in the commit
 cycle (``i_report.valid``), plus the sequencer's ``i_timeout_set`` and
-``i_track_set``. The status fields, the counters and the interrupt causes
-sit in the submodule mth_regs_status, which returns the words of the read
-mux. The result registers are written at ``i_result_req`` when
+``i_track_set``. The result registers are written at ``i_result_req`` when
 ``i_prev_est`` is high, from xcorr's block registers.
+
+The register file is split in three modules. mth_regs keeps the APB side:
+the address decode, the read mux, PSLVERR, the write strobes, ID, BUILD and
+the block results. mth_regs_config holds the mode and command requests, the
+shadow and active configuration, the factory and captured coefficient sets,
+and it drives ``o_cfg_sw``, ``o_mode_req`` and the factory outputs.
+mth_regs_status holds the status fields, the counters and the interrupt
+causes. Both submodules hand their registers back as ready-made read words,
+so every address compare stays in mth_regs and neither submodule sees the
+APB signals.
+
+The ports of mth_regs_config other than those it shares with mth_regs:
+
+================  ===  =================  ======================================
+Port              Dir  Type               Meaning
+================  ===  =================  ======================================
+i_mode_write      in   1                  CTRL write that strobes byte 0
+i_mode            in   mth_mode_e         mode of that write
+i_commit_req,     in   1 each             CMD.COMMIT, LOAD and CAPT, masked by
+i_load_req,                               PSTRB
+i_capture_req
+i_config_write,   in   1 each             write strobes of CONFIG, ALIGN,
+i_align_write,                            LANE_DLY0 and LANE_DLY1
+i_dly0_write,
+i_dly1_write
+i_loop_write      in   1                  write to LOOP_CFG to TRIM_CFG
+i_loop_index      in   log2 LOOP_WORDS    word index, 0 for LOOP_CFG
+i_fact_write      in   1                  write to a FACT register of a built
+                                          channel
+i_channel         in   log2 MAX_M         channel index of the address
+i_field           in   log2 COEF_FIELDS   0 offset, 1 gain, 2 Δt, 3 trim code
+i_write_word      in   32                 read value with the strobed bytes of
+                                          PWDATA merged in
+i_blk_mode        in   mth_mode_e         mode of the current block, for
+                                          STATUS.BMODE
+i_capture         in   1                  capture served, ``i_set_valid`` with
+                                          the block's capture flag
+o_ctrl_word ..    out  32 each            CTRL, STATUS, BLOCK_COUNT, CONFIG,
+o_dly1_word                               ALIGN, LANE_DLY0 and LANE_DLY1
+o_loop_word       out  LOOP_WORDS×32      LOOP_CFG to TRIM_CFG
+o_fact_word,      out  M×4×32             FACT and RB read words by channel
+o_rb_word                                 and field
+================  ===  =================  ======================================
+
+``i_write_word`` comes from the read mux, which reads the words of
+mth_regs_config. A write to a read-write register therefore leaves the
+configuration registers, passes through the mux and the byte merge in
+mth_regs and returns as next-state logic in the same cycle. The path ends at
+registers, so it is not a combinational loop. LOOP_WORDS (11), COEF_FIELDS
+(4) and the release numbers of ID are constants of mth_pkg.
 
 mth_clk_gate
 ~~~~~~~~~~~~

@@ -134,6 +134,11 @@ no longer found by its text alone. Its recorded line was moved to the
 occurrence in the saturation flags, which is the one it was drawn from, and
 the other rows of the changed units got their present line numbers.
 
+When the configuration registers of mth_regs moved into mth_regs_config, the
+lines of m02, m23, m25 and m32 stayed in mth_regs.sv with the same text, and
+those rows got their new line numbers. The unit column stays mth_regs, which
+owns every mth_regs_* file.
+
 Running
 -------
 
