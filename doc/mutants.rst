@@ -279,6 +279,10 @@ Taken together, the 33 rows of the changed units are now 30 killed, 2
 proved (m37, m44) and 1 gone (m36), and none survived or is waived. No new
 test case or unit testbench check was needed.
 
+After mth_regs_config was split from mth_regs, the four rows with new line
+numbers were run again with m05 (``--only m02 m05 m23 m25 m32 -j 2``). Both
+baseline tests passed and all five rows were killed, in 2070 s.
+
 Earlier runs, before these changes, covered every row in a fresh clone
 (``bash .ci/run``, 46 killed, 3 proved, 2 waived). The rows of mth_clk_gate,
 mth_ingress, mth_solve, mth_xcorr, mth_trim and mth_pwrseq, and the proof of
