@@ -139,6 +139,11 @@ no longer found by its text alone. Its recorded line was moved to the
 occurrence in the saturation flags, which is the one it was drawn from, and
 the other rows of the changed units got their present line numbers.
 
+When the configuration registers of mth_regs moved into mth_regs_config, the
+lines of m02, m23, m25 and m32 stayed in mth_regs.sv with the same text, and
+those rows got their new line numbers. The unit column stays mth_regs, which
+owns every mth_regs_* file.
+
 Running
 -------
 
@@ -278,6 +283,10 @@ own.
 Taken together, the 33 rows of the changed units are now 30 killed, 2
 proved (m37, m44) and 1 gone (m36), and none survived or is waived. No new
 test case or unit testbench check was needed.
+
+After mth_regs_config was split from mth_regs, the four rows with new line
+numbers were run again with m05 (``--only m02 m05 m23 m25 m32 -j 2``). Both
+baseline tests passed and all five rows were killed, in 2070 s.
 
 Earlier runs, before these changes, covered every row in a fresh clone
 (``bash .ci/run``, 46 killed, 3 proved, 2 waived). The rows of mth_clk_gate,
