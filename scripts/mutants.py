@@ -299,6 +299,8 @@ def test_command(test, copy):
                 "--wall-limit", str(TIMEOUT_S), "--build", str(copy / "build" / "dv")]
     if runner == "proof":
         return ["sby", "-f", "-d", str(copy / "build" / "proof"), str(copy / name)]
+    if runner == "eqy":
+        return ["eqy", "-f", "-j", "2", "-d", str(copy / "build" / "eqy"), str(copy / name)]
     return None
 
 
@@ -341,6 +343,9 @@ def run_test(test, copy):
         return "no-build", "the test did not build"
     if re.search(r"no result within|DONE \(TIMEOUT", output):
         return "timeout", f"over {TIMEOUT_S} s"
+    # An equivalence run passes only when every partition was proved.
+    if test.startswith("eqy:") and result.returncode == 0 and "DONE (PASS" not in output:
+        return "fail", "eqy did not report PASS"
     if result.returncode != 0:
         failed = [line for line in output.splitlines() if line.startswith(("FAIL", "fail"))]
         return "fail", (failed or output.strip().splitlines() or [""])[-1][:160]
@@ -367,10 +372,13 @@ def run_one(row):
         return "no-build", "lint of the mutated copy failed"
 
     # A proof compares the mutated module with the unchanged one, renamed.
-    if row["test"].startswith("proof:"):
+    # Equivalence runs read the two designs apart, so they keep the name.
+    if row["test"].startswith(("proof:", "eqy:")):
         gold = copy / "build" / "gold" / target.name
         gold.parent.mkdir(parents=True, exist_ok=True)
-        gold.write_text(re.sub(r"^module\s+(\w+)", r"module \1_gold", text, count=1, flags=re.M))
+        if row["test"].startswith("proof:"):
+            text = re.sub(r"^module\s+(\w+)", r"module \1_gold", text, count=1, flags=re.M)
+        gold.write_text(text)
         outcome, note = run_test(row["test"], copy)
         return {"fail": "differs", "pass": "proved"}.get(outcome, outcome), note
 

@@ -140,9 +140,9 @@ module mth_proof_guard_bank
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
 
   // BLOCK ORDER
-  // The block sequencer leaves reset outside track, and its first track
-  // block is a track entry. So no block in track ends before a commit has
-  // started a track entry or a factory load.
+  // No block in track ends before a commit has started a track entry or a
+  // factory load. mth_formal_entry proves this order for the sequencer and
+  // the block timer as wired in mth_top.
   logic started_r;
 
   always_ff @(posedge i_clk) begin
