@@ -28,8 +28,10 @@ test       the test that is meant to catch the fault
 
 The test column names a runner and a test. ``unit:<configuration>`` runs one
 configuration of the unit testbenches, ``tests:<name>`` one test of the
-block-level suite, and ``proof:<sby file>`` a SymbiYosys run that compares the
-mutated module with the unchanged one, renamed with the suffix ``_gold``.
+block-level suite, ``proof:<sby file>`` a SymbiYosys run that compares the
+mutated module with the unchanged one, renamed with the suffix ``_gold``, and
+``eqy:<eqy file>`` an eqy equivalence run between the unchanged unit and the
+mutated one.
 ``waived`` marks an equivalent mutant that could not be proved, and its
 reason is given under Waivers. At most two rows are waived.
 
@@ -111,7 +113,7 @@ added m63 to m66 from the revised trim handoff and the settle windows:
 =====  ==============  ==========================  ==============================
 Row    Unit            File                        Test
 =====  ==============  ==========================  ==============================
-m63    mth_trim        mth_trim.sv                 proof: mth_proof_trim.sby
+m63    mth_trim        mth_trim.sv                 eqy: mth_eqy_trim_last.eqy
 m64    mth_pwrseq      mth_pwrseq.sv               tests:seq_settle_restart_m4
 m65    mth_trim        mth_trim.sv                 tests:trim_track_latch_k249_m4
 m66    mth_pwrseq      mth_pwrseq.sv               tests:plan_settle_peak_m4
@@ -119,7 +121,7 @@ m66    mth_pwrseq      mth_pwrseq.sv               tests:plan_settle_peak_m4
 
 m63 holds the direction of a channel's last track move at one when acquire
 clears it. The direction is read only while the channel has a last move, so
-no port can show the fault, and the row runs the trim miter. m66 drops the
+no port can show the fault, and the row runs the trim equivalence check. m66 drops the
 peak mark of the gain window. The first test given to it
 (plan_settle_moving_m4), and plan_settle_peak_m4 with gain thresholds of 16
 and 8, did not catch it, because in those runs no window that the mark
@@ -192,33 +194,86 @@ No row is waived. Two rows were waived before. m28 is now killed by the
 assertion a_rounded (below), and m46 left the table when the half-sum
 accumulators of mth_gainoff it mutated were removed.
 
-Three rows are proved equivalent by the script's proof runner, each with a
-miter in dv/mutants/proofs that instantiates the unchanged and the mutated
-module at M = 4 with free inputs, reset low in the first cycle, and asserts
-every output equal from the second cycle on. These are deliberate test bugs
-like the others, and the proofs show that no test can catch them.
+Four rows are proved equivalent. These are deliberate test bugs like the
+others, and the proofs show that no test can catch them. m37, m39 and m63 are
+proved with eqy, and m44 with a SymbiYosys miter.
 
-* m39 (reset value of the acquire-jump enable of mth_trim, which is loaded
-  at every decision before it is read): abc pdr, no assumption beyond the
-  reset, about 90 s.
-* m44 (reset value of the snapshot state of mth_guard_bank): abc pdr, about
-  110 s. The miter runs one mth_guard with free inputs and the unchanged
-  bank beside the mutated one, and compares every bank output, including
-  the 26-bit offset loop state (``o_ofs_state``). It assumes that no commit
-  follows a track block before a commit with a track entry or a factory
-  load, which the sequencer provides (the mode leaves reset outside track,
-  and the first track block after another mode is a track entry). That the
-  top level guarantees this order is not proved. Without the assumption the
-  miter differs at step 10.
-* m37 (the count operand register of mth_guard_det also loads outside its
-  pass): abc scorr and pdr, about 85 s, with registers that have no reset
-  starting at zero in both copies (setundef -zero -init). The proof without
-  that start state did not finish in 25 minutes, so the row is proved only
-  for a zero power-up state of those registers.
+Equivalence runs
+~~~~~~~~~~~~~~~~
 
-Each proof file was also run on a copy with a real fault in place of the
-mutant (m37 with another pass count, m39 with m50's fault, m44 with m51's
-fault), and each of those differed, so the miters are not vacuous.
+For an ``eqy:`` row the script writes the unchanged unit to
+``build/gold/<file>`` in the copy, and eqy reads it and the mutated unit in
+two Yosys sessions at M = 4, flattened. Registers whose names match in both
+copies are cut points, and eqy proves every partition between cut points
+equal. A register that is left unmatched stays inside each partition that
+reads it, with the logic that loads it. Registers without reset start as x
+in the unchanged copy and at any value in the mutated copy, and every
+defined output of the unchanged copy must be met by the mutated one. Reset
+is a free input in every cycle, so no reset assumption is made and every
+power-up state of the mutant is covered.
+
+Each partition is tried by k-induction (Yosys ``sat``, depth 5) and then by
+abc pdr with a limit of 150 s. The script counts the row as proved only when
+eqy ends with PASS, so an undecided partition or a timeout is a failure.
+
+====  =======================  ==============================================
+Row   eqy file                 Registers kept inside the partitions
+====  =======================  ==============================================
+m37   mth_eqy_guard_det.eqy    ``sel_cnt_r``, ``sel_valid_r``, ``sel_pass_r``
+m39   mth_eqy_trim_jump.eqy    ``jump_en_r`` and the valid chain
+                               ``prop_valid_q_r``, ``round_valid_r``,
+                               ``threshold_valid_r``
+m63   mth_eqy_trim_last.eqy    ``last_valid_r``, ``last_down_r`` and their
+                               pending registers
+====  =======================  ==============================================
+
+* m37 loads the count operand outside the count pass as well. The operand
+  is read only in the cycle after a walk step of that pass, which loads it
+  in both copies.
+* m39 changes the reset value of the acquire-jump enable. The enable is
+  loaded at the start of every decision, two cycles before the decide stage
+  reads it, and the valid chain is reset.
+* m63 sets the direction of a forgotten track move. The direction is read
+  only while the channel has a last move.
+
+To show that the runs are not vacuous, we ran each eqy file once on a copy
+with a real fault in place of the mutant. Every run ended with FAIL and
+named partitions that differ:
+
+=======================  ==========================================  ===========================
+eqy file                 Fault                                       Partitions that differ
+=======================  ==========================================  ===========================
+mth_eqy_guard_det.eqy    count operand loaded in pass 3              2 of 207 (``cnt_min_r``,
+                                                                     ``cnt_max_r``)
+mth_eqy_trim_jump.eqy    trim enable dropped from the jump enable    7 of 105 (``step_r``,
+                                                                     ``bisect_pending_r``,
+                                                                     ``width_pending_r``)
+mth_eqy_trim_last.eqy    direction of a track move inverted          11 of 105 (``step_r``,
+                                                                     ``reverse_r``,
+                                                                     ``count_pending_r`` and the
+                                                                     pending since and reversed
+                                                                     registers)
+=======================  ==========================================  ===========================
+
+Snapshot miter
+~~~~~~~~~~~~~~
+
+m44 (reset value of the snapshot state of mth_guard_bank) is proved by the
+proof runner with dv/mutants/proofs/mth_proof_guard_bank.sby, abc pdr. The
+miter runs one mth_guard with free inputs and the mutated bank, with the
+unchanged bank beside it in lockstep, and compares every bank output from
+the second cycle on, with reset low in the first cycle. SymbiYosys leaves
+every register without reset free in the first cycle, independently in the
+two banks. The miter assumes that no commit follows a track block before a
+commit with a track entry or a factory load. Without the assumption it
+differs at step 10. The formal target now proves this order for the
+sequencer and the block timer as mth_top connects them (Formal proofs,
+Track order).
+
+We tried to move m44 to eqy with the guard and the order built into a
+wrapper, in two arrangements of cut points. In both, the partition that
+holds the snapshot, the rollback flag and the loop state did not finish
+within the pdr limit (170 s), so m44 is not proved with eqy or mcy.
 
 m28 changes the rounding add of the x'' stage input (IN_SHIFT = 3) into a
 subtraction. floor((x − 4)/8) is exactly floor((x + 4)/8) − 1, so every
@@ -280,7 +335,27 @@ mth_ingress, mth_solve, mth_xcorr, mth_trim and mth_pwrseq, and the proof of
 m39, were not rerun on this branch. The rows of mth_trim and mth_pwrseq
 were left as they are, since those units are still being changed.
 
+The proved rows were run again after m37, m39 and m63 moved to eqy::
+
+  python3 scripts/mutants.py run --only m37 m39 m44 m63 -j 2
+
+All four rows were proved, in 469 s of wall-clock time on 8 cores with a
+load average between 33 and 55 from other jobs:
+
+=====  ==========  ========
+Row    Result      Time
+=====  ==========  ========
+m37    proved      175.9 s
+m39    proved      141.2 s
+m44    proved      325.4 s
+m63    proved      138.6 s
+=====  ==========  ========
+
+The eqy runs took 26 to 52 s of processor time each in trial runs, so the times
+above are set by the load. A run of the same rows before the trim check was
+split into its m39 and m63 files also proved all four (797 s).
+
 Not run: mutants of the top level, the packages and the generated tables,
 the unit-test configurations other than the ones named in the table, a
-full run of every row after these changes, and an equivalence proof of any
-row by eqy or mcy.
+full run of every row after these changes, and a proof of m44 by eqy or
+mcy.

@@ -192,7 +192,7 @@ check only.
 - Formal proofs run at M = 4 only. The clock gates and the proposal
   arithmetic are not proved, and the block-end order proof assumes that no
   block is in off and that only acquire and track blocks estimate.
-- Mutants m37, m39, m44 and m63 are proved equivalent with SymbiYosys
-  miters (abc pdr), not with eqy or mcy. m37 is proved only for a zero
-  power-up state of registers without reset, and m44 only under the
-  sequencer's block order, which is assumed, not proved.
+- Mutants m37, m39 and m63 are proved equivalent with eqy from any
+  power-up state. m44 is still proved with a SymbiYosys miter (abc pdr),
+  not with eqy or mcy. Its miter assumes the sequencer's track order, which
+  the formal target now proves for the sequencer and the block timer.
