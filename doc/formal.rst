@@ -2,7 +2,8 @@ Formal proofs
 =============
 
 We prove the block timing, the trim handoff, the commit rules of the guard
-and its state bank, the duty cycle of the sequencer and the arrival of the
+and its state bank, the duty cycle of the sequencer, the order of track
+entries and commits, and the arrival of the
 block-end results before the decision for the M = 4 target
 build (IN_W = 12, TAPS = 31, DERIV2 = 1) with SymbiYosys. Each proof runs on
 a small wrapper in dv/formal that instantiates the RTL units unchanged and
@@ -22,7 +23,7 @@ Running
 -------
 
 The formal target of the Makefile runs dv/formal/run_formal.sh. The script
-runs the seven proofs and then the random simulation described below. It
+runs the eight proofs and then the random simulation described below. It
 writes everything to build/formal, or to the folder named by
 ``MTH_FORMAL_BUILD``. ``MTH_FORMAL_PROOFS`` selects a subset of the proofs,
 and ``MTH_FORMAL_CYCLES`` and ``MTH_FORMAL_SEED`` set the length and seed of
@@ -46,6 +47,7 @@ mth_formal_guard    mth_guard with mth_guard_bank                   2
 mth_formal_commit   mth_ingress, mth_correct with its coefficient,  20
                     level and skew submodules
 mth_formal_duty     mth_pwrseq                                      8
+mth_formal_entry    mth_ingress, mth_pwrseq                         8
 mth_formal_order    mth_ingress, mth_correct, mth_xcorr,            none (pdr)
                     mth_solve, mth_gainoff, mth_guard_det
 ==================  ==============================================  ===============
@@ -57,6 +59,11 @@ codes between guard and trim). The solver steps, the gain and offset steps,
 the freeze reasons, the detector hits and the factory set are free in every
 cycle, and so are their valid strobes. Guard and trim run on the ungated
 clock.
+
+The entry wrapper connects ingress and the sequencer as the top does, so
+the block events and the next block's configuration come from the block
+timer and the sequencer. The software configuration, the mode request, the
+guard report and the loop steps are free in every cycle.
 
 In the guard, bank and duty wrappers every input is free in every cycle,
 the block events included. Their proofs therefore hold for any order of
@@ -75,8 +82,9 @@ ungated model of off would not be the design's. Outside off the estimator
 clock is open from cycle 0 of the block after an estimation block to its
 commit, which covers every result the proof places.
 
-Inputs of the timer, handoff and commit wrappers are free except for two
+Inputs of the timer, handoff, commit and entry wrappers are free except for two
 assumptions. Reset is low in the first cycle, and ``i_cfg_next.l_log2``
+(``i_cfg_sw.l_log2`` in the entry wrapper)
 lies in 10 to 16, which the register file guarantees by clamping. Reset can
 return at any later cycle. The block configuration is free in every field,
 reserved mode codes included, and it is held for a whole block by the block
@@ -247,6 +255,18 @@ among them.
 * Such a block is at most block 2^n − 1 of its run, with n that largest
   DUTY, so an estimation block follows within 2^n track blocks.
 
+Track order
+~~~~~~~~~~~
+
+The entry wrapper sets a flag at the first commit after reset whose block
+(``o_blk_cfg``) has a track entry or a factory load, which is the order the
+guard sees.
+
+* While the flag is clear, the ended block (``o_prev_cfg``) is not in track.
+
+The snapshot miter of mutant m44 assumes exactly this (Mutation testing,
+Snapshot miter).
+
 Invariants
 ~~~~~~~~~~
 
@@ -280,6 +300,15 @@ The handoff proof adds:
 * in block cycles 307 to 318, with the replacement flag set, the trim unit's
   pending track fields are zero.
 
+The entry proof repeats the timer invariants except the gap count, and
+adds:
+
+* ``o_commit_req`` is high exactly in block cycle COMMIT_CYCLE − 2 outside
+  off,
+* a track block that is not a track entry follows a track block,
+* once the count of a track entry block is past COMMIT_CYCLE − 2, the flag
+  is set.
+
 The order proof repeats the timer invariants and the decide-cycle invariant
 of the handoff proof, and pdr finds the rest.
 
@@ -310,7 +339,12 @@ duty-cycle progress            mth_formal_duty     proved, unbounded    1 s
 state bank                     mth_formal_bank     proved, unbounded    4 s
 block timer progress           mth_formal_timer    proved, unbounded    below 1 s
 block-end results by decision  mth_formal_order    proved, unbounded    189 s
+track order                    mth_formal_entry    proved, unbounded    4 s
 =============================  ==================  ===================  ==========
+
+The track order proof was added later and run alone
+(``MTH_FORMAL_PROOFS=entry``), with the same tools. The other seven proofs
+were not rerun with it.
 
 To check that the new properties are not vacuous, we ran the proofs once
 against changed copies of the RTL in the build folder. None of the changes
@@ -328,6 +362,7 @@ rollback keeps the current code                        guard exact rollback
 rollback keeps the current loop state                  bank exact rollback,
                                                        Δt rounding
 frames reason does not freeze the skew loop            idle decision invariant
+track entry only on a request from off (mth_pwrseq)    track follows track
 =====================================================  ========================
 
 These runs are not part of the formal target, and the changed copies are
@@ -336,10 +371,10 @@ not in the repository, so they cannot be repeated from it as it stands.
 Random simulation
 -----------------
 
-Every wrapper also holds its properties as concurrent SVA (with ``|->``,
+Every wrapper but the entry wrapper also holds its properties as concurrent SVA (with ``|->``,
 ``|=>``, ``$past`` and ``$stable``) under ``VERILATOR``, and the clocked
 assertions and invariants run there as well. The testbench mth_formal_tb
-drives all seven wrappers with random stimulus in Verilator with assertions
+drives seven wrappers with random stimulus in Verilator with assertions
 on, so the units' own assertions run too. Each wrapper gets the event order
 its units expect:
 
@@ -366,6 +401,11 @@ code, a gap of exactly G + 2^16, a cycle in off, a bank load, rollback and
 update, a guard rollback, a guard commit with no loop left to adapt, an
 adapting guard commit, a non-estimating track block and a decision after
 an estimation block in the order wrapper.
+
+The entry wrapper has no concurrent forms and is not in the testbench. When
+we added it, the commits after a track block stayed too rare to count and
+the stimulus of the other wrappers changed, so that the timer's longest gap
+no longer occurred, and we left it out.
 
 The run of 2 000 000 cycles with seed 1 passed with no assertion failure.
 It saw 432 level markers, 235 group 1 skew markers, 58 trim code changes,

@@ -3,7 +3,7 @@ set -euo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="${MTH_FORMAL_BUILD:-$root/build/formal}"
-proofs=(${MTH_FORMAL_PROOFS:-timer handoff bank guard commit duty order})
+proofs=(${MTH_FORMAL_PROOFS:-timer handoff bank guard commit duty order entry})
 sim_cycles="${MTH_FORMAL_CYCLES:-2000000}"
 sim_seed="${MTH_FORMAL_SEED:-1}"
 
