@@ -54,9 +54,12 @@ elab-%:
 	@echo "elab $*: clean"
 
 # SIMULATION
+# The ci suite runs on the coverage builds, so make coverage afterwards only
+# merges the data that each case left in build/coverage.
+COVERAGE_DIR := $(BUILD_DIR)/coverage
 test:
 	@$(call need,$(PYTHON) verilator)
-	$(PYTHON) dv/run_tests.py --suite ci
+	$(PYTHON) dv/run_tests.py --suite ci --coverage $(COVERAGE_DIR) --wall-limit 1800
 
 # SWEEP
 # The full single-tone grid, MTH_JOBS points at a time. MTH_SETS picks the skew
@@ -68,11 +71,12 @@ sweep:
 	$(PYTHON) dv/scripts/sweep.py --full -j $(MTH_JOBS) --build $(BUILD_DIR)/sweep $(if $(strip $(MTH_SETS)),--sets $(MTH_SETS))
 
 # COVERAGE
-# Line and branch coverage of rtl/ over the ci cases, 90 % of each.
+# Line and branch coverage of rtl/ over the ci cases, 90 % of each. Cases
+# without current data from make test are run first.
 .PHONY: coverage
 coverage:
 	@$(call need,$(PYTHON) verilator verilator_coverage)
-	$(PYTHON) dv/coverage.py -j 4 --build $(BUILD_DIR)/coverage
+	$(PYTHON) dv/coverage.py --build $(COVERAGE_DIR)
 
 # SYNTHESIS
 # Stock flow synthesis of the whole block, then a timing and cell count summary.

@@ -250,13 +250,32 @@ signal bins over the sum of the other bins.
 Running
 -------
 
-``make test`` runs ``python3 dv/run_tests.py --suite ci``, which builds what
-the suite needs and runs it on every core. ``--suite full`` adds the long
-cases, and test names given on the command line run only those.
-``--cases DIR`` takes the case files from DIR instead of dv/tests/cases, with
-the same suite selection, and ``--build DIR`` puts builds and logs in DIR
-instead of build/dv. A variant folder is locked while it is built, so two
-runners can share build/dv.
+``make test`` runs ``python3 dv/run_tests.py --suite ci --coverage
+build/coverage --wall-limit 1800``, which builds what the suite needs and
+runs it on every core. ``--suite full`` adds the long cases, and test names
+given on the command line run only those. ``--cases DIR`` takes the case
+files from DIR instead of dv/tests/cases, with the same suite selection, and
+``--build DIR`` puts builds and logs in DIR instead of build/dv. A variant
+folder is locked while it is built, so two runners can share build/dv.
+
+The checks that need no model (model_check, regs_header_check and the unit
+testbenches) start at once and run while the variants build. The variant
+with the most cases is built with one compile job per core and every other
+variant with a quarter of that. A variant's cases are queued as soon as it
+is built, and a free worker always takes the queued case that is expected
+to run longest. The expected time is the case's time in the last run, kept
+in build/dv/durations.txt, or else its watchdog limit at 20,000 cycles per
+second.
+
+With ``--coverage DIR`` the models are built with coverage in DIR/VARIANT,
+and each case writes its coverage data to DIR/data/NAME.dat. DIR/record.txt
+keeps the verdict of every case run from dv/tests/cases together with the
+digests of its case file and model, so ``make coverage`` can take the data
+of ``make test`` instead of running the suite again (see Coverage). The
+instrumented models run slower than plain ones, which is why ``make test``
+allows 1800 s of wall-clock time per test instead of the default 900 s.
+``--fast-build`` compiles the models at ``-O0`` instead of ``-O1``, which
+the mutant runner uses.
 
 The runner also builds and runs the unit testbenches through
 dv/unit/run_unit.py, one configuration per test named
@@ -739,18 +758,25 @@ those of the earlier release.
 Coverage
 --------
 
-``make coverage`` runs ``dv/coverage.py``. It builds the five ci variants
-with ``--coverage-line`` and ``--coverage-user`` through the build function
-of ``dv/run_tests.py``, runs every ci case on them with at most four jobs,
-and merges the data with verilator_coverage into build/coverage (merged.dat
-and an annotated copy of each source). The unit testbenches and model_check
-are not run, so the figures are those of the top-level cases alone.
+``make coverage`` runs ``dv/coverage.py``. The ci cases run on builds of the
+five ci variants with ``--coverage-line`` and ``--coverage-user``, made by
+the build function of ``dv/run_tests.py`` in build/coverage. ``make test``
+already runs the suite on these builds, so the script first compares
+build/coverage/record.txt with the current case files and models and runs
+only the cases whose data is missing or stale, through ``run_tests.py
+--coverage`` on every core. After ``make test`` in the same tree it runs
+none, and alone it runs every ci case. ``--rerun`` runs every case again.
+It then merges the data with verilator_coverage into build/coverage
+(merged.dat and an annotated copy of each source). The unit testbenches and
+model_check add no data, so the figures are those of the top-level cases
+alone.
 
 The target fails when line or branch coverage over rtl/ is below 90 %, when
-a case leaves no data file or one that cannot be read, when a cover point is
-never hit, or when an exclusion no longer matches the source. A case that
-fails its own checks still adds its coverage, because ``make test`` is where
-it fails.
+a case leaves no data file, one that cannot be read or one that no longer
+matches its case file and model, when a cover point is never hit, or when an
+exclusion no longer matches the source. A case that fails its own checks
+still adds its coverage, because ``make test`` is where it fails. The script
+prints the verdicts that the record holds.
 
 The harness does not write the coverage data, and its Verilator context
 never sees the command line, so ``+verilator+coverage+file+`` has no effect.

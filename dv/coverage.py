@@ -2,7 +2,6 @@
 """Line and branch coverage of the RTL over the ci suite's cases."""
 
 import argparse
-import concurrent.futures
 import hashlib
 import importlib.util
 import os
@@ -115,11 +114,8 @@ void std::default_delete<Vmth_top>::operator()(Vmth_top* model) const {
 """
 
 
-def load_runner(build):
-    spec = importlib.util.spec_from_file_location("run_tests", RUNNER)
-    runner = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(runner)
-    runner.BUILD = build
+def instrumentation(build):
+    """Verilator arguments of a coverage build, with the hook kept under build/hook."""
     # The runner rebuilds on a changed command, so the hook folder is named by its content
     digest = hashlib.sha256((HOOK_HEADER + HOOK_SOURCE).encode()).hexdigest()[:12]
     hook = build / "hook" / digest
@@ -128,12 +124,19 @@ def load_runner(build):
         path = hook / name
         if not path.exists() or path.read_text() != text:
             path.write_text(text)
-    runner.VERILATOR_FLAGS = runner.VERILATOR_FLAGS + COVERAGE_FLAGS + [
+    return COVERAGE_FLAGS + [
         "-CFLAGS", f"-include {hook / 'cov_hook.h'}",
         # A precompiled header is not used behind a forced include
         "-MAKEFLAGS", "VK_PCH_I_FAST= VK_PCH_I_SLOW=",
         str(hook / "cov_hook.cpp"),
     ]
+
+
+def load_runner(build):
+    spec = importlib.util.spec_from_file_location("run_tests", RUNNER)
+    runner = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(runner)
+    runner.COVERAGE = build
     return runner
 
 
@@ -144,6 +147,38 @@ def ci_cases(runner):
         if suite == "ci":
             cases[path.stem] = (build, path)
     return cases
+
+
+def read_record(build):
+    """Verdict, case digest and model stamp of every case in the last instrumented runs."""
+    record = {}
+    path = build / "record.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 4:
+                record[words[0]] = tuple(words[1:])
+    return record
+
+
+def stale_cases(runner, cases, build):
+    """Cases whose data is missing or was taken from another case text or model."""
+    record = read_record(build)
+    stamps = {}
+    stale = []
+    for name, (build_name, path) in cases.items():
+        if build_name not in stamps:
+            try:
+                stamps[build_name] = runner.variant_command(build_name, 1)[1]
+            except RuntimeError:
+                stamps[build_name] = None
+        entry = record.get(name)
+        if (entry is None or stamps[build_name] is None
+                or entry[1] != hashlib.sha256(path.read_bytes()).hexdigest()
+                or entry[2] != stamps[build_name]
+                or not (build / "data" / f"{name}.dat").is_file()):
+            stale.append(name)
+    return stale
 
 
 # DATA FILES
@@ -305,10 +340,12 @@ def report(files, sources, worst):
 def main():
     ap = argparse.ArgumentParser(description=__doc__)
     ap.add_argument("tests", nargs="*", help="ci cases to run, all of them when empty")
-    ap.add_argument("-j", "--jobs", type=int, default=4)
+    ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 4)
     ap.add_argument("--build", type=Path, default=ROOT / "build" / "coverage")
     ap.add_argument("--wall-limit", type=int, default=1800, help="seconds per case")
     ap.add_argument("--worst", type=int, default=4, help="files whose misses are listed")
+    ap.add_argument("--rerun", action="store_true",
+                    help="run every case again, even when its data is current")
     ap.add_argument("--report-only", action="store_true",
                     help="merge and report the data files of the last run")
     args = ap.parse_args()
@@ -331,55 +368,40 @@ def main():
     if not cases:
         print("error: no ci case found")
         return 1
-    failed = []
 
+    # CASE RUNS
+    # make test runs the ci suite on these same instrumented models and keeps
+    # each case's data, so only the cases whose data is missing or stale run here.
     if not args.report_only:
-        if data.exists():
-            shutil.rmtree(data)
-        data.mkdir(parents=True)
-        os.environ["MTH_COVERAGE_DIR"] = str(data)
+        stale = list(cases) if args.rerun else stale_cases(runner, cases, build)
+        reused = len(cases) - len(stale)
+        if reused:
+            print(f"reused the data of {reused} of {len(cases)} ci cases from the last "
+                  "instrumented run", flush=True)
+        if stale:
+            log = build / "run.log"
+            command = [sys.executable, str(RUNNER), "--coverage", str(build), "-j", str(args.jobs),
+                       "--wall-limit", str(args.wall_limit)] + sorted(stale)
+            print(f"running {len(stale)} of the ci cases, log {log}", flush=True)
+            with open(log, "w") as out:
+                subprocess.run(command, stdout=out, stderr=subprocess.STDOUT)
+            for line in log.read_text().splitlines():
+                if line.startswith(("BUILD", "FAIL", "KNOWN", "runner")) or " passed, " in line:
+                    print(line)
+            print(f"ran them in {time.monotonic() - start:.0f} s", flush=True)
 
-        # Builds
-        variants = sorted({build_name for build_name, _ in cases.values()})
-        builders = max(1, min(len(variants), args.jobs // 2))
-        binaries = {}
-        with concurrent.futures.ThreadPoolExecutor(max_workers=builders) as pool:
-            futures = {pool.submit(runner.build_variant, v, max(1, args.jobs // builders)): v
-                       for v in variants}
-            for future in concurrent.futures.as_completed(futures):
-                binary, error = future.result()
-                if error:
-                    print(f"BUILD {futures[future]}: {error}")
-                else:
-                    binaries[futures[future]] = binary
-        print(f"built {len(binaries)} of {len(variants)} variants in "
-              f"{time.monotonic() - start:.0f} s", flush=True)
-
-        # Cases
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {}
-            for name, (build_name, path) in cases.items():
-                if build_name in binaries:
-                    futures[pool.submit(runner.run_case, name, path, binaries[build_name],
-                                        args.wall_limit)] = name
-            known, _ = runner.read_known(runner.CASES)
-            excused = 0
-            for future in concurrent.futures.as_completed(futures):
-                name = futures[future]
-                result = future.result()
-                if result[0]:
-                    continue
-                if runner.excuse(name, result, known):
-                    excused += 1
-                    continue
-                failed.append(name)
-                print(f"case {name} failed: {result[1]}", flush=True)
-        print(f"ran {len(futures)} ci cases: {len(futures) - len(failed) - excused} passed, "
-              f"{excused} known failures, {len(failed)} failed, "
-              f"{time.monotonic() - start:.0f} s", flush=True)
+    verdicts = [entry[0] for name, entry in read_record(build).items() if name in cases]
+    failed = [name for name, entry in read_record(build).items()
+              if name in cases and entry[0] == "fail"]
+    print(f"verdicts of the {len(cases)} ci cases: {verdicts.count('pass')} passed, "
+          f"{verdicts.count('known')} known failures, {len(failed)} failed, "
+          f"{len(cases) - len(verdicts)} without a verdict", flush=True)
 
     # Data files
+    # Data left from another model or case text counts as missing.
     missing = [name for name in cases if not (data / f"{name}.dat").is_file()]
+    if not args.report_only:
+        missing = stale_cases(runner, cases, build)
     points = []
     unreadable = []
     for name in cases:
@@ -446,7 +468,7 @@ def main():
         print(f"{len(failed)} cases failed their checks, and their coverage still counts: "
               + " ".join(sorted(failed)))
     for name in missing:
-        print(f"error: no coverage data from {name}")
+        print(f"error: no current coverage data from {name}")
     for text in unreadable:
         print(f"error: coverage data {text}")
     if missing or unreadable or line_count == 0 or branch_count == 0:

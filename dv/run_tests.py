@@ -4,10 +4,13 @@ import concurrent.futures
 import fcntl
 import hashlib
 import importlib.util
+import itertools
 import os
+import queue
 import re
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -46,6 +49,11 @@ TB_HEADERS = [
     DV / "model" / "mth_deriv_coef.h",
     DV / "plant" / "mth_plant.h",
 ]
+
+# Folder of the coverage builds and data, when the models are instrumented
+COVERAGE = None
+COVERAGE_SCRIPT = DV / "coverage.py"
+CXX_OPT = "-O1"
 
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--build", "-O3", "--assert",
@@ -89,35 +97,56 @@ def rtl_sources(flists):
     return files
 
 
-def build_variant(name, jobs):
-    """Builds one variant with jobs compile processes when an input changed. Returns (binary, error)."""
-    try:
-        args, params, flists = variant_args(name)
-    except RuntimeError as e:
-        return None, str(e)
-    out = BUILD / name
-    out.mkdir(parents=True, exist_ok=True)
-    binary = out / "tb_mth"
+def coverage_flags():
+    """Verilator arguments that instrument a model and link the hook that writes its data."""
+    spec = importlib.util.spec_from_file_location("coverage_script", COVERAGE_SCRIPT)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module.instrumentation(COVERAGE)
+
+
+def variant_folder(name):
+    return (COVERAGE / name) if COVERAGE else (BUILD / name)
+
+
+def variant_command(name, jobs):
+    """Build command of a variant and the digest of its inputs, which leaves out the job count."""
+    args, params, flists = variant_args(name)
+    out = variant_folder(name)
     defines = " ".join(
         [f"-DMTH_{k}={v}" for k, v in params.items()] + [f'-DMTH_VARIANT=\\"{name}\\"']
     )
     includes = " ".join(f"-I{DV / d}" for d in ("tb", "model", "plant"))
     cmd = ["verilator"] + VERILATOR_FLAGS + args
-    cmd += ["--Mdir", str(out), "-o", "tb_mth", "-j", str(jobs)]
-    cmd += ["-CFLAGS", f"-O1 -std=c++17 {defines} {includes}"]
+    if COVERAGE:
+        cmd += coverage_flags()
+    cmd += ["--Mdir", str(out), "-o", "tb_mth"]
+    cmd += ["-CFLAGS", f"{CXX_OPT} -std=c++17 {defines} {includes}"]
     cmd += [str(s) for s in TB_SOURCES]
 
     digest = hashlib.sha256(" ".join(cmd).encode())
     for f in rtl_sources(flists) + flists + TB_SOURCES + TB_HEADERS:
         if f.exists():
             digest.update(f.read_bytes())
+    return cmd + ["-j", str(jobs)], digest.hexdigest()
+
+
+def build_variant(name, jobs):
+    """Builds one variant with jobs compile processes when an input changed. Returns (binary, error)."""
+    try:
+        cmd, digest = variant_command(name, jobs)
+    except RuntimeError as e:
+        return None, str(e)
+    out = variant_folder(name)
+    out.mkdir(parents=True, exist_ok=True)
+    binary = out / "tb_mth"
 
     # Two runners building the same folder overwrite each other's precompiled
     # header and crash the compiler, so a build holds the folder's lock.
     with open(out / "lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp = out / "stamp"
-        if binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest():
+        if binary.exists() and stamp.exists() and stamp.read_text() == digest:
             return binary, None
         stamp.unlink(missing_ok=True)
         # A precompiled header left by an interrupted build crashes the compiler
@@ -128,7 +157,7 @@ def build_variant(name, jobs):
             rc = subprocess.run(cmd, cwd=out, stdout=fh, stderr=subprocess.STDOUT).returncode
         if rc != 0 or not binary.exists():
             return None, f"build failed, see {shown(log)}"
-        stamp.write_text(digest.hexdigest())
+        stamp.write_text(digest)
     return binary, None
 
 
@@ -369,8 +398,102 @@ def run_case(name, path, binary, wall_limit):
     return False, f"exit status {res.returncode}, no result line (log {shown(log)})", metrics, None
 
 
+def case_weight(path, durations):
+    """Expected run time of a case, from its last run or else from its watchdog limit."""
+    if path.stem in durations:
+        return durations[path.stem]
+    limit = 200000
+    for line in path.read_text().splitlines():
+        words = line.split("#")[0].split()
+        if len(words) == 2 and words[0] == "timeout":
+            try:
+                limit = int(words[1], 0)
+            except ValueError:
+                pass
+    # About 20000 cycles a second on the m4 build
+    return limit / 20000.0
+
+
+def read_durations():
+    durations = {}
+    path = BUILD / "durations.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2:
+                try:
+                    durations[words[0]] = float(words[1])
+                except ValueError:
+                    pass
+    return durations
+
+
+def write_durations(durations, seconds):
+    merged = read_durations()
+    merged.update(seconds)
+    path = BUILD / "durations.txt"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("".join(f"{name} {value:.1f}\n" for name, value in sorted(merged.items())))
+
+
+class Scheduler:
+    """A fixed set of worker threads that always take the longest queued task next."""
+
+    def __init__(self, workers):
+        self.queue = queue.PriorityQueue()
+        self.lock = threading.Lock()
+        self.results = {}
+        self.seconds = {}
+        self.order = itertools.count()
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+        for thread in self.threads:
+            thread.start()
+
+    def submit(self, name, weight, function, *args):
+        self.queue.put((-weight, next(self.order), name, function, args))
+
+    def work(self):
+        while True:
+            _, _, name, function, args = self.queue.get()
+            if function is None:
+                return
+            start = time.monotonic()
+            try:
+                result = function(*args)
+            except Exception as e:  # a crash of the runner itself is a failure
+                result = (False, f"runner error: {e}", "", None)
+            with self.lock:
+                self.results[name] = result
+                self.seconds[name] = time.monotonic() - start
+
+    def finish(self):
+        # Stop entries sort after every task
+        for _ in self.threads:
+            self.queue.put((float("inf"), next(self.order), "", None, ()))
+        for thread in self.threads:
+            thread.join()
+        return self.results, self.seconds
+
+
+def update_record(ran, verdicts):
+    """Adds the cases of this run to the coverage record, which make coverage reads."""
+    path = COVERAGE / "record.txt"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(COVERAGE / "record.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        entries = {}
+        if path.exists():
+            for line in path.read_text().splitlines():
+                words = line.split()
+                if len(words) == 4:
+                    entries[words[0]] = words[1:]
+        for name, (case_digest, stamp) in ran.items():
+            entries[name] = [verdicts[name], case_digest, stamp]
+        path.write_text("".join(f"{name} {' '.join(entries[name])}\n" for name in sorted(entries)))
+
+
 def main():
-    global BUILD
+    global BUILD, COVERAGE
     ap = argparse.ArgumentParser(description="Build and run the top-level tests")
     ap.add_argument("tests", nargs="*", help="test names, all of the suite when empty")
     ap.add_argument("--suite", choices=("ci", "full"), default="ci")
@@ -378,8 +501,19 @@ def main():
     ap.add_argument("--wall-limit", type=int, default=900, help="seconds per test")
     ap.add_argument("--cases", type=Path, default=CASES, help="folder of the case files")
     ap.add_argument("--build", type=Path, default=BUILD, help="folder for builds and logs")
+    ap.add_argument("--coverage", type=Path,
+                    help="build the models with coverage and keep each case's data in this folder")
+    ap.add_argument("--fast-build", action="store_true",
+                    help="compile the models at -O0, for single tests on a changed RTL")
     args = ap.parse_args()
     BUILD = args.build.resolve()
+    if args.coverage:
+        COVERAGE = args.coverage.resolve()
+        (COVERAGE / "data").mkdir(parents=True, exist_ok=True)
+        os.environ["MTH_COVERAGE_DIR"] = str(COVERAGE / "data")
+    if args.fast_build:
+        global CXX_OPT
+        CXX_OPT = "-O0"
     case_dir = args.cases.resolve()
     if not case_dir.is_dir():
         print(f"no case folder {args.cases}")
@@ -417,12 +551,28 @@ def main():
         else:
             variants.setdefault(build, []).append(name)
 
-    binaries = {}
-    # Parallel builds share the job limit
-    builders = max(1, min(len(variants), args.jobs // 2))
-    build_jobs = max(1, args.jobs // builders)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=builders) as pool:
-        futures = {pool.submit(build_variant, v, build_jobs): v for v in variants}
+    # STANDALONE CHECKS
+    # They need no model, so they keep the cores busy while the models build.
+    durations = read_durations()
+    scheduler = Scheduler(args.jobs)
+    if not args.tests or "model_check" in args.tests:
+        scheduler.submit("model_check", 1e6, model_check)
+    if not args.tests or "regs_header_check" in args.tests:
+        scheduler.submit("regs_header_check", 1e6, regs_header_check)
+    for unit in units:
+        scheduler.submit(f"unit_{unit}", 1e6, run_unit, unit, args.wall_limit)
+
+    # MODEL BUILDS
+    # The variant with the most cases is built first and with the most jobs,
+    # because its cases decide when the run ends. The others share a quarter
+    # of the cores each.
+    ordered = sorted(variants, key=lambda v: (-len(variants[v]), v))
+    stamps = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(ordered))) as pool:
+        futures = {}
+        for index, v in enumerate(ordered):
+            jobs = args.jobs if index == 0 else max(2, args.jobs // 4)
+            futures[pool.submit(build_variant, v, jobs)] = v
         for fut in concurrent.futures.as_completed(futures):
             v = futures[fut]
             binary, err = fut.result()
@@ -430,50 +580,54 @@ def main():
                 print(f"BUILD {v}: {err}", flush=True)
                 for name in variants[v]:
                     failures[name] = f"build {v}: {err}"
-            else:
-                binaries[v] = binary
-
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        if not args.tests or "model_check" in args.tests:
-            futures[pool.submit(model_check)] = "model_check"
-        if not args.tests or "regs_header_check" in args.tests:
-            futures[pool.submit(regs_header_check)] = "regs_header_check"
-        # Unit builds first, because they take longest
-        for unit in units:
-            futures[pool.submit(run_unit, unit, args.wall_limit)] = f"unit_{unit}"
-        for v, names in variants.items():
-            if v not in binaries:
                 continue
-            for name in names:
-                futures[pool.submit(run_case, name, cases[name], binaries[v], args.wall_limit)] = name
-        for fut in concurrent.futures.as_completed(futures):
-            results[futures[fut]] = fut.result()
+            stamps[v] = (binary.parent / "stamp").read_text()
+            for name in variants[v]:
+                if COVERAGE:
+                    (COVERAGE / "data" / f"{name}.dat").unlink(missing_ok=True)
+                scheduler.submit(name, case_weight(cases[name], durations), run_case,
+                                 name, cases[name], binary, args.wall_limit)
+    results, seconds = scheduler.finish()
     for name, reason in failures.items():
         results[name] = (False, reason, "", None)
+    write_durations(durations, {n: s for n, s in seconds.items() if n in cases})
 
     known, known_errors = read_known(case_dir)
     for number, error in enumerate(known_errors):
         results[f"known_failures_{number}"] = (False, error, "", None)
     passed = failed = known_count = 0
+    verdicts = {}
     for name in sorted(results):
         ok, detail, metrics, _ = results[name]
         extra = f" [{metrics}]" if metrics else ""
         why = excuse(name, results[name], known)
         if ok and name in known:
             passed += 1
+            verdicts[name] = "pass"
             print(f"FIXED  {name} ({detail}){extra}: remove it from the known failures")
         elif ok:
             passed += 1
+            verdicts[name] = "pass"
             print(f"PASS   {name} ({detail}){extra}")
         elif why:
             known_count += 1
+            verdicts[name] = "known"
             print(f"KNOWN  {name}: {detail} ({why})")
         else:
             failed += 1
+            verdicts[name] = "fail"
             listed = " (listed as a known failure of another check or figure)" if name in known else ""
             print(f"FAIL   {name}: {detail}{listed}{extra}")
+
+    # Coverage record, for the default case folder only
+    if COVERAGE and case_dir == CASES.resolve():
+        ran = {}
+        for name, path in cases.items():
+            build, _ = read_case_header(path)
+            if name in seconds and build in stamps:
+                ran[name] = (hashlib.sha256(path.read_bytes()).hexdigest(), stamps[build])
+        update_record(ran, verdicts)
+
     if known_count:
         print(f"{known_count} known failures ran")
     print(f"{passed} passed, {failed} failed")
