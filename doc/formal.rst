@@ -22,9 +22,9 @@ Running
 -------
 
 The formal target of the Makefile runs dv/formal/run_formal.sh. The script
-runs the seven proofs and then the random simulation described below. It
-writes everything to build/formal, or to the folder named by
-``MTH_FORMAL_BUILD``. ``MTH_FORMAL_PROOFS`` selects a subset of the proofs,
+starts the seven proofs at once, runs the random simulation described below
+while they work, and then collects the proof results. It writes everything
+to build/formal, or to the folder named by ``MTH_FORMAL_BUILD``. ``MTH_FORMAL_PROOFS`` selects a subset of the proofs,
 and ``MTH_FORMAL_CYCLES`` and ``MTH_FORMAL_SEED`` set the length and seed of
 the simulation.
 

@@ -21,18 +21,15 @@ mkdir -p "$build"
 failed=0
 
 # PROOFS
-# Anything but PASS in the status file counts as a failure, which includes
-# an undecided induction, a timeout and a crash.
+# Every proof runs at once, in the background, and is judged after the
+# random simulation. Anything but PASS in the status file counts as a
+# failure, which includes an undecided induction, a timeout and a crash.
+pids=()
 for proof in "${proofs[@]}"; do
   rm -rf "${build:?}/$proof"
   (cd "$root/dv/formal" && timeout 1800 sby -f "mth_formal_$proof.sby" -d "$build/$proof") \
-    >"$build/$proof.log" 2>&1 || true
-  status="$(cut -d' ' -f1 "$build/$proof/status" 2>/dev/null || echo ERROR)"
-  echo "formal $proof: $status"
-  if [[ "$status" != PASS ]]; then
-    failed=1
-    tail -20 "$build/$proof.log" >&2
-  fi
+    >"$build/$proof.log" 2>&1 &
+  pids+=("$!")
 done
 
 # RANDOM SIMULATION
@@ -61,5 +58,17 @@ else
   tail -20 "$build/sim_build.log" "$build/sim.log" >&2 2>/dev/null || true
   echo "simulation: FAIL"
 fi
+
+# PROOF RESULTS
+for index in "${!proofs[@]}"; do
+  proof="${proofs[$index]}"
+  wait "${pids[$index]}" || true
+  status="$(cut -d' ' -f1 "$build/$proof/status" 2>/dev/null || echo ERROR)"
+  echo "formal $proof: $status"
+  if [[ "$status" != PASS ]]; then
+    failed=1
+    tail -20 "$build/$proof.log" >&2
+  fi
+done
 
 exit "$failed"
