@@ -139,17 +139,27 @@ Running
 
 ``make mutants`` runs every row, and ``make mutants MUTANT_UNITS=ci`` runs the
 rows of the units listed in ``dv/mutants/ci_units.txt``. A unit is listed
-once its own tests pass and each of its rows is killed or waived. Three rows
-run at once (``-j`` changes this).
+once its own tests pass and each of its rows is killed or waived. One row
+runs per core (``-j`` changes this).
 
-The script first runs every test named by the selected rows on an unchanged
-copy, because a kill only means something when the same test passes without
-the fault. For each row it then copies the repository, finds the old text at
-its line (or at its only occurrence in the file), replaces it and lints the
-copy with Verilator. It then runs the row's test in the copy, which keeps its
-own builds under ``build/mutants/<id>/build``. The known-failure list is
-emptied in every copy, so a failing test always counts as failing.
-The outcome of each row is written to ``build/mutants/results.tsv``.
+Every test named by the selected rows also runs on an unchanged copy, because
+a kill only means something when the same test passes without the fault.
+For each row the script copies the repository, finds the old text at its
+line (or at its only occurrence in the file), replaces it and lints the copy
+with Verilator. It then runs the row's test in the copy, which keeps its own
+builds under ``build/mutants/<id>/build``. The known-failure list is emptied
+in every copy, so a failing test always counts as failing. The outcome of
+each row is written to ``build/mutants/results.tsv``.
+
+The baseline runs beside the rows instead of before them. A row whose test
+does not pass on the unchanged copy is reported as ``bad-test`` once both
+are done, whatever the mutant did. Proof rows start first, then the rows
+that build the whole block, then the unit rows. A ``tests:`` row builds only
+the variant of its own test, with two compile jobs and at ``-O0``
+(``run_tests.py --fast-build``). When ccache is installed, every compile of
+the copies goes through it with its cache in ``build/mutants/ccache``. The
+paths under ``build/mutants`` are hashed relative to the build folder, so the
+copies share the objects of the harness, the model and the Verilator runtime.
 
 ==========  ===================================================================
 Outcome     Meaning

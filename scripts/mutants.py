@@ -36,7 +36,7 @@ UNITS = [
     "mth_pwrseq",
 ]
 TIMEOUT_S = 1800
-JOBS = 3
+JOBS = os.cpu_count() or 4
 
 # Control logic: a line that names state, a counter, an enable or a flag.
 CONTROL_WORDS = {
@@ -295,7 +295,7 @@ def test_command(test, copy):
         return [sys.executable, str(copy / "dv" / "unit" / "run_unit.py"), "--only", name,
                 "--workers", "1", "--build", str(copy / "build" / "unit")]
     if runner == "tests":
-        return [sys.executable, str(copy / "dv" / "run_tests.py"), name, "-j", "2",
+        return [sys.executable, str(copy / "dv" / "run_tests.py"), name, "-j", "2", "--fast-build",
                 "--wall-limit", str(TIMEOUT_S), "--build", str(copy / "build" / "dv")]
     if runner == "proof":
         return ["sby", "-f", "-d", str(copy / "build" / "proof"), str(copy / name)]
@@ -331,6 +331,7 @@ def run_test(test, copy):
     try:
         # Yosys abc hangs on a long TMPDIR, which the proof rows run into.
         env = dict(os.environ, TMPDIR="/tmp")
+        env.update(compiler_cache())
         result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=env,
                                 timeout=TIMEOUT_S + 600)
     except subprocess.TimeoutExpired:
@@ -345,6 +346,22 @@ def run_test(test, copy):
         failed = [line for line in output.splitlines() if line.startswith(("FAIL", "fail"))]
         return "fail", (failed or output.strip().splitlines() or [""])[-1][:160]
     return "pass", ""
+
+
+def compiler_cache():
+    """Environment that puts ccache in front of the model compiles, when it is installed.
+
+    Every copy compiles the same harness, model and Verilator runtime. The
+    base folder makes their paths relative, so the copies share cache entries.
+    """
+    if shutil.which("ccache") is None:
+        return {}
+    return {
+        "OBJCACHE": "ccache",
+        "CCACHE_DIR": str(BUILD / "ccache"),
+        "CCACHE_BASEDIR": str(BUILD),
+        "CCACHE_NOHASHDIR": "1",
+    }
 
 
 def run_one(row):
@@ -394,40 +411,54 @@ def run(args):
         print(f"no mutant for units: {' '.join(units) or 'none'}")
         return 1
     start = time.time()
+    BUILD.mkdir(parents=True, exist_ok=True)
+    print("compiler cache: " + ("ccache" if compiler_cache() else "none, ccache is not installed"))
 
-    # BASELINE
-    # A kill counts only when the same test passes on the unchanged RTL.
+    # BASELINE AND MUTANTS
+    # A kill counts only when the same test passes on the unchanged RTL. The
+    # baseline runs alongside the rows, and a row whose test fails its
+    # baseline is marked bad-test once both are known, whatever it did.
     baseline = {}
     tests = sorted({r["test"] for r in rows if r["test"].startswith(("unit:", "tests:"))})
     copy = make_copy("baseline")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_test, test, copy): test for test in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            outcome, note = future.result()
-            baseline[test] = outcome
-            print(f"baseline {test:36s} {outcome} {note}", flush=True)
 
-    # MUTANTS
     def mutant(row):
         begin = time.time()
         if row["test"] == "waived":
             outcome, note = "waived", "see the waivers"
-        elif row["test"] in baseline and baseline[row["test"]] != "pass":
-            outcome, note = "bad-test", f"baseline {baseline[row['test']]}"
         else:
             outcome, note = run_one(row)
         return outcome, note, time.time() - begin
 
+    # Proofs and full-block builds take longest, so they start first.
+    kind_order = {"proof": 0, "tests": 1, "unit": 2}
+    tasks = [(kind_order.get(test.partition(":")[0], 3), 0, test, None) for test in tests]
+    tasks += [(kind_order.get(row["test"].partition(":")[0], 3), 1, row["id"], row) for row in rows]
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(mutant, row): row for row in rows}
+        futures = {}
+        for _, _, name, row in sorted(tasks, key=lambda task: task[:3]):
+            if row is None:
+                futures[pool.submit(run_test, name, copy)] = (name, None)
+            else:
+                futures[pool.submit(mutant, row)] = (name, row)
         for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
+            name, row = futures[future]
+            if row is None:
+                outcome, note = future.result()
+                baseline[name] = outcome
+                print(f"baseline {name:36s} {outcome} {note}", flush=True)
+                continue
             outcome, note, seconds = future.result()
-            results[row["id"]] = outcome
-            print(f"{row['id']} {row['unit']:15s} {row['operator']:13s} {outcome:10s} "
+            results[name] = outcome
+            print(f"{name} {row['unit']:15s} {row['operator']:13s} {outcome:10s} "
                   f"{seconds:6.1f} s  {note}", flush=True)
+
+    for row in rows:
+        if row["test"] in baseline and baseline[row["test"]] != "pass":
+            print(f"{row['id']} bad-test, baseline {baseline[row['test']]}, "
+                  f"mutant {results[row['id']]}", flush=True)
+            results[row["id"]] = "bad-test"
 
     with open(BUILD / "results.tsv", "w") as out:
         out.write("id\tunit\ttest\tresult\n")
