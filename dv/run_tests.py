@@ -493,7 +493,7 @@ def update_record(ran, verdicts):
 
 
 def main():
-    global BUILD, COVERAGE
+    global BUILD, COVERAGE, CXX_OPT
     ap = argparse.ArgumentParser(description="Build and run the top-level tests")
     ap.add_argument("tests", nargs="*", help="test names, all of the suite when empty")
     ap.add_argument("--suite", choices=("ci", "full"), default="ci")
@@ -504,7 +504,7 @@ def main():
     ap.add_argument("--coverage", type=Path,
                     help="build the models with coverage and keep each case's data in this folder")
     ap.add_argument("--fast-build", action="store_true",
-                    help="compile the models at -O0, for single tests on a changed RTL")
+                    help="compile the models at -O0, which builds faster and runs slower")
     args = ap.parse_args()
     BUILD = args.build.resolve()
     if args.coverage:
@@ -512,7 +512,6 @@ def main():
         (COVERAGE / "data").mkdir(parents=True, exist_ok=True)
         os.environ["MTH_COVERAGE_DIR"] = str(COVERAGE / "data")
     if args.fast_build:
-        global CXX_OPT
         CXX_OPT = "-O0"
     case_dir = args.cases.resolve()
     if not case_dir.is_dir():
@@ -563,9 +562,8 @@ def main():
         scheduler.submit(f"unit_{unit}", 1e6, run_unit, unit, args.wall_limit)
 
     # MODEL BUILDS
-    # The variant with the most cases is built first and with the most jobs,
-    # because its cases decide when the run ends. The others share a quarter
-    # of the cores each.
+    # The variant with the most cases gets a compile job per core, because its
+    # cases decide when the run ends. The others get a quarter of that each.
     ordered = sorted(variants, key=lambda v: (-len(variants[v]), v))
     stamps = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(ordered))) as pool:
