@@ -625,6 +625,12 @@ guard_load_jump_m4               a factory load requested in the block whose
 guard_load_drift_m4              a factory load that lands on the commit at which
                                  a drift walk would roll back: no rollback, no
                                  hold, ADAPT zero; a rollback follows
+trim_load_hold_reverse_m4        a track move of −1, then a factory load in hold:
+                                 back in track, three +1 moves come every four
+                                 blocks, not after the 16-block reverse hold-off
+regs_fact_edge_default           a FACT write in block cycle 317 is taken by the
+                                 load and one in cycle 318 waits for the next
+                                 load, with the RB readback checked
 guard_fs8_acquire_m4             fs/8 on M = 4 from reset in acquire with DET_THR
                                  4096 and the skews of set s01: det_odd freezes
                                  every commit, the offset phase holds, RB stays at
