@@ -42,6 +42,8 @@ module mth_pwrseq
   localparam int unsigned LOOP_SKEW = 2;
   localparam int unsigned INDEX_W = 2 ** DUTY_W - 1;  // track block index, period of the longest duty
   localparam int unsigned COMMIT_DELAY = 2;  // commit request to block cycle COMMIT_CYCLE
+  localparam int unsigned DRAIN_CYCLES = COMMIT_CYCLE + 1;  // block cycles 0 to COMMIT_CYCLE
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   localparam logic [TIMEOUT_W-1:0] PHASE_COUNT_MAX = '1;
 
@@ -73,7 +75,7 @@ module mth_pwrseq
 
   // ENABLE STATE
   logic [COMMIT_DELAY-1:0] commit_delay_r;  // bit 1 is high in block cycle COMMIT_CYCLE
-  logic commit_passed_r;  // this block has passed cycle COMMIT_CYCLE
+  logic [DRAIN_W-1:0] drain_r;  // cycles left of the last estimation block's block-end work
   logic decided_r;  // between DECIDE_CYCLE and COMMIT_CYCLE
 
   // NEXT BLOCK
@@ -349,21 +351,17 @@ module mth_pwrseq
   end
 
   // CLOCK ENABLES
-  // The estimator runs from block cycle 0 of an estimation block through
-  // cycle COMMIT_CYCLE of the next block, and the guard and trim logic from
-  // DECIDE_CYCLE to COMMIT_CYCLE of every block outside off.
+  // The estimator runs from block cycle 0 of an estimation block for
+  // COMMIT_CYCLE + 1 cycles past its end, whatever the next mode, and the
+  // guard and trim logic from DECIDE_CYCLE to COMMIT_CYCLE of every block
+  // outside off.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       commit_delay_r <= '0;
-      commit_passed_r <= 1'b0;
       decided_r <= 1'b0;
     end else begin
       commit_delay_r <= {commit_delay_r[COMMIT_DELAY-2:0], i_commit};
-      if (i_blk_wrap) begin
-        commit_passed_r <= 1'b0;
-        decided_r <= 1'b0;
-      end else if (commit_delay_r[COMMIT_DELAY-1]) begin
-        commit_passed_r <= 1'b1;
+      if (i_blk_wrap || commit_delay_r[COMMIT_DELAY-1]) begin
         decided_r <= 1'b0;
       end else if (i_decide) begin
         decided_r <= 1'b1;
@@ -371,7 +369,20 @@ module mth_pwrseq
     end
   end
 
-  assign o_est_en = i_blk_cfg.est || (i_prev_cfg.est && !commit_passed_r);
+  // Count the block-end work in clock cycles rather than block cycles. Off
+  // wraps the block timer every cycle while the last window cycles are still
+  // on their way to the estimator tap.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= '0;
+    end else if (i_blk_wrap && i_blk_cfg.est) begin
+      drain_r <= DRAIN_W'(DRAIN_CYCLES);
+    end else if (drain_r != '0) begin
+      drain_r <= drain_r - DRAIN_W'(1);
+    end
+  end
+
+  assign o_est_en = i_blk_cfg.est || (drain_r != '0);
   assign o_ctl_en = o_est_en || i_decide || decided_r;
 
   // OUTPUTS
@@ -500,7 +511,11 @@ module mth_pwrseq
   assert property (i_blk_cfg.est |-> o_est_en);
 
   a_off_gated :
-  assert property ((i_blk_cfg.mode == MODE_OFF) && !i_prev_cfg.est |-> !o_est_en && !o_ctl_en);
+  assert property ((i_blk_cfg.mode == MODE_OFF) && (drain_r == '0) |-> !o_est_en && !o_ctl_en);
+
+  a_drain_length :
+  assert property (i_blk_wrap && i_blk_cfg.est |=> o_est_en [* DRAIN_CYCLES] ##1 (
+      o_est_en == i_blk_cfg.est));
 
   // COVER POINTS
   c_track_entry :
