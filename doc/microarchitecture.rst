@@ -598,6 +598,14 @@ carries its six extra bits), and the peak comparison is made at the wider
 of the step and the peak bound. Each stage holds one adder or comparator of
 at most 37 bits, and the candidate copy is a register-to-register move.
 
+``o_est_en`` is high in an estimation block and while the down counter
+``drain_r`` is nonzero. The boundary that ends an estimation block loads it
+with COMMIT_CYCLE + 1, and it then counts clock cycles, not block cycles.
+We count apart from the block timer because off wraps the timer every cycle,
+while the last window cycle reaches the tap about 18 cycles after the
+boundary (M = 4). Outside off the enable falls after block cycle
+COMMIT_CYCLE of the next block.
+
 mth_regs
 ~~~~~~~~
 
