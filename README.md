@@ -150,7 +150,9 @@ check only.
   (`mth_deriv_lane_x2`), which has not been run.
 - Not every unit is laid out on the present RTL: mth_correct_level, mth_correct_skew, the x'' lane
   (mth_deriv_lane_x2), mth_gainoff, mth_guard_det, mth_guard and mth_regs were
-  started and stopped before they finished. The block
+  started and stopped before they finished. mth_pwrseq has changed since its
+  layout (the estimator clock enable after an estimation block), so its
+  figures above are from the previous RTL. The block
   is laid out unit by unit because it is past 40,000 cells, and
   mth_correct_skew (about 45,000 cells) is itself past that limit.
 - `make synth` for the M = 4 and default builds and `make gls` were not run
@@ -179,16 +181,12 @@ check only.
   fs/16 on the default build with every register at reset, ends 65.2 dB
   below it with one gain at its clamp (both listed). guard_fs8_acquire_m4,
   with DET_THR programmed, holds the reset set.
-- seq_off_block_end_m4 fails against the model. When off starts at the
-  boundary after an estimation block, the last cycles of its window (about
-  18 at M = 4) have not reached the estimator tap when off closes the
-  estimator clock. The RTL keeps the partial sums and adds them to the next
-  estimation block (RESULT_CNT 2030 at L = 1024), while the model lets the
-  cut window finish and starts the next one from zero, so the first commit
-  after off differs. seq_off_acquire_end_m4 shows the same from acquire
-  (RESULT_CNT 2012), so every change from acquire to off meets it, because
-  every acquire block estimates. The specification does not say what
-  happens to a window that off cuts.
+- seq_off_block_end_m4 misses its last check. Its capture is served at the
+  fifth adapting commit, so RB_DT_STATE[1] holds 255723 rather than the
+  state after the twelve blocks that its 0.002 T figure assumes. The model
+  reads the same value, and every earlier check of the case passes. A copy with the capture moved nine blocks later
+  reads 330333, −651657 and 485294, all within the figure. The case is
+  listed until its capture is moved.
 - In track each window half holds one group, so a tone at any critical
   frequency reads as quiet there and freezes every loop.
 - Under persistent clipping (fewer than L − L/64 whole frames) the clipped
