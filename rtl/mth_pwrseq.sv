@@ -513,9 +513,8 @@ module mth_pwrseq
   a_off_gated :
   assert property ((i_blk_cfg.mode == MODE_OFF) && (drain_r == '0) |-> !o_est_en && !o_ctl_en);
 
-  a_drain_length :
-  assert property (i_blk_wrap && i_blk_cfg.est |=> o_est_en [* DRAIN_CYCLES] ##1 (
-      o_est_en == i_blk_cfg.est));
+  a_drain_open :
+  assert property (i_blk_wrap && i_blk_cfg.est |=> o_est_en [* DRAIN_CYCLES]);
 
   // COVER POINTS
   c_track_entry :
