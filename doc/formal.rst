@@ -47,7 +47,8 @@ mth_formal_commit   mth_ingress, mth_correct with its coefficient,  20
                     level and skew submodules
 mth_formal_duty     mth_pwrseq                                      8
 mth_formal_order    mth_ingress, mth_correct, mth_xcorr,            none (pdr)
-                    mth_solve, mth_gainoff, mth_guard_det
+                    mth_solve, mth_gainoff, mth_guard_det,
+                    mth_pwrseq
 ==================  ==============================================  ===============
 
 The handoff wrapper connects ingress, guard and trim as the top does
@@ -67,13 +68,13 @@ and the estimator units as the top does, with each unit's done strobe
 starting the next (correlators to solver, statistics to detectors). The
 estimator takes free samples and overrange flags in every cycle instead of
 the tap's, so its data covers every value the tap can deliver. Every unit
-runs on the ungated clock. Besides the reset and LLOG assumptions of the
-wrappers below it assumes what the sequencer guarantees, that only acquire and track blocks
-estimate, and that no block is in off. Off closes the estimator clock in
-the top, and its one-cycle blocks are shorter than the results take, so the
-ungated model of off would not be the design's. Outside off the estimator
-clock is open from cycle 0 of the block after an estimation block to its
-commit, which covers every result the proof places.
+runs on the ungated clock. The wrapper also holds mth_pwrseq, which makes
+each block's configuration from a free software configuration and a free
+mode request as in the top, so every mode, off included, and every duty
+cycle can follow any other. Its only assumptions are the reset and LLOG
+assumptions of the wrappers below. The proof shows that the sequencer's
+estimator clock enable is high whenever the estimator has work, so the
+ungated units compute what the gated ones do.
 
 Inputs of the timer, handoff and commit wrappers are free except for two
 assumptions. Reset is low in the first cycle, and ``i_cfg_next.l_log2``
@@ -212,7 +213,8 @@ Block-end results before the decision
 The order wrapper keeps one flag per result, set by the done strobe of the
 correlators (``o_blk_done``), the solver, the statistics (``o_stat_done``),
 the gain and offset proposals (``o_step_done``) and the detectors, and
-cleared at every boundary. Because LLOG is free in 10 to 16 at every
+cleared at every boundary outside off. A run of off blocks thus counts as
+part of the block after it. Because LLOG is free in 10 to 16 at every
 boundary, the properties hold for every L from 2^10 to 2^16 and for any
 sequence of block lengths and modes.
 
@@ -226,6 +228,14 @@ sequence of block lengths and modes.
   idle when the statistics finish, so no start is lost.
 * The detectors read R'ss and the correlator counts (walk tick 4·M and
   later) only after the correlators have finished in the same block.
+* The estimator clock enable is high while the tap carries a cycle of an
+  estimation block, and from the last window cycle at the tap until each of
+  the five results has arrived, whatever mode follows. With the earlier
+  enable, which followed the estimation attribute of the previous block,
+  pdr finds a counterexample to this property in frame 5 652 (after
+  1 722 s), and the random simulation below fails it in cycle 109 582,
+  because off closed the clock with the last window cycles still short of
+  the tap.
 
 The guard's proposals and the trim decision follow the decision by design.
 The handoff proof places them (block cycles 304 to 318 and 308 to 318).
@@ -309,8 +319,14 @@ commit only on commit frame    mth_formal_commit   proved, unbounded    26 s
 duty-cycle progress            mth_formal_duty     proved, unbounded    1 s
 state bank                     mth_formal_bank     proved, unbounded    4 s
 block timer progress           mth_formal_timer    proved, unbounded    below 1 s
-block-end results by decision  mth_formal_order    proved, unbounded    189 s
+block-end results by decision  mth_formal_order    proved, unbounded    1 264 s
 =============================  ==================  ===================  ==========
+
+The order proof gained the sequencer and the estimator clock property and
+lost the assumption that no block is in off. It was then run on its own with
+SBY, on a machine shared with other jobs, where it took 1 264 s of wall-clock
+time and 334 s of process time. The script allows 30 minutes of wall-clock
+time per proof, so the margin on a loaded machine is small.
 
 To check that the new properties are not vacuous, we ran the proofs once
 against changed copies of the RTL in the build folder. None of the changes
@@ -351,9 +367,10 @@ its units expect:
   and commit, with moves inside the code range.
 * The bank wrapper gets free controls, with a rollback never together with
   a load or a snapshot take.
-* The order wrapper gets the timer's configuration with off replaced by
-  bypass and the estimation attribute kept only in acquire and track, and
-  random samples and overrange flags from its own random stream.
+* The order wrapper gets the timer's configuration as its software
+  configuration, with the mode set to off in half the cycles of an
+  estimation block, a mode request in half the cycles, and random samples
+  and overrange flags from its own random stream.
 * The duty wrapper gets random boundaries and mode requests, with its block
   configuration taken from the sequencer at each boundary. Its decide and
   commit inputs stay low, because the sequencer's enable assertions expect
@@ -364,14 +381,20 @@ of the following never occurs: a marker at the level stage, a group 1 marker
 at the skew stage, a trim code change, a committed trim move that changes a
 code, a gap of exactly G + 2^16, a cycle in off, a bank load, rollback and
 update, a guard rollback, a guard commit with no loop left to adapt, an
-adapting guard commit, a non-estimating track block and a decision after
-an estimation block in the order wrapper.
+adapting guard commit, a non-estimating track block, a decision after
+an estimation block in the order wrapper and an estimation block followed by
+off in the order wrapper.
 
 The run of 2 000 000 cycles with seed 1 passed with no assertion failure.
-It saw 432 level markers, 235 group 1 skew markers, 58 trim code changes,
-21 committed trim moves, 1 943 guard rollbacks, 26 499 commits with no loop
-left to adapt, 18 030 adapting commits and 154 decisions after an
-estimation block in the order wrapper.
+It saw 264 level markers, 134 group 1 skew markers, 49 trim code changes,
+19 committed trim moves, 1 861 guard rollbacks, 27 580 commits with no loop
+left to adapt, 18 200 adapting commits, 114 decisions after an estimation
+block and 47 estimation blocks followed by off in the order wrapper.
+
+Note that Verilator reseeds its one generator on every ``$random`` call
+with a seed variable, so the order wrapper's samples do not come from a
+stream of their own, and the mode choices of the order wrapper use an
+arithmetic generator to leave the other wrappers' stimulus unchanged.
 
 Verilator 5.052 gives every iteration of a generate loop the ``$past`` of
 the first iteration, so the lane properties are written once over the
@@ -385,10 +408,11 @@ Not proved
 * Handoff alignment in one model. It is composed from the handoff and
   commit proofs, which meet at the set-valid pulse, and no wrapper holds
   guard and skew stage together.
-* The clock gates. Guard and trim run on the ungated clock in the
-  proofs, so the proofs rely on the sequencer opening the guard clock from
-  DECIDE_CYCLE to past the commit, which is checked only by the
-  sequencer's own assertions in simulation.
+* The clock gates. The order proof shows that the estimator clock enable is
+  high while the estimator has work, but no wrapper holds a gate cell. Guard and trim run on the
+  ungated clock in the proofs, so the proofs rely on the sequencer opening
+  the guard clock from DECIDE_CYCLE to past the commit, which is checked
+  only by the sequencer's own assertions in simulation.
 * When the snapshot is taken. The rollback proof takes the moment of the
   copy from the guard's snapshot take, so it shows an exact restore but not
   the window, clamp and track entry rules that decide the moment.
@@ -403,7 +427,7 @@ Not proved
   file. They are covered by the simulation tests.
 * The wiring of mth_top. The wrappers connect the units as the top does, but
   they do not instantiate it.
-* The block-end results across an off block. Off stops the estimator clock,
-  and a computation that off interrupts resumes at the next estimation
-  block, which the order proof, with no off block and an ungated clock, does
-  not cover.
+* The results of a window that off cuts. The order proof shows that they
+  arrive under an open clock, not their values. They are computed with the
+  configuration of the off block, which is the previous one unless software
+  committed a new one with the change to off, and they are never used.

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS mth_pkg.sv mth_solve_tab_pkg.sv mth_ingress.sv mth_correct_coef.sv mth_correct_level.sv mth_correct_skew.sv mth_correct.sv mth_xcorr.sv mth_solve.sv mth_gainoff.sv mth_guard_det_scale.sv mth_guard_det_mac.sv mth_guard_det_quiet.sv mth_guard_det.sv mth_formal_order.sv --top mth_formal_order
+read_slang -D SYNTHESIS mth_pkg.sv mth_solve_tab_pkg.sv mth_ingress.sv mth_correct_coef.sv mth_correct_level.sv mth_correct_skew.sv mth_correct.sv mth_xcorr.sv mth_solve.sv mth_gainoff.sv mth_guard_det_scale.sv mth_guard_det_mac.sv mth_guard_det_quiet.sv mth_guard_det.sv mth_pwrseq_settle.sv mth_pwrseq.sv mth_formal_order.sv --top mth_formal_order
 prep -top mth_formal_order
 
 [files]
@@ -23,4 +23,6 @@ prep -top mth_formal_order
 ../../rtl/mth_guard_det_mac.sv
 ../../rtl/mth_guard_det_quiet.sv
 ../../rtl/mth_guard_det.sv
+../../rtl/mth_pwrseq_settle.sv
+../../rtl/mth_pwrseq.sv
 mth_formal_order.sv

@@ -10,7 +10,8 @@ module mth_formal_order
     input logic                          i_clk,
     input logic                          i_rst_n,
     input logic                          i_valid,
-    input mth_cfg_t                      i_cfg_next,
+    input mth_cfg_t                      i_cfg_sw,
+    input logic                          i_mode_req,
     input logic     [2*M-1:0][OUT_W-1:0] i_y,
     input logic     [2*M-1:0]            i_ovr
 );
@@ -61,11 +62,22 @@ module mth_formal_order
   mth_freeze_t det_freeze;
   logic [M-1:0] det_hits;
 
+  // SEQUENCER
+  mth_cfg_t cfg_next;
+  mth_seq_status_t seq_status;
+  logic timeout_set;
+  logic track_set;
+  logic est_en;
+  logic ctl_en;
+
   // UNITS
   // The correction path only carries the sideband to the estimator tap, so
   // its samples and coefficient sets are tied off. The estimator takes free
   // samples and overrange flags in place of the tap's, which covers every
-  // value the tap can deliver. Every unit runs on the ungated clock.
+  // value the tap can deliver. Every unit runs on the ungated clock. The
+  // sequencer makes each block's configuration from a free software
+  // configuration and mode request, as in the top, and its estimator clock
+  // enable must be high whenever the estimator has work.
   mth_ingress #(
       .M(M),
       .IN_W(IN_W)
@@ -75,7 +87,7 @@ module mth_formal_order
       .i_valid(i_valid),
       .i_data('0),
       .i_ovr('0),
-      .i_cfg_next(i_cfg_next),
+      .i_cfg_next(cfg_next),
       .o_blk_wrap(blk_wrap),
       .o_result_req(result_req),
       .o_decide_req(decide_req),
@@ -186,6 +198,32 @@ module mth_formal_order
       .o_hits(det_hits)
   );
 
+  // No loop reports a commit, so the settle windows stay empty.
+  mth_pwrseq #(
+      .M(M)
+  ) u_pwrseq (
+      .i_clk(i_clk),
+      .i_ctl_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_blk_wrap(blk_wrap),
+      .i_decide(decide_req),
+      .i_commit(commit_req),
+      .i_blk_cfg(blk_cfg),
+      .i_prev_cfg(prev_cfg),
+      .i_cfg_sw(i_cfg_sw),
+      .i_mode_req(i_mode_req),
+      .i_report('0),
+      .i_ofs_step(ofs_step),
+      .i_gain_step(gain_step),
+      .i_skew_step(solve_step),
+      .o_cfg_next(cfg_next),
+      .o_seq_status(seq_status),
+      .o_timeout_set(timeout_set),
+      .o_track_set(track_set),
+      .o_est_en(est_en),
+      .o_ctl_en(ctl_en)
+  );
+
   // FIRST CYCLE
   logic init_r = 1'b1;
 
@@ -205,7 +243,9 @@ module mth_formal_order
   end
 
   // RESULTS OF THIS BLOCK
-  // Each flag is set by its unit's done strobe and cleared at every boundary.
+  // Each flag is set by its unit's done strobe and cleared at every boundary
+  // outside off. A run of off blocks thus counts as part of the block after
+  // it, which receives the results of a window that off cut.
   localparam int unsigned RESULTS = 5;
   localparam int unsigned XCORR = 0;
   localparam int unsigned SOLVE = 1;
@@ -228,10 +268,23 @@ module mth_formal_order
   assign det_tick = 16'(u_guard_det.tick_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || blk_wrap) begin
+    if (!i_rst_n || (blk_wrap && (blk_cfg.mode != MODE_OFF))) begin
       seen_r <= '0;
     end else begin
       seen_r <= seen_r | done;
+    end
+  end
+
+  // WORK IN FLIGHT
+  // Every result is owed from the last window cycle at the tap until its
+  // done strobe.
+  logic [RESULTS-1:0] owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      owed_r <= (owed_r & ~done) | {RESULTS{tap_side.est && tap_side.blk_last}};
     end
   end
 
@@ -243,17 +296,7 @@ module mth_formal_order
 
   a_llog_legal :
   assume property (@(posedge i_clk)
-      (i_cfg_next.l_log2 >= LLOG_W'(LLOG_MIN)) && (i_cfg_next.l_log2 <= LLOG_W'(LLOG_MAX)));
-
-  // The sequencer sets the estimation attribute only in acquire and track.
-  a_est_modes :
-  assume property (@(posedge i_clk)
-      !i_cfg_next.est || (i_cfg_next.mode inside {MODE_ACQUIRE, MODE_TRACK}));
-
-  // Off gates the estimator in the top, which this wrapper does not model,
-  // and its one-cycle blocks are shorter than the results take to arrive.
-  a_never_off :
-  assume property (@(posedge i_clk) i_cfg_next.mode != MODE_OFF);
+      (i_cfg_sw.l_log2 >= LLOG_W'(LLOG_MIN)) && (i_cfg_sw.l_log2 <= LLOG_W'(LLOG_MAX)));
 
   // PROPERTIES
   // After an estimation block every result is in place when the guard
@@ -268,6 +311,12 @@ module mth_formal_order
 
   a_one_result :
   assert property (@(posedge i_clk) init_r || !i_rst_n || ((done & seen_r) == '0));
+
+  // The estimator clock is open while the tap carries an estimation block
+  // and until every result of its window is delivered, whatever mode follows.
+  a_clock_for_work :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || est_en
+      || (!tap_side.est && (owed_r == '0)));
 
   // Each unit that starts on another's result is idle when it comes, and
   // the detectors read R'ss and the counts only after the correlators.
@@ -317,6 +366,10 @@ module mth_formal_order
 
   s_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (done & seen_r) == '0);
+
+  s_clock_for_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tap_side.est || (owed_r != '0) |-> est_en);
 
   s_solver_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

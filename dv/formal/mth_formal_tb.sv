@@ -72,7 +72,9 @@ module mth_formal_tb
 
   // ORDER WRAPPER
   mth_cfg_t order_cfg;
-  int order_seed = SEED;  // own stream, so the other wrappers keep their stimulus
+  logic order_mode_req;
+  logic [31:0] order_pick;  // arithmetic generator, because $random with a seed reseeds the shared one
+  int order_seed = SEED;  // seed of the sample draws, which Verilator also applies to the shared stream
   logic [2*M-1:0][OUT_W-1:0] order_y;
   logic [2*M-1:0] order_ovr;
 
@@ -101,7 +103,8 @@ module mth_formal_tb
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_valid(valid),
-      .i_cfg_next(order_cfg),
+      .i_cfg_sw(order_cfg),
+      .i_mode_req(order_mode_req),
       .i_y(order_y),
       .i_ovr(order_ovr)
   );
@@ -297,6 +300,7 @@ module mth_formal_tb
   int unsigned guard_adapts = 0;
   int unsigned duty_gaps = 0;
   int unsigned order_decides = 0;
+  int unsigned order_cuts = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -324,6 +328,9 @@ module mth_formal_tb
     if (rst_n && u_order.decide_req && u_order.prev_cfg.est) begin
       order_decides <= order_decides + 1;
     end
+    if (rst_n && (u_order.blk_cfg.mode == MODE_OFF) && u_order.prev_cfg.est) begin
+      order_cuts <= order_cuts + 1;
+    end
   end
 
   // STIMULUS
@@ -335,6 +342,8 @@ module mth_formal_tb
     valid = 1'b0;
     cfg_next = CFG_RESET;
     order_cfg = CFG_RESET;
+    order_mode_req = 1'b0;
+    order_pick = 32'(SEED);
     {set_offset, set_gain, set_dt} = '0;
     {fact_offset, fact_gain, fact_dt, fact_code} = '0;
     {step, ofs_step, gain_step, freeze, hits} = '0;
@@ -357,12 +366,13 @@ module mth_formal_tb
       // A track entry follows a block of another mode, as the sequencer makes it.
       cfg_next = random_cfg();
       cfg_next.track_entry &= u_handoff.blk_cfg.mode != MODE_TRACK;
-      // The sequencer estimates only in acquire and track. Off becomes bypass
-      // for the order wrapper, because on the ungated clock an off block would
-      // hand the detectors the L of another block and trip their range checks.
-      order_cfg = cfg_next;
-      order_cfg.est &= cfg_next.mode inside {MODE_ACQUIRE, MODE_TRACK};
-      if (cfg_next.mode == MODE_OFF) order_cfg.mode = MODE_BYPASS;
+      // The order wrapper's sequencer takes the same configuration as its
+      // software part. Off after an estimation block is rare in that
+      // configuration, so it is asked for in half the cycles of such a block.
+      order_pick = order_pick * 32'd1664525 + 32'd1013904223;
+      order_cfg  = cfg_next;
+      if (u_order.blk_cfg.est && order_pick[31]) order_cfg.mode = MODE_OFF;
+      order_mode_req = order_pick[30];
       order_y = (2 * M * OUT_W)'({
         $random(order_seed), $random(order_seed), $random(order_seed), $random(order_seed)
       });
@@ -454,10 +464,11 @@ module mth_formal_tb
              guard_idle, guard_adapts);
     $display("duty gap blocks %0d, decisions after an estimation block %0d", duty_gaps,
              order_decides);
+    $display("estimation blocks followed by off %0d", order_cuts);
     if (level_markers == 0 || skew_g1_markers == 0 || trim_moves == 0 || move_commits == 0 ||
         longest_gaps == 0 || off_cycles == 0 || bank_loads == 0 || bank_rollbacks == 0 ||
         bank_updates == 0 || guard_rollbacks == 0 || guard_idle == 0 || guard_adapts == 0 ||
-        duty_gaps == 0 || order_decides == 0) begin
+        duty_gaps == 0 || order_decides == 0 || order_cuts == 0) begin
       $fatal(1, "mth_formal_tb: a property was never exercised");
     end
     $display("mth_formal_tb: %0d cycles, no assertion failed", CYCLES);

@@ -110,7 +110,7 @@ are for the slow (WC) and fast (BC) ASAP7 corners at 320 MHz.
 | mth_pwrseq with its settle windows (8,078 cells) | | setup +238.2 ps WC, +589.2 ps BC; hold +68.0 ps WC, +7.7 ps BC | `make pnr MTH_UNIT=mth_pwrseq` |
 | mth_trim (3,408 cells) | | setup +1240.6 ps WC, +1563.5 ps BC; hold +69.2 ps WC, +8.3 ps BC | `make pnr MTH_UNIT=mth_trim` |
 | Gate level, M = 4 netlist from X | control outputs known after reset, one test | not run on this revision, because it needs the netlist of `make synth MTH_BUILD=m4` | `make gls` |
-| Formal, M = 4 | proofs complete | 7 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback and frozen blocks, duty cycle, block-end order for every L), 2,000,000-cycle twin simulation clean | `make formal` |
+| Formal, M = 4 | proofs complete | 7 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback and frozen blocks, duty cycle, block-end order for every L with off blocks and the estimator clock enable), 2,000,000-cycle twin simulation clean; after the estimator clock change the order proof was run on its own (1,264 s) and the other six and the simulation through the script | `make formal` |
 | Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.0 % of lines, 97.6 % of branches, 16 of 16 cover points | `make coverage` |
 | Mutants | every one killed, at most two waived | 59 rows: 55 killed, 4 proved equivalent (m37, m39, m44, m63), none waived | `make mutants MUTANT_UNITS=ci` (every unit is listed) |
 | CI (`.ci/run`) | about 30 minutes | 73 min 13 s in a fresh clone with an empty HOME on 8 cores, while a sweep set ran on 3 of them: 236 passed, 0 failed, 3 known failures; 7 proofs pass; coverage passes; 59 mutants pass (coverage took 20 min and the mutants 27 min) | `bash .ci/run` |
@@ -208,9 +208,9 @@ check only.
 - The gate-level check (`make gls`) covers reset from X, bypass and APB reads
   of the M = 4 netlist at zero delay. Correcting modes and timing-annotated
   runs were not done.
-- Formal proofs run at M = 4 only. The clock gates and the proposal
-  arithmetic are not proved, and the block-end order proof assumes that no
-  block is in off and that only acquire and track blocks estimate.
+- Formal proofs run at M = 4 only. The clock gate cells and the proposal
+  arithmetic are not proved. The block-end order proof now covers off
+  blocks, but it took 1,264 s of its 1,800 s limit on a shared machine.
 - Mutants m37, m39, m44 and m63 are proved equivalent with SymbiYosys
   miters (abc pdr), not with eqy or mcy. m37 is proved only for a zero
   power-up state of registers without reset, and m44 only under the
