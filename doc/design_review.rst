@@ -71,6 +71,13 @@ that removed the runaway above the differentiator band were reviewed the
 same way, by a reviewer with only the requirements and the changed
 specification and interface documents (G1 to G8).
 
+Release check
+~~~~~~~~~~~~~
+
+Two sequencing cases added for the release, which enter off at the
+boundary after an estimation block, showed one fault that no review had
+found (H1).
+
 Findings without a covering test
 --------------------------------
 
@@ -704,3 +711,19 @@ Findings
      - Each is stated once in the Trim handoff section of the specification.
      - trim_end_stop_m4, trim_acquire_endstop_wait_m4, trim_track_latch_k249_m4
        and the handoff check of every case that moves a code.
+   * - H1
+     - Off closed the estimator clock before the last cycles of the window
+       that it cut reached the tap.
+     - With M = 4 and L = 1024, off requested at the boundary after an
+       estimation block leaves about 18 window cycles short of the tap. Their
+       partial sums stay in the accumulators, and RESULT_CNT of the first
+       estimation block after off reads 2030 after track and 2012 after
+       acquire, against 1024.
+     - high
+     - The sequencer keeps the estimator clock open for COMMIT_CYCLE + 1
+       clock cycles after every estimation block, counted apart from the
+       block timer, whatever the next mode. The specification states that
+       the sums of a window cut by off are cleared and never used.
+     - seq_off_block_end_m4, seq_off_acquire_end_m4, the order proof
+       (a_clock_for_work, now with off blocks) and the assertion
+       a_drain_open of mth_pwrseq.
