@@ -280,8 +280,9 @@ boundary every cycle, so leaving off starts block cycle 0 two cycles after the
 APB access phase that wrote the mode.
 
 A block in off has no settle interval. When off follows an estimation block,
-the last cycles of its window still pass the estimator tap, and its sums are
-copied into the block registers and cleared as in any other mode. They are
+the last cycles of its window still pass the estimator tap, and the sums of
+that window are copied into the block registers and cleared as in any other
+mode. They are
 never stored or committed, because off has no RESULT_CYCLE or COMMIT_CYCLE
 and the block after off reports on off. The first estimation block after off
 therefore starts from cleared sums, and its counts are at most L.
@@ -929,11 +930,11 @@ and detectors are gated. Their clock runs from the start of an estimation
 block through the COMMIT_CYCLE + 1 clock cycles that follow its last cycle,
 whatever the next mode. Outside off these are block cycles 0 to COMMIT_CYCLE
 of the next block. In off the timer stands still, so the cycles are counted
-apart from it. The guard and trim logic
-run on a second clock that is open whenever the first one is, and also in
-block cycles DECIDE_CYCLE to COMMIT_CYCLE of every block, so a factory load
-is served, and clears the trim counters, in any mode but off. Apart from
-this, every unit is gated in off. Every gate is open while ``i_rst_n`` is low or ``i_test_mode`` is high.
+apart from it. The guard and trim logic run on a second clock that is open
+whenever the first one is, and also in block cycles DECIDE_CYCLE to
+COMMIT_CYCLE of every block, so a factory load is served, and clears the
+trim counters, in any mode but off. Apart from this, every unit is gated in
+off. Every gate is open while ``i_rst_n`` is low or ``i_test_mode`` is high.
 
 Reset
 -----
