@@ -110,7 +110,7 @@ are for the slow (WC) and fast (BC) ASAP7 corners at 320 MHz.
 | mth_pwrseq with its settle windows (8,078 cells) | | setup +238.2 ps WC, +589.2 ps BC; hold +68.0 ps WC, +7.7 ps BC | `make pnr MTH_UNIT=mth_pwrseq` |
 | mth_trim (3,408 cells) | | setup +1240.6 ps WC, +1563.5 ps BC; hold +69.2 ps WC, +8.3 ps BC | `make pnr MTH_UNIT=mth_trim` |
 | Gate level, M = 4 netlist from X | control outputs known after reset, one test | not run on this revision, because it needs the netlist of `make synth MTH_BUILD=m4` | `make gls` |
-| Formal, M = 4 | proofs complete | 7 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback and frozen blocks, duty cycle, block-end order for every L), 2,000,000-cycle twin simulation clean | `make formal` |
+| Formal, M = 4 | proofs complete | 7 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback and frozen blocks, duty cycle, block-end order for every L with off blocks and the estimator clock enable), 2,000,000-cycle twin simulation clean; after the estimator clock change the order proof was run on its own (1,264 s) and the other six and the simulation through the script | `make formal` |
 | Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.0 % of lines, 97.6 % of branches, 16 of 16 cover points | `make coverage` |
 | Mutants | every one killed, at most two waived | 59 rows: 55 killed, 4 proved equivalent (m37, m39, m44, m63), none waived | `make mutants MUTANT_UNITS=ci` (every unit is listed) |
 | CI (`.ci/run`) | about 30 minutes | 73 min 13 s in a fresh clone with an empty HOME on 8 cores, while a sweep set ran on 3 of them: 236 passed, 0 failed, 3 known failures; 7 proofs pass; coverage passes; 59 mutants pass (coverage took 20 min and the mutants 27 min) | `bash .ci/run` |
@@ -150,7 +150,9 @@ check only.
   (`mth_deriv_lane_x2`), which has not been run.
 - Not every unit is laid out on the present RTL: mth_correct_level, mth_correct_skew, the x'' lane
   (mth_deriv_lane_x2), mth_gainoff, mth_guard_det, mth_guard and mth_regs were
-  started and stopped before they finished. The block
+  started and stopped before they finished. mth_pwrseq has changed since its
+  layout (the estimator clock enable after an estimation block), so its
+  figures above are from the previous RTL. The block
   is laid out unit by unit because it is past 40,000 cells, and
   mth_correct_skew (about 45,000 cells) is itself past that limit.
 - `make synth` for the M = 4 and default builds and `make gls` were not run
@@ -179,16 +181,12 @@ check only.
   fs/16 on the default build with every register at reset, ends 65.2 dB
   below it with one gain at its clamp (both listed). guard_fs8_acquire_m4,
   with DET_THR programmed, holds the reset set.
-- seq_off_block_end_m4 fails against the model. When off starts at the
-  boundary after an estimation block, the last cycles of its window (about
-  18 at M = 4) have not reached the estimator tap when off closes the
-  estimator clock. The RTL keeps the partial sums and adds them to the next
-  estimation block (RESULT_CNT 2030 at L = 1024), while the model lets the
-  cut window finish and starts the next one from zero, so the first commit
-  after off differs. seq_off_acquire_end_m4 shows the same from acquire
-  (RESULT_CNT 2012), so every change from acquire to off meets it, because
-  every acquire block estimates. The specification does not say what
-  happens to a window that off cuts.
+- seq_off_block_end_m4 misses its last check. Its capture is served at the
+  fifth adapting commit, so RB_DT_STATE[1] holds 255723 rather than the
+  state after the twelve blocks that its 0.002 T figure assumes. The model
+  reads the same value, and every earlier check of the case passes. A copy with the capture moved nine blocks later
+  reads 330333, −651657 and 485294, all within the figure. The case is
+  listed until its capture is moved.
 - In track each window half holds one group, so a tone at any critical
   frequency reads as quiet there and freezes every loop.
 - Under persistent clipping (fewer than L − L/64 whole frames) the clipped
@@ -210,9 +208,9 @@ check only.
 - The gate-level check (`make gls`) covers reset from X, bypass and APB reads
   of the M = 4 netlist at zero delay. Correcting modes and timing-annotated
   runs were not done.
-- Formal proofs run at M = 4 only. The clock gates and the proposal
-  arithmetic are not proved, and the block-end order proof assumes that no
-  block is in off and that only acquire and track blocks estimate.
+- Formal proofs run at M = 4 only. The clock gate cells and the proposal
+  arithmetic are not proved. The block-end order proof covers off blocks,
+  but it took 1,264 s of its 1,800 s limit on a shared machine.
 - Mutants m37, m39 and m63 are proved equivalent with eqy from any
   power-up state. m44 is still proved with a SymbiYosys miter (abc pdr),
   not with eqy or mcy. Its miter assumes the sequencer's track order, which
