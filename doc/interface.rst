@@ -192,7 +192,7 @@ SETTLE_THR   15:0     OFS     offset settle threshold, offset state LSBs    1024
 SETTLE_THR   31:16    GAIN    gain settle threshold, gain LSBs              256
 SETTLE_SKEW  23:0     SKEW    skew settle threshold, loop-state LSBs        65536
 QUIET_THR    31:0     THR     AC power threshold, output LSB², 0 off        256
-DET_CFG      15:0     DET     detector threshold DET_THR, LSB 2^−16         0
+DET_CFG      15:0     DET     detector threshold DET_THR, LSB 2^−16         1024
 DET_CFG      25:16    RSS     R'ss threshold RSS_THR, 0 off                 0
 OFS_PLAUS    15:0     OFS     largest plausible offset, output LSBs         128
 STEP_LIM     23:0     LIM     skew step limit, loop-state LSBs, 0 none      0x2_0000

@@ -448,10 +448,25 @@ the block's configuration. A threshold of zero turns its check off.
   exceeds about DET_THR/2^16. The fine threshold matters because a tone of
   ρ = 10⁻³ at a critical frequency already pulls the skew loop by about
   10⁻³ T. det_odd is any hit at odd k and det_even any hit at even k.
-  DET_THR resets to zero, which turns the detectors off, so software must
-  program it before a tone at a critical frequency is guarded. The quiet
-  check does not stand in for it in acquire at odd k (a tone at 0.125 fs on
-  M = 4 is k = 1, and every channel sees its full AC power there).
+  DET_THR resets to 1024 (ρ = 1/64), because the quiet check does not stand
+  in for the detectors in acquire at odd k (a tone at 0.125 fs on M = 4 is
+  k = 1, and every channel sees its full AC power there). The reset value
+  sits between two readings of E'_k/(P'·2^(log2 M − 1)):
+
+  - a clean tone at its own critical frequency reads about 2^16 (65,450 to
+    65,630 for every k on M = 4, 8 and 16, the spread coming from the
+    rounded twiddles)
+  - white noise reads 2^17/(M·L) on average at each k, which is 32 for the
+    shortest block on M = 4 (L = 1024), and the reading is exponentially
+    distributed, so 1024 is reached with a probability of about e^−32 per
+    block
+
+  A tone that is not at a critical frequency reaches a detector only through
+  the block sum of its beat against that frequency. For a tone three 512ths
+  of fs from a critical frequency on M = 4 that is at most
+  2^16/(L·sin(3π/128))², or 12 at L = 1024. A tone at k/512 fs completes
+  whole cycles in every block and reads below 1. Software can lower DET_THR
+  towards 66 (ρ = 10⁻³) when the block is long and the input is clean.
 * Plausible offsets. ofs_implausible is set when ``|S_c − S_1| >
   OFS_PLAUS · 2^l`` for any channel.
 * Low R'ss. rss_low is set when ``|R'ss| · 2^10 < RSS_THR · Q_1``.

@@ -163,7 +163,7 @@ package mth_pkg;
       settle_gain: THR16_W'(256),
       settle_skew: DT_STATE_W'(65536),
       quiet_thr: QUIET_W'(256),
-      det_thr: '0,
+      det_thr: DET_THR_W'(1024),
       rss_thr: '0,
       ofs_plaus: THR16_W'(128),
       step_lim: DT_STATE_W'(131072),

@@ -23,7 +23,7 @@ struct LoopCfg {
   int settle_gain = 256;
   int settle_skew = 65536;
   int32_t quiet_thr = 256;  // signed
-  int det_thr = 0;           // LSB 2^-16
+  int det_thr = 1024;        // LSB 2^-16
   int rss_thr = 0;
   int ofs_plaus = 128;
   int step_lim = 0x20000;
