@@ -446,6 +446,9 @@ are set from the plant and from ``dv/scripts/double_model.py`` runs of the
 same stimulus. Every case of this list runs in the ci suite, each in under
 half a minute, except guard_fs8_acquire_reset_m4 and
 guard_fs16_reset_default, which run in the full suite.
+guard_quiet_dc_m4, guard_quiet_gap_m4 and guard_config_mid_block write
+DET_CFG 0, because their channel means differ on a DC input and read as an
+even-k tone at the reset DET_THR.
 
 ===============================  ==================================================
 Test                             Checks
@@ -612,11 +615,11 @@ guard_fs8_acquire_m4             fs/8 on M = 4 from reset in acquire with DET_TH
                                  the reset set and the SNDR equals the bypass
                                  figure of the plant formula
 guard_fs8_acquire_reset_m4       the same at the reset DET_THR for 140 blocks, SNDR
-                                 not below bypass (full suite, known failure)
+                                 not below bypass (full suite)
 guard_fs16_reset_default         a clean tone at fs/16 on M = 8 with every register
                                  at reset and acquire requested, SNDR not below
                                  that of the plant's codes after 40 blocks (full
-                                 suite, known failure)
+                                 suite)
 seq_off_block_end_m4             off from the boundary after a track estimation
                                  block, then track again: no BLK cause in off,
                                  every count of the first block after off equal
@@ -972,11 +975,10 @@ Corner cases and reset
        guard_tone_fs8_default (M = 8, even k)
      - FREEZE_STAT, RB and ``o_trim_code`` equal to the last-good set, SNDR
        equal to bypass
-   * - The same at the reset DET_THR of zero, in acquire
+   * - The same at the reset DET_THR, in acquire
      - guard_fs8_acquire_reset_m4, guard_fs16_reset_default (both
        full suite)
-     - ``sndr`` not below the bypass figure of the plant. Both cases fail
-       and are listed as known failures
+     - ``sndr`` not below the bypass figure of the plant
    * - Image-coincident set, 373/2048 moved to 312/2048, drift limits hold
      - guard_image_drift
      - RB within DRIFT_LIM of the loaded set over 60 blocks. The case starts

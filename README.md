@@ -171,14 +171,12 @@ check only.
   track move after acquire, and at μ = 1/16 the reset STEP_LIM clamps the
   step after a move. After two reversals of a drift the digital Δt carries
   the rest, because a track code does not move back twice.
-- DET_THR resets to zero, so the reset configuration does not guard a tone
-  at a critical frequency of odd k in acquire (0.125 fs on M = 4). Each
-  channel samples such a tone at its own fixed phase, and the gain loop
-  equalizes the channel powers. guard_fs8_acquire_reset_m4 ends 38.4 dB
-  below its bypass SNDR, and guard_fs16_reset_default, a clean tone at
-  fs/16 on the default build with every register at reset, ends 65.2 dB
-  below it with one gain at its clamp (both listed). guard_fs8_acquire_m4,
-  with DET_THR programmed, holds the reset set.
+- DET_THR resets to 1024, so a tone at a critical frequency is frozen from
+  reset only when it holds more than 1/64 of the power. A tone of 10⁻³
+  already pulls the skew loop by about 10⁻³ T, and software must lower
+  DET_THR to guard it. The reset value sits about 32 times above the mean
+  reading of white noise at the shortest block on M = 4, and lower values
+  raise the rate of false freezes there.
 - seq_off_block_end_m4 fails against the model. When off starts at the
   boundary after an estimation block, the last cycles of its window (about
   18 at M = 4) have not reached the estimator tap when off closes the
