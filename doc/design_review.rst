@@ -71,6 +71,13 @@ that removed the runaway above the differentiator band were reviewed the
 same way, by a reviewer with only the requirements and the changed
 specification and interface documents (G1 to G8).
 
+Release check
+~~~~~~~~~~~~~
+
+The cases added with the requirements map run the corner cases from reset,
+with every register that a case does not need left at its reset value. Two
+of them failed on the same fault (H1).
+
 Findings without a covering test
 --------------------------------
 
@@ -608,9 +615,9 @@ Findings
      - On M = 4 in acquire a tone at 0.125 fs (k = 1) is not quiet, and the
        detectors are off at reset, so the tone pulls the loops.
      - high
-     - None in the design. The specification says that DET_THR must be
-       programmed, because the quiet check does not stand in for the detectors
-       at odd k.
+     - None in the design at first. The specification said that DET_THR
+       must be programmed, because the quiet check does not stand in for the
+       detectors at odd k. The reset value changed later (H1).
      - guard_tone_fs8 (DET_THR programmed, every loop freezes).
    * - F8
      - Exact window sums need wide adders, and SETTLE_CFG.K was still described
@@ -704,3 +711,19 @@ Findings
      - Each is stated once in the Trim handoff section of the specification.
      - trim_end_stop_m4, trim_acquire_endstop_wait_m4, trim_track_latch_k249_m4
        and the handoff check of every case that moves a code.
+   * - H1
+     - A reset DET_THR of zero left a clean tone at a critical frequency
+       unguarded.
+     - With every register at reset, a tone at fs/8 on M = 4 (k = 1) in
+       acquire ended at 7.66 dB against a bypass SNDR of 46.09 dB
+       (guard_fs8_acquire_reset_m4), and a clean tone at fs/16 on M = 8 ended
+       at 7.08 dB against 72.23 dB (guard_fs16_reset_default). Each channel
+       samples the tone at its own fixed phase, so the gain loop equalized
+       the channel powers.
+     - high
+     - DET_THR resets to 1024 (ρ = 1/64). A clean tone at any critical
+       frequency reads about 2^16 and white noise 2^17/(M·L), as the
+       specification gives under Freeze checks.
+     - guard_fs8_acquire_reset_m4 and guard_fs16_reset_default (full suite),
+       regs_reset_default, regs_reset_loops_m4, est_five_tone_m4,
+       est_five_tone_ofs_m4 and the sweep_ci cases (no false freeze).
