@@ -446,9 +446,10 @@ are set from the plant and from ``dv/scripts/double_model.py`` runs of the
 same stimulus. Every case of this list runs in the ci suite, each in under
 half a minute, except guard_fs8_acquire_reset_m4 and
 guard_fs16_reset_default, which run in the full suite.
-guard_quiet_dc_m4, guard_quiet_gap_m4 and guard_config_mid_block write
-DET_CFG 0, because their channel means differ on a DC input and read as an
-even-k tone at the reset DET_THR.
+guard_quiet_dc_m4, guard_quiet_gap_m4 and guard_config_mid_block, like
+seq_timeout_m4 and seq_settle_restart_m4, write DET_CFG 0, because their
+channel means differ on a DC input and read as an even-k tone at the reset
+DET_THR.
 
 ===============================  ==================================================
 Test                             Checks
