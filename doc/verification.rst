@@ -1154,6 +1154,26 @@ against 1024 in the first estimation block after off), which the
 known-failure list cannot excuse, so the ci suite fails until the RTL or the
 specification changes.
 
+After DET_THR's reset value moved to 1024, the affected cases were run with
+``python3 dv/run_tests.py -j 3 NAMES`` on 8 shared cores, not in a whole
+suite:
+
+* guard_fs8_acquire_reset_m4 and guard_fs16_reset_default passed, each at its
+  bypass SNDR (46.09 and 72.23 dB)
+* every guard and regs case, model_check and regs_header_check passed.
+  guard_quiet_dc_m4, guard_quiet_gap_m4 and guard_config_mid_block first
+  failed on a FREEZE_STAT with det_even set, and passed once they wrote
+  DET_CFG 0, as did seq_timeout_m4 and seq_settle_restart_m4
+* est_five_tone_m4 and est_five_tone_ofs_m4 passed at 89.03 and 89.97 dB
+  with no frozen block
+* the 112 sweep_ci cases passed (71.50 to 73.98 dB) with no frozen block
+* 44 more ci cases that enter acquire on the m4 and default builds, and
+  plan_gain_coupling, ran with no new failure. seq_off_block_end_m4 and
+  seq_off_acquire_end_m4 failed with the RESULT_CNT mismatch above
+
+Not run: est_single_tone_m16, the ci cases that never enter acquire or
+track, and the full suite.
+
 The model and the cases then followed three changes of the specification:
 the offset's four fractional bits, the quiet check on every channel and the
 settle windows. Every case, the new ones included, was run against the model
