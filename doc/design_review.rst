@@ -76,7 +76,7 @@ Release check
 
 The cases added with the requirements map run the corner cases from reset,
 with every register that a case does not need left at its reset value. Two
-of them failed on the same fault (H1).
+of them failed on the same fault (H2).
 
 Findings without a covering test
 --------------------------------
@@ -617,7 +617,7 @@ Findings
      - high
      - None in the design at first. The specification said that DET_THR
        must be programmed, because the quiet check does not stand in for the
-       detectors at odd k. The reset value changed later (H1).
+       detectors at odd k. The reset value changed later (H2).
      - guard_tone_fs8 (DET_THR programmed, every loop freezes).
    * - F8
      - Exact window sums need wide adders, and SETTLE_CFG.K was still described
@@ -711,7 +711,7 @@ Findings
      - Each is stated once in the Trim handoff section of the specification.
      - trim_end_stop_m4, trim_acquire_endstop_wait_m4, trim_track_latch_k249_m4
        and the handoff check of every case that moves a code.
-   * - H1
+   * - H2
      - A reset DET_THR of zero left a clean tone at a critical frequency
        unguarded.
      - With every register at reset, a tone at fs/8 on M = 4 (k = 1) in
