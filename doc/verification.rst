@@ -465,6 +465,10 @@ are set from the plant and from ``dv/scripts/double_model.py`` runs of the
 same stimulus. Every case of this list runs in the ci suite, each in under
 half a minute, except guard_fs8_acquire_reset_m4 and
 guard_fs16_reset_default, which run in the full suite.
+guard_quiet_dc_m4, guard_quiet_gap_m4 and guard_config_mid_block, like
+seq_timeout_m4 and seq_settle_restart_m4, write DET_CFG 0, because their
+channel means differ on a DC input and read as an even-k tone at the reset
+DET_THR.
 
 ===============================  ==================================================
 Test                             Checks
@@ -637,11 +641,11 @@ guard_fs8_acquire_m4             fs/8 on M = 4 from reset in acquire with DET_TH
                                  the reset set and the SNDR equals the bypass
                                  figure of the plant formula
 guard_fs8_acquire_reset_m4       the same at the reset DET_THR for 140 blocks, SNDR
-                                 not below bypass (full suite, known failure)
+                                 not below bypass (full suite)
 guard_fs16_reset_default         a clean tone at fs/16 on M = 8 with every register
                                  at reset and acquire requested, SNDR not below
                                  that of the plant's codes after 40 blocks (full
-                                 suite, known failure)
+                                 suite)
 seq_off_block_end_m4             off from the boundary after a track estimation
                                  block, then track again: no BLK cause in off,
                                  every count of the first block after off equal
@@ -997,11 +1001,10 @@ Corner cases and reset
        guard_tone_fs8_default (M = 8, even k)
      - FREEZE_STAT, RB and ``o_trim_code`` equal to the last-good set, SNDR
        equal to bypass
-   * - The same at the reset DET_THR of zero, in acquire
+   * - The same at the reset DET_THR, in acquire
      - guard_fs8_acquire_reset_m4, guard_fs16_reset_default (both
        full suite)
-     - ``sndr`` not below the bypass figure of the plant. Both cases fail
-       and are listed as known failures
+     - ``sndr`` not below the bypass figure of the plant
    * - Image-coincident set, 373/2048 moved to 312/2048, drift limits hold
      - guard_image_drift
      - RB within DRIFT_LIM of the loaded set over 60 blocks. The case starts
@@ -1175,6 +1178,26 @@ fail with a mismatch between the RTL and the model (RESULT_CNT 2030 and 2012
 against 1024 in the first estimation block after off), which the
 known-failure list cannot excuse, so the ci suite fails until the RTL or the
 specification changes.
+
+After DET_THR's reset value moved to 1024, the affected cases were run with
+``python3 dv/run_tests.py -j 3 NAMES`` on 8 shared cores, not in a whole
+suite:
+
+* guard_fs8_acquire_reset_m4 and guard_fs16_reset_default passed, each at its
+  bypass SNDR (46.09 and 72.23 dB)
+* every guard and regs case, model_check and regs_header_check passed.
+  guard_quiet_dc_m4, guard_quiet_gap_m4 and guard_config_mid_block first
+  failed on a FREEZE_STAT with det_even set, and passed once they wrote
+  DET_CFG 0, as did seq_timeout_m4 and seq_settle_restart_m4
+* est_five_tone_m4 and est_five_tone_ofs_m4 passed at 89.03 and 89.97 dB
+  with no frozen block
+* the 112 sweep_ci cases passed (71.50 to 73.98 dB) with no frozen block
+* 44 more ci cases that enter acquire on the m4 and default builds, and
+  plan_gain_coupling, ran with no new failure. seq_off_block_end_m4 and
+  seq_off_acquire_end_m4 failed with the RESULT_CNT mismatch above
+
+Not run: est_single_tone_m16, the ci cases that never enter acquire or
+track, and the full suite.
 
 The model and the cases then followed three changes of the specification:
 the offset's four fractional bits, the quiet check on every channel and the

@@ -173,20 +173,12 @@ check only.
   track move after acquire, and at μ = 1/16 the reset STEP_LIM clamps the
   step after a move. After two reversals of a drift the digital Δt carries
   the rest, because a track code does not move back twice.
-- DET_THR resets to zero, so the reset configuration does not guard a tone
-  at a critical frequency of odd k in acquire (0.125 fs on M = 4). Each
-  channel samples such a tone at its own fixed phase, and the gain loop
-  equalizes the channel powers. guard_fs8_acquire_reset_m4 ends 38.4 dB
-  below its bypass SNDR, and guard_fs16_reset_default, a clean tone at
-  fs/16 on the default build with every register at reset, ends 65.2 dB
-  below it with one gain at its clamp (both listed). guard_fs8_acquire_m4,
-  with DET_THR programmed, holds the reset set.
-- seq_off_block_end_m4 misses its last check. Its capture is served at the
-  fifth adapting commit, so RB_DT_STATE[1] holds 255723 rather than the
-  state after the twelve blocks that its 0.002 T figure assumes. The model
-  reads the same value, and every earlier check of the case passes. A copy with the capture moved nine blocks later
-  reads 330333, −651657 and 485294, all within the figure. The case is
-  listed until its capture is moved.
+- DET_THR resets to 1024, so a tone at a critical frequency is frozen from
+  reset only when it holds more than 1/64 of the power. A tone of 10⁻³
+  already pulls the skew loop by about 10⁻³ T, and software must lower
+  DET_THR to guard it. The reset value sits about 32 times above the mean
+  reading of white noise at the shortest block on M = 4, and lower values
+  raise the rate of false freezes there.
 - In track each window half holds one group, so a tone at any critical
   frequency reads as quiet there and freezes every loop.
 - Under persistent clipping (fewer than L − L/64 whole frames) the clipped
