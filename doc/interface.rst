@@ -124,7 +124,7 @@ Bit c of a per-channel field is channel c+1, and bits of channels the build
 does not have read zero. The counters saturate at 0xFFFF. FREEZE_STAT,
 CLAMP_STAT.CLAMP and TRIM_STAT describe the last commit after an estimation
 block and hold at other commits, except that TRIM_STAT clears at every
-commit that a factory load or a drift event replaces. CLAMP_STAT.SAT follows the loop state at
+commit that a factory load or a rollback replaces. CLAMP_STAT.SAT follows the loop state at
 every commit: a channel's bit is set while its loop state is −2^23 or
 2^23 − 1. The DTSAT cause is set by a commit whose saturating 24-bit add
 clipped a channel's loop state, so a factory load that lands exactly on the
@@ -132,7 +132,8 @@ limit does not set it. These fields, the counters and the causes ROLL, DET, END,
 CLAMP and DTSAT change only at the end of block cycle 318, when the commit is
 written. TRACK is set at the boundary that enters track.
 SEQ_STATUS.PHASE and EST change at a boundary, the settled and timeout flags
-at a commit or an acquire entry, and HOLD with the hold counter.
+at a commit or an acquire entry, HOLD with the hold counter, and STOP at a
+commit.
 
 Block result i is R'ss for i = 0 and d_i for i = 1 to M−1. Result addresses
 with i ≥ M, and channel addresses with c ≥ M, are unmapped. The reserved range
@@ -175,7 +176,7 @@ LANE_DLY0    2l+1:2l  DLY     delay of lane l, cycles                       0
 LANE_DLY1    2l+1:2l  DLY     delay of lane 16+l, cycles                    0
 IRQ_RAW      0        BLK     new block results                             0
 IRQ_RAW      1        CAPT    capture served                                0
-IRQ_RAW      2        ROLL    drift event, bank rolled back                 0
+IRQ_RAW      2        ROLL    drift or runaway event, bank rolled back      0
 IRQ_RAW      3        DET     critical-frequency detection                  0
 IRQ_RAW      4        END     a trim move was limited at an end stop        0
 IRQ_RAW      5        TOUT    an acquire phase timed out                    0
@@ -216,6 +217,7 @@ SEQ_STATUS   9        TGAIN   gain phase timed out                          0
 SEQ_STATUS   10       TSKEW   skew phase timed out                          0
 SEQ_STATUS   12       HOLD    post-rollback hold counter not zero           0
 SEQ_STATUS   13       EST     the current block estimates                   0
+SEQ_STATUS   14       STOP    skew loop stopped by a runaway event          0
 FREEZE_STAT  7:0      WHY     reasons of the last estimation commit:        0
                               quiet, det_odd, det_even,
                               ofs_implausible, rss_low, frames, hold,
@@ -325,7 +327,7 @@ FACT write from block cycle 318 on                       the next load takes it
 hardware set and a write-one-to-clear in one cycle       the bit is set
 CTRL write while a change is pending                     the last value written applies
 CTRL write with byte 0 disabled                          no mode request
-factory load and a drift event at one commit             the load wins; no ROLL cause, no rollback
+factory load and a drift or runaway event at one commit  the load wins; no ROLL cause, no rollback
                                                          count, the hold clears, and ADAPT reads
                                                          zero while WHY keeps the block's reasons
 mode request and automatic track entry at one boundary   the request wins

@@ -478,7 +478,7 @@ Reason                        Frozen loops
 quiet, det_odd, hold          offset, gain, skew
 det_even                      gain, skew, and offset when ofs_implausible
 clipped                       offset, gain
-rss_low, frames               skew
+rss_low, frames, stop         skew
 ============================  ==========================================
 
 An even-k detection reads the channel means, so an offset mismatch looks
@@ -528,13 +528,49 @@ and z_ref together, clears the hold and restarts the window, and so does
 the commit in the first block of every track entry (after its normal update). The drift
 check runs in track only.
 
+Runaway stop
+^^^^^^^^^^^^
+
+Above the differentiator band a loop that reads the wrong sign drives its
+Δt, and the trim code with it, away from the skew until the state saturates
+(see Loop gain above the differentiator band). The guard stops such a loop
+and returns to the snapshot. At a commit in which the skew loop adapts,
+TRIM_EN is set and the block is in the acquire skew phase or in track, a
+runaway event occurs when ``|state_p| > RUN_LIM`` for any channel. RUN_LIM
+is fixed at 0x60_0000 loop-state LSBs (96 trim LSBs, 0.1875 T).
+
+A runaway event rolls the bank back exactly as a drift event does (item 1
+above, with its z_ref, hold counter, window and ROLL cause) and sets the
+stop flag (SEQ_STATUS.STOP). A drift event and a runaway event at one
+commit are one rollback. While the stop flag is set, every commit freezes
+the skew loop with reason stop, so no trim code moves and the block keeps
+the skew correction of the snapshot. The offset and gain loops go on. Reset
+and a factory load clear the flag, and so does the commit in the first
+block of every acquire entry. The flag holds through track entry, so track
+after a stopped acquire does not restart the loop.
+
+In acquire the snapshot is the set of the last factory load, track entry
+or unmarked track window, or the reset set when there was none, so a
+runaway in the first acquire after reset returns every channel to Δt = 0
+and code 0, and the offset and gain loops settle again after the hold. A
+stopped skew loop never settles, so with LOOP_CFG.AUTO set acquire stays in
+its skew phase until software requests a mode.
+
+With TRIM_EN clear the digital Δt carries the whole skew and the check
+does not run, so such a loop can still saturate (DTSAT). The value of
+RUN_LIM lies above the largest \|Δt\| of a loop that settles above the
+band in the double model (55 trim LSBs at 252/512 with 31 taps, on the 20
+sweep sets with and without noise) and 32 trim LSBs below the state's
+saturation, which a wrong-signed loop at the reset STEP_LIM reaches 16
+commits later.
+
 Trim handoff
 ~~~~~~~~~~~~
 
 The trim unit decides at every commit a move s of the code of each channel
 2 to M. Channel 1 never moves. A move is made only when TRIM_EN is set and
 the skew loop adapts at the commit, and never at a commit that a factory load
-or a drift event replaces. With state_p the proposed state of the Step limit
+or a rollback replaces. With state_p the proposed state of the Step limit
 section (after the clamp to ±STEP_LIM)::
 
     dt_p = sat_18( floor((state_p + 32) / 64) )     proposed Δt, Δt LSBs
@@ -581,7 +617,7 @@ Clear events
 
 At each commit, before the rules below:
 
-* A commit that a factory load or a drift event replaces clears every field
+* A commit that a factory load or a rollback replaces clears every field
   of every channel and moves nothing.
 * A commit whose block is not in the acquire skew phase clears the acquire
   state. Acquire entry therefore starts every skew phase with WAIT = 0,
@@ -680,7 +716,7 @@ The new code is clamp(code + s, −64, 63) and the applied move is
 s' = new code − code. A move that the clamp shortens, to zero included,
 sets the channel's end-stop flag and the ENDSTOP cause. The end-stop and
 reverse flags of TRIM_STAT describe the last commit after an estimation
-block, so a commit that a factory load or a drift event replaces clears
+block, so a commit that a factory load or a rollback replaces clears
 them. The digital Δt keeps the rest, up to
 the 24-bit state's saturation, which sets the channel's saturation flag and
 the DTSAT cause.
@@ -772,12 +808,14 @@ and with a floor of zero a wrong-signed channel walks its code at the cap
 (252/512, s09 with 0.5 LSB of noise: codes 16, 37 and −37 after 88 blocks).
 A jump that cannot overshoot would need a fraction f of Δt below g; f = 1/2
 still overshoots at g < 1/2 and diverges at g < 1/4 (23 taps, 252/512). The
-drift limit runs in track only, is off at reset, and acquire has no snapshot
-to roll back to. Freezing the skew loop on a detector of energy above the
-band would leave the bypass figure (25 to 34 dB at 249 to 252/512). Letting a
-clamp restart the wait delays the jumps near fs/2 (9 of 20 sets within 3 dB
-at 249/512 become 7), and scaling the whole step vector instead of clamping
-each channel gained nothing consistent.
+drift limit runs in track only and is off at reset, which is why the
+runaway stop is a rule of its own. Freezing the skew loop on a detector of
+energy above the band would leave the bypass figure (25 to 34 dB at 249 to
+252/512), and R'ss cannot serve as that detector: \|R'ss\|/Q_1 ≈ 2·sin²θ is
+symmetric about fs/4, so a tone at 252/512 has the R'ss of one at 4/512.
+Letting a clamp restart the wait delays the jumps near fs/2 (9 of 20 sets
+within 3 dB at 249/512 become 7), and scaling the whole step vector instead
+of clamping each channel gained nothing consistent.
 
 Before and after this change (double model, final SNDR in dB; "runaway"
 means an end stop or a saturated loop state; the zero-skew figure is 73.33
@@ -823,11 +861,16 @@ What the rules do not give: near fs/2 the estimator itself limits the
 result. At 250 to 252/512 an undithered tone ends below the 3 dB limit on
 most sets (item 4), and sets whose largest adjacent skew difference is above
 about 2ε/θ end at a false equilibrium of d (item 3; 252/512 with noise: 12 of
-20 sets miss). In track a wrong-signed estimate walks a code one LSB every
-TRIM_COUNT blocks, and with 0.5 LSB of noise and μ = 1/32, 3 of 20 sets at
-252/512 reached an end stop or saturation within 120 track blocks; no rule
-that follows Δt can prevent that, and DRIFT_LIM, which could, is off at
-reset. These sweep points are listed as misses.
+20 sets miss). A wrong-signed estimate drives Δt away from the skew, in
+acquire and in track, where it walks a code one LSB every TRIM_COUNT blocks.
+At 252/512 with μ = 1/32, 48 acquire and 120 track blocks, sets s07 and s12
+reach the state's saturation with and without noise, and s09 with 0.5 LSB
+of noise, while every other set keeps \|Δt\| at or below 55 trim LSBs. The
+runaway stop ends such a run at the snapshot, near the bypass SNDR. It acts
+only at RUN_LIM, so a slower run can still end below bypass: after 88
+acquire blocks at μ = 1/16 without noise, s07 and s12 end at 21.2 and
+22.8 dB (bypass 23.1 dB) with \|Δt\| at 48 and 42 trim LSBs and rising.
+These sweep points are listed as misses.
 
 Three further effects of g < 1 are known and left as they are:
 
@@ -854,7 +897,7 @@ At the commit of a block, in this order of priority:
    the factory registers, with the skew loop state set to Δt·64 and the offset
    loop state to offset·64, and writes the
    snapshot and z_ref the same way.
-2. Otherwise a drift event restores the snapshot.
+2. Otherwise a drift event or a runaway event restores the snapshot.
 3. Otherwise every loop that adapts takes its step, and the trim moves are
    applied.
 4. Otherwise the set is unchanged.
