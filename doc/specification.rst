@@ -534,35 +534,41 @@ Runaway stop
 Above the differentiator band a loop that reads the wrong sign drives its
 Δt, and the trim code with it, away from the skew until the state saturates
 (see Loop gain above the differentiator band). The guard stops such a loop
-and returns to the snapshot. At a commit in which the skew loop adapts,
-TRIM_EN is set and the block is in the acquire skew phase or in track, a
-runaway event occurs when ``|state_p| > RUN_LIM`` for any channel. RUN_LIM
-is fixed at 0x60_0000 loop-state LSBs (96 trim LSBs, 0.1875 T).
+and returns the channels to zero skew correction. At a commit in which the
+skew loop adapts, TRIM_EN is set and the block is in the acquire skew phase
+or in track, a runaway event occurs when ``|state_p| > RUN_LIM`` for any of
+channels 2 to M. RUN_LIM is fixed at 0x60_0000 loop-state LSBs (96 trim
+LSBs, 0.1875 T).
 
-A runaway event rolls the bank back exactly as a drift event does (item 1
-above, with its z_ref, hold counter, window and ROLL cause) and sets the
-stop flag (SEQ_STATUS.STOP). A drift event and a runaway event at one
-commit are one rollback. While the stop flag is set, every commit freezes
-the skew loop with reason stop, so no trim code moves and the block keeps
-the skew correction of the snapshot. The offset and gain loops go on. Reset
-and a factory load clear the flag, and so does the commit in the first
-block of every acquire entry. The flag holds through track entry, so track
-after a stopped acquire does not restart the loop.
+A runaway event replaces the commit. No loop adapts, and the skew loop
+state and trim code of channels 2 to M are set to zero, while the offset
+loop states, the gains and channel 1 keep their values. The snapshot and
+z_ref take the new set, the window restarts, the trim state clears, the
+ROLL cause is set and the rollback is counted, as for a drift event, but
+the hold counter is not set. A runaway event wins over a drift event at the
+same commit, and elsewhere in this specification a rollback is either
+event. The event also sets the stop flag (SEQ_STATUS.STOP). While the
+stop flag is set, every commit freezes the skew loop with reason stop, so
+no trim code moves, and the offset and gain loops go on. Reset and a
+factory load clear the flag, and so does the commit in the first block of
+every acquire entry. The flag holds through track entry, so track after a
+stopped acquire does not restart the loop.
 
-In acquire the snapshot is the set of the last factory load, track entry
-or unmarked track window, or the reset set when there was none, so a
-runaway in the first acquire after reset returns every channel to Δt = 0
-and code 0, and the offset and gain loops settle again after the hold. A
-stopped skew loop never settles, so with LOOP_CFG.AUTO set acquire stays in
-its skew phase until software requests a mode.
+Zero skew is chosen over the snapshot because the snapshot can already be
+the runaway's own set: at 252/512 with 0.5 LSB of noise the loop of sets
+s07, s09 and s12 passes RUN_LIM in track, and a return to the snapshot of
+track entry ends 6.4, 1.8 and 3.0 dB below the bypass SNDR in the double
+model. With zero skew and the offset and gain loops still running, the
+output is the bypass output with the level errors corrected. A stopped skew
+loop never settles, so with LOOP_CFG.AUTO set acquire stays in its skew
+phase until software requests a mode.
 
 With TRIM_EN clear the digital Δt carries the whole skew and the check
-does not run, so such a loop can still saturate (DTSAT). The value of
-RUN_LIM lies above the largest \|Δt\| of a loop that settles above the
-band in the double model (55 trim LSBs at 252/512 with 31 taps, on the 20
-sweep sets with and without noise) and 32 trim LSBs below the state's
-saturation, which a wrong-signed loop at the reset STEP_LIM reaches 16
-commits later.
+does not run, so such a loop can still saturate (DTSAT). RUN_LIM lies above
+the largest \|Δt\| of a loop that settles above the band in the double
+model (55 trim LSBs at 252/512 with 31 taps, on the 20 sweep sets with and
+without noise) and 32 trim LSBs below the state's saturation, which a
+wrong-signed loop at the reset STEP_LIM reaches 16 commits later.
 
 Trim handoff
 ~~~~~~~~~~~~
@@ -866,7 +872,7 @@ acquire and in track, where it walks a code one LSB every TRIM_COUNT blocks.
 At 252/512 with μ = 1/32, 48 acquire and 120 track blocks, sets s07 and s12
 reach the state's saturation with and without noise, and s09 with 0.5 LSB
 of noise, while every other set keeps \|Δt\| at or below 55 trim LSBs. The
-runaway stop ends such a run at the snapshot, near the bypass SNDR. It acts
+runaway stop ends such a run at zero skew, near the bypass SNDR. It acts
 only at RUN_LIM, so a slower run can still end below bypass: after 88
 acquire blocks at μ = 1/16 without noise, s07 and s12 end at 21.2 and
 22.8 dB (bypass 23.1 dB) with \|Δt\| at 48 and 42 trim LSBs and rising.
@@ -897,7 +903,8 @@ At the commit of a block, in this order of priority:
    the factory registers, with the skew loop state set to Δt·64 and the offset
    loop state to offset·64, and writes the
    snapshot and z_ref the same way.
-2. Otherwise a drift event or a runaway event restores the snapshot.
+2. Otherwise a runaway event writes zero skew to channels 2 to M (see
+   Runaway stop), or a drift event restores the snapshot.
 3. Otherwise every loop that adapts takes its step, and the trim moves are
    applied.
 4. Otherwise the set is unchanged.
