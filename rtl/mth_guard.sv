@@ -10,7 +10,7 @@ module mth_guard
     // BLOCK EVENTS
     input logic i_decide,
     input logic i_commit,
-    // Only the load and track-entry bits of the current block, and the mode,
+    // Only the load and entry bits of the current block, and the mode,
     // phase and loop fields of the ended block, are read here.
     // verilator lint_off UNUSEDSIGNAL
     input mth_cfg_t i_blk_cfg,
@@ -67,6 +67,7 @@ module mth_guard
   localparam int unsigned HI_W = DT_STATE_W - CODE_SHIFT;  // state bits a trim move touches
   localparam int unsigned WIN_W = BLOCKS_W + 1;
   localparam logic [STEP_MAG_W-1:0] STEP_MAG_MAX = '1;
+  localparam logic signed [DT_STATE_W-1:0] RUN_LIM = DT_STATE_W'('h60_0000);  // 96 trim LSBs
 
   // SATURATING ARITHMETIC
   function automatic logic [DT_STATE_W-1:0] add_state(input logic [DT_STATE_W-1:0] state,
@@ -243,7 +244,10 @@ module mth_guard
   logic [STEP_MAG_W-1:0] gain_max_r;
   logic [DT_STATE_W-1:0] skew_max_r;
   logic drift;
-  logic drift_r;
+  logic runaway;
+  logic rollback_r;  // drift or runaway event replaces the commit
+  logic runaway_r;
+  logic stop_r;  // skew loop stopped by a runaway event
   logic prop_valid_r;
 
   // MOVES
@@ -257,6 +261,7 @@ module mth_guard
 
   // COMMIT
   mth_adapt_t apply;
+  mth_adapt_t bank_update;
   logic load;
   logic [M-1:0][OFS_STATE_W-1:0] upd_ofs_state;
   logic [M-1:0][GAIN_W-1:0] upd_gain;
@@ -318,7 +323,7 @@ module mth_guard
   assign stop_level = stop_all || reasons.clipped;
   assign frozen.offset = stop_level || (reasons.det_even && reasons.ofs_implausible);
   assign frozen.gain = stop_level || reasons.det_even;
-  assign frozen.skew = stop_all || reasons.det_even || reasons.rss_low || reasons.frames;
+  assign frozen.skew = stop_all || reasons.det_even || reasons.rss_low || reasons.frames || stop_r;
 
   assign run.offset = allowed.offset && !frozen.offset && !load;
   assign run.gain = allowed.gain && !frozen.gain && !load;
@@ -402,15 +407,18 @@ module mth_guard
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_r <= '0;
-      drift_r <= 1'b0;
+      rollback_r <= 1'b0;
+      runaway_r <= 1'b0;
       prop_valid_r <= 1'b0;
     end else begin
       stage_r <= {stage_r[PROP_LAT-3:0], i_decide};
       if (stage_r[PROP_LAT-2]) begin
-        drift_r <= drift;
+        rollback_r <= drift || runaway;  // a runaway wins over a drift event
+        runaway_r <= runaway;
         prop_valid_r <= 1'b1;
       end else if (i_commit) begin
-        drift_r <= 1'b0;
+        rollback_r <= 1'b0;
+        runaway_r <= 1'b0;
         prop_valid_r <= 1'b0;
       end
     end
@@ -462,6 +470,18 @@ module mth_guard
     drift = track_r && run_r.skew && (limit != '0) && over;
   end
 
+  // RUNAWAY CHECK
+  // The skew loop adapts only in the acquire skew phase and in track, so the
+  // phase needs no test of its own.
+  always_comb begin
+    logic over;
+    over = 1'b0;
+    for (int c = 1; c < M; c++) begin
+      over = over || ($signed(state_p_r[c]) > RUN_LIM) || ($signed(state_p_r[c]) < -RUN_LIM);
+    end
+    runaway = run_r.skew && i_prev_cfg.loop.trim_en && over;
+  end
+
   // MOVES
   // Moves are taken only when the skew loop adapts, and channel 1 never moves.
   always_comb begin
@@ -488,19 +508,30 @@ module mth_guard
     end
   end
 
+  // A runaway event writes zero skew to channels 2 to M through the update path.
   always_ff @(posedge i_clk) begin
     if (i_move_valid) begin
       for (int c = 0; c < M; c++) begin
-        upd_state_r[c] <= shift_state(state_p_r[c], move[c]);
-        upd_code_r[c]  <= live_code[c] + TRIM_W'(move[c]);
+        if (runaway_r && c != 0) begin
+          upd_state_r[c] <= '0;
+          upd_code_r[c]  <= '0;
+        end else begin
+          upd_state_r[c] <= shift_state(state_p_r[c], move[c]);
+          upd_code_r[c]  <= live_code[c] + TRIM_W'(move[c]);
+        end
       end
     end
   end
 
   // COMMIT
-  assign apply.offset = run_r.offset && !drift_r;
-  assign apply.gain   = run_r.gain && !drift_r;
-  assign apply.skew   = run_r.skew && !drift_r;
+  assign apply.offset = run_r.offset && !rollback_r;
+  assign apply.gain   = run_r.gain && !rollback_r;
+  assign apply.skew   = run_r.skew && !rollback_r;
+
+  always_comb begin
+    bank_update = apply;
+    bank_update.skew = apply.skew || runaway_r;
+  end
 
   // The offset and gain proposals hold until the next block's statistics,
   // which come after this commit.
@@ -527,7 +558,12 @@ module mth_guard
     snap_take = 1'b0;
     ref_take = 1'b0;
     if (i_commit) begin
-      if (drift_r) begin
+      if (runaway_r) begin
+        snap_take = 1'b1;
+        ref_take = 1'b1;
+        window_count_nxt = '0;
+        window_mark_nxt = 1'b0;
+      end else if (rollback_r) begin
         ref_take = 1'b1;
         hold_nxt = i_prev_cfg.loop.hold;
         window_count_nxt = '0;
@@ -576,6 +612,15 @@ module mth_guard
     end
   end
 
+  // RUNAWAY STOP
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_r <= 1'b0;
+    end else if (i_commit) begin
+      stop_r <= (stop_r || runaway_r) && !load && !i_blk_cfg.acq_entry;
+    end
+  end
+
   // STATE BANK
   mth_guard_bank #(
       .M(M)
@@ -584,8 +629,8 @@ module mth_guard
       .i_rst_n(i_rst_n),
       .i_commit(i_commit),
       .i_load(load),
-      .i_rollback(drift_r),
-      .i_update(apply),
+      .i_rollback(rollback_r && !runaway_r),
+      .i_update(bank_update),
       .i_snap_take(snap_take),
       .i_ref_take(ref_take),
       .i_upd_ofs_state(upd_ofs_state),
@@ -612,7 +657,7 @@ module mth_guard
   assign o_prop_valid = prop_valid_r;
   assign o_prop_state = state_p_r;
   assign o_skew_adapt = prop_valid_r && apply.skew;
-  assign o_rollback = prop_valid_r && drift_r;
+  assign o_rollback = prop_valid_r && rollback_r;
 
   assign o_gain = live_gain;
   assign o_dt_state = live_state;
@@ -629,7 +674,7 @@ module mth_guard
     o_report.freeze = reasons_r;
     o_report.frozen = (allowed_r & frozen_r) != '0;
     o_report.load = load;
-    o_report.rollback = drift_r;
+    o_report.rollback = rollback_r;
     o_report.clamp = (clamp_r != '0);
     o_report.max_ofs_step = apply.offset ? ofs_max_r : '0;
     o_report.max_gain_step = apply.gain ? gain_max_r : '0;
@@ -645,6 +690,7 @@ module mth_guard
     o_status.moved = MAX_M'(moved_r);
     o_status.hits = MAX_M'(hits_r);
     o_status.hold = (hold_r != '0);
+    o_status.stop = stop_r;
   end
 
   // ASSERTIONS
@@ -751,17 +797,17 @@ module mth_guard
 
   // Frozen and idle loops keep their state bit for bit
   a_offset_kept :
-  assert property (i_commit && !load && !drift_r && !apply.offset |=> $stable(
+  assert property (i_commit && !load && !rollback_r && !apply.offset |=> $stable(
       live_ofs_state
   ) && $stable(
       o_offset
   ));
 
   a_gain_kept :
-  assert property (i_commit && !load && !drift_r && !apply.gain |=> $stable(o_gain));
+  assert property (i_commit && !load && !rollback_r && !apply.gain |=> $stable(o_gain));
 
   a_skew_kept :
-  assert property (i_commit && !load && !drift_r && !apply.skew |=> $stable(
+  assert property (i_commit && !load && !rollback_r && !apply.skew |=> $stable(
       o_dt_state
   ) && $stable(
       o_code
@@ -784,8 +830,16 @@ module mth_guard
       window_mark_r
   ));
 
+  a_stop_freezes :
+  assert property (i_decide && stop_r |-> !run.skew);
+
   a_rollback_sets_hold :
-  assert property (i_commit && drift_r && !load |=> hold_r == $past(i_prev_cfg.loop.hold));
+  assert property (i_commit && rollback_r && !runaway_r && !load |=> hold_r == $past(
+      i_prev_cfg.loop.hold
+  ));
+
+  a_runaway_zero_skew :
+  assert property (i_commit && runaway_r && !load |=> o_dt_state[M-1:1] == '0 && o_code[M-1:1] == '0);
 
   // COVER POINTS
   c_rollback :
@@ -796,6 +850,9 @@ module mth_guard
 
   c_hold_end :
   cover property ($fell(o_status.hold));
+
+  c_runaway :
+  cover property (i_commit && runaway_r);
 `endif
 
 endmodule

@@ -282,6 +282,7 @@ package mth_pkg;
     logic [MAX_M-1:0] moved;  // trim code changed by a move
     logic [MAX_M-1:0] hits;  // detector hit, bit k-1 for k
     logic hold;  // post-rollback hold counter not zero
+    logic stop;  // skew loop stopped by a runaway event
   } mth_guard_status_t;
 
   // Sequencer state for the status register.

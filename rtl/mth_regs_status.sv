@@ -60,6 +60,7 @@ module mth_regs_status
   localparam int unsigned SEQ_TIMEOUT_LSB = 8;
   localparam int unsigned SEQ_HOLD_BIT = 12;
   localparam int unsigned SEQ_EST_BIT = 13;
+  localparam int unsigned SEQ_STOP_BIT = 14;
   localparam int unsigned FREEZE_WHY_LSB = 0;
   localparam int unsigned FREEZE_ADAPT_LSB = 8;
   localparam int unsigned FREEZE_HITS_LSB = 16;
@@ -250,6 +251,7 @@ module mth_regs_status
     o_seq_status_word[SEQ_TIMEOUT_LSB+:LOOPS] = i_seq_status.timeout;
     o_seq_status_word[SEQ_HOLD_BIT] = i_status.hold;
     o_seq_status_word[SEQ_EST_BIT] = i_seq_status.est;
+    o_seq_status_word[SEQ_STOP_BIT] = i_status.stop;
 
     o_freeze_stat_word = '0;
     o_freeze_stat_word[FREEZE_WHY_LSB+:FREEZE_W] = freeze_why_r;

@@ -334,7 +334,7 @@ module mth_formal_handoff
   a_trim_replace_flag :
   assert property (@(posedge i_clk) init_r || !cycle_in(
       DECIDE_CYCLE + 5, COMMIT_CYCLE - 2
-  ) || ((u_trim.clear_r == (blk_cfg.load || u_guard.drift_r)) &&
+  ) || ((u_trim.clear_r == (blk_cfg.load || u_guard.rollback_r)) &&
         (!u_trim.clear_r ||
          (u_trim.acquire_clear_r && !u_trim.count_en_r && !u_trim.idle_r && u_trim.forget_r))));
 

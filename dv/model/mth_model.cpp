@@ -83,6 +83,7 @@ constexpr uint32_t kIrqDtSat = 1u << 8;
 constexpr uint32_t kIrqMask = 0x1FF;
 
 constexpr int64_t kTrimState = 65536;  // loop-state LSBs per trim code
+constexpr int64_t kRunLim = 0x600000;  // runaway limit, 96 trim LSBs of loop state
 constexpr int kDtHistory = 8192;       // aligned cycles of applied_dt history
 
 uint32_t byte_mask(uint32_t strb) { return merge_bytes(0, ~0u, strb); }
@@ -163,6 +164,7 @@ void TopModel::reset() {
   snapshot_.assign(b_.m, Bank{});
   z_ref_.assign(b_.m, 0);
   hold_count_ = 0;
+  run_stop_ = false;
   window_count_ = 0;
   window_mark_ = false;
   trim_.assign(b_.m, TrimState{});
@@ -480,7 +482,8 @@ uint32_t TopModel::read_reg(uint32_t addr) const {
       return uint32_t(blk_cfg_.phase) | uint32_t(settled_[0]) << 4 | uint32_t(settled_[1]) << 5 |
              uint32_t(settled_[2]) << 6 | uint32_t(timed_out_[0]) << 8 |
              uint32_t(timed_out_[1]) << 9 | uint32_t(timed_out_[2]) << 10 |
-             uint32_t(hold_count_ != 0) << 12 | uint32_t(blk_cfg_.est) << 13;
+             uint32_t(hold_count_ != 0) << 12 | uint32_t(blk_cfg_.est) << 13 |
+             uint32_t(run_stop_) << 14;
     case kFreezeStat:
       return freeze_stat_;
     case kClampStat:
@@ -806,7 +809,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     const bool all = f.quiet || f.det_odd || f.hold;
     frozen[kLoopOffset] = all || f.clipped || (f.det_even && f.ofs_implausible);
     frozen[kLoopGain] = all || f.clipped || f.det_even;
-    frozen[kLoopSkew] = all || f.det_even || f.rss_low || f.frames;
+    frozen[kLoopSkew] = all || f.det_even || f.rss_low || f.frames || run_stop_;
   }
   bool frozen_any = false;
   bool adapt[3];
@@ -841,7 +844,18 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
       if (std::llabs(z - z_ref_[c]) > lc.drift_lim) rollback = true;
     }
   }
-  if (rollback) {
+
+  // Runaway stop
+  bool runaway = false;
+  if (adapt[kLoopSkew] && lc.trim_en && (track || skew_phase)) {
+    for (int c = 1; c < m; ++c) {
+      if (std::llabs(state_p[c]) > kRunLim) runaway = true;
+    }
+  }
+  // A runaway event wins over a drift event at the same commit
+  if (runaway) rollback = false;
+  const bool replaced = rollback || runaway;
+  if (replaced) {
     for (bool& a : adapt) a = false;
     clip = false;
   }
@@ -861,7 +875,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   std::vector<int> move(m, 0);
   uint32_t reverse = 0;
   const int need = std::max(1, lc.trim_count);
-  if (load || rollback) {
+  if (load || replaced) {
     trim_.assign(m, TrimState{});
   } else {
     for (TrimState& t : trim_) {
@@ -996,6 +1010,12 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     }
   } else if (rollback) {
     bank_ = snapshot_;
+  } else if (runaway) {
+    bank_ = old;
+    for (int c = 1; c < m; ++c) {
+      bank_[c].state = 0;
+      bank_[c].code = 0;
+    }
   } else {
     bank_ = next;
   }
@@ -1009,6 +1029,10 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   } else if (rollback) {
     for (int c = 0; c < m; ++c) z_ref_[c] = static_skew(bank_[c]);
     hold_count_ = lc.hold;
+    restart_window();
+  } else if (runaway) {
+    snapshot_ = bank_;
+    for (int c = 0; c < m; ++c) z_ref_[c] = static_skew(bank_[c]);
     restart_window();
   } else {
     if (held) {
@@ -1034,6 +1058,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
       restart_window();
     }
   }
+  run_stop_ = (run_stop_ || runaway) && !load && !blk_cfg_.acquire_entry;
 
   // Settle windows, on steps scaled by the inverse step size. Only a block of
   // the present mode and phase counts, so not the one before an entry. A
@@ -1044,7 +1069,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   const int shift[3] = {lc.k_off, lc.k_gain, ended.muk};
   const int64_t threshold[3] = {lc.settle_ofs, lc.settle_gain, lc.settle_skew};
   const int window_blocks = std::max(1, lc.settle_k);
-  if (load || rollback) {
+  if (load || replaced) {
     clear_settle();
     for (bool& s : settled_) s = false;
   }
@@ -1085,7 +1110,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   }
 
   // Status, counters and causes
-  if (load || rollback) trim_stat_ = 0;
+  if (load || replaced) trim_stat_ = 0;
   if (est) {
     const uint32_t adapted = uint32_t(adapt[0]) | uint32_t(adapt[1]) << 1 | uint32_t(adapt[2]) << 2;
     freeze_stat_ = checks.why.bits() | adapted << 8 | checks.hits << 16;
@@ -1102,7 +1127,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     inc->clmp = 1;
     *hw_set |= kIrqClamp;
   }
-  if (rollback) {
+  if (replaced) {
     inc->roll = 1;
     *hw_set |= kIrqRoll;
   }
@@ -1126,7 +1151,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     rec.offset.push_back(bk.offset);
     rec.gain.push_back(bk.gain);
   }
-  rec.rollback = rollback;
+  rec.rollback = replaced;
   rec.frozen = frozen_any;
   blocks_.push_back(std::move(rec));
 

@@ -293,6 +293,7 @@ class TopModel {
   std::vector<Bank> snapshot_;
   std::vector<int64_t> z_ref_;
   int hold_count_ = 0;
+  bool run_stop_ = false;  // skew loop stopped by a runaway event
   int window_count_ = 0;
   bool window_mark_ = false;
   std::vector<TrimState> trim_;

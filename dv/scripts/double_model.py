@@ -11,9 +11,10 @@ closed loop samples the plant with its own codes.
 The handoff follows the Trim handoff section of the specification: acquire
 jumps after ACQ_WAIT adapting blocks since any channel's last jump, bounded by
 the bracket that holds the skew once a channel reverses, the track reverse
-latch, and the guard's step clamp at its reset value STEP_LIM = 131072.
---before selects the rules before the trim handoff change, and --acq-rule,
---track-rule and --step-lim pick them one by one.
+latch, the guard's step clamp at its reset value STEP_LIM = 131072 and its
+runaway stop. --before selects the rules before the trim handoff change,
+--acq-rule, --track-rule and --step-lim pick them one by one, and
+--no-run-stop removes the runaway stop.
 
 Study modes:
   --detail      per-block code, Δt, analog skew and residual per channel, in
@@ -45,6 +46,7 @@ CF = 14
 
 TRIM_STATE_LSB = 65536  # loop-state LSBs per trim code
 STEP_LIM_RESET = 131072  # reset value of STEP_LIM, two trim LSBs of loop state per block
+RUN_LIM = 0x600000  # runaway limit of the guard, 96 trim LSBs of loop state
 TRIM_DT_LSB = 1024
 CODE_MIN = -64
 CODE_MAX = 63
@@ -386,6 +388,35 @@ class Trim:
         return states
 
 
+class Runaway:
+    """Runaway stop of the guard for one chain.
+
+    A proposed state past RUN_LIM on any channel sets the loop state and the
+    trim code of channels 2 to M to zero and stops the skew loop for the rest
+    of the run. --no-run-stop turns it off.
+    """
+
+    def __init__(self, m, args):
+        self.on = not getattr(args, "no_run_stop", False)
+        self.stop = False
+        self.events = 0
+
+    def frozen(self):
+        return self.stop
+
+    def check(self, state_p):
+        return self.on and not self.stop and any(abs(v) > RUN_LIM for v in state_p[1:])
+
+    def zero_skew(self, trim, state):
+        self.events += 1
+        self.stop = True
+        trim.code = [trim.code[0]] + [0] * (trim.m - 1)
+        trim.start_skew_phase()
+        for c in range(trim.m):
+            trim.count[c] = trim.last[c] = trim.since[c] = trim.rev[c] = 0
+        return [state[0]] + [0] * (trim.m - 1)
+
+
 # DIFFERENTIATORS
 
 
@@ -651,6 +682,8 @@ def run(args):
     inl = trim_inl(args.case_seed, args.inl_seed)
     trim_bit = Trim(m, args, exact=True)
     trim_double = Trim(m, args, exact=False)
+    guard_bit = Runaway(m, args)
+    guard_double = Runaway(m, args)
     state = [0] * m
     state_double = [0.0] * m
     block_start = 0
@@ -748,12 +781,17 @@ def run(args):
             trim_double.clamped = [abs(v) > step_lim for v in step_closed]
             step_bit = [max(-step_lim, min(step_lim, v)) for v in step_bit]
             step_closed = [max(-step_lim, min(step_lim, v)) for v in step_closed]
-        dtsat += sum(sat_int(s + st, STATE_W) != s + st for s, st in zip(state, step_bit))
-        state = [sat_int(s + st, STATE_W) for s, st in zip(state, step_bit)]
-        state_double = [s + st for s, st in zip(state_double, step_closed)]
-        if args.trim:
-            state = trim_bit.update(state, mode)
-            state_double = trim_double.update(state_double, mode)
+        state_p = [sat_int(s + st, STATE_W) for s, st in zip(state, step_bit)]
+        state_double_p = [s + st for s, st in zip(state_double, step_closed)]
+        if args.trim and guard_bit.check(state_p):
+            state = guard_bit.zero_skew(trim_bit, state)
+        elif not (args.trim and guard_bit.frozen()):
+            dtsat += sum(v != s + st for v, s, st in zip(state_p, state, step_bit))
+            state = trim_bit.update(state_p, mode) if args.trim else state_p
+        if args.trim and guard_double.check(state_double_p):
+            state_double = guard_double.zero_skew(trim_double, state_double)
+        elif not (args.trim and guard_double.frozen()):
+            state_double = trim_double.update(state_double_p, mode) if args.trim else state_double_p
         fig_bit = fig_double = None
         if sndr_every and ((block + 1) % sndr_every == 0 or block == args.blocks - 1):
             # The record opens the next block, after this commit has landed
@@ -794,7 +832,7 @@ def run(args):
     worst["trim"] = dict(
         moves=trim_bit.moves, end_stops=trim_bit.end_stops, reverse_blocks=trim_bit.reverse_blocks,
         reverse_moves=trim_bit.reverse_moves, jumps=trim_bit.jumps, reverse_jumps=trim_bit.reverse_jumps,
-        dtsat=dtsat, clamps=clamps, events=trim_bit.events,
+        dtsat=dtsat, clamps=clamps, events=trim_bit.events, run_stops=guard_bit.events,
     )
     worst["references"] = references
     return rows, worst, skew
@@ -931,7 +969,7 @@ def grid_point(job):
     return dict(
         k=k, set=set_name, final=sndr[-1], tail_min=min(tail), zero=refs["zero_skew"][1],
         bypass=refs["bypass"][1], codes=codes[1:], end_stops=trim["end_stops"], dtsat=trim["dtsat"],
-        jumps=trim["jumps"], reverse_jumps=trim["reverse_jumps"], moves=trim["moves"],
+        jumps=trim["jumps"], reverse_jumps=trim["reverse_jumps"], moves=trim["moves"], stops=trim["run_stops"],
         reverse_moves=trim["reverse_moves"], reverse_blocks=trim["reverse_blocks"], resid=resid,
         gain=last["gain"], sndr=sndr, events=trim["events"],
         max_code=max(max(abs(c) for c in row["code_bit"]) for row in rows),
@@ -951,7 +989,7 @@ def run_grid(args):
     for r in results:
         within = r["final"] >= r["zero"] - 3.0 and r["final"] >= r["bypass"]
         runaway = r["end_stops"] > 0 or r["dtsat"] > 0
-        verdict = ("within" if within else "MISS") + (" RUNAWAY" if runaway else "")
+        verdict = ("within" if within else "MISS") + (" RUNAWAY" if runaway else "") + (" STOP" if r["stops"] else "")
         passed += within and not runaway
         print(f"k{r['k']:03d}_{r['set']} {r['gain']:5.3f} {r['final']:6.2f} {r['tail_min']:6.2f}"
               f" {r['zero']:6.2f} {r['bypass']:6.2f} {r['resid']:8.1e}"
@@ -1020,6 +1058,8 @@ def main():
                         help="clamp each channel (the guard's rule) or shift the whole step vector (study)")
     parser.add_argument("--wait-clamp", type=int, default=0,
                         help="study: 1 lets a clamped step restart the channel's acquire wait and block its jump")
+    parser.add_argument("--no-run-stop", action="store_true",
+                        help="without the guard's runaway stop (the rules before it)")
     parser.add_argument("--inl-seed", type=int, default=0, help="INL seed of the trim command, 0 none")
     parser.add_argument("--case-seed", type=int, default=0, help="seed of the case, which the INL draw uses")
     parser.add_argument("--detail", action="store_true",

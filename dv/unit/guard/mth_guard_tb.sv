@@ -12,6 +12,7 @@ module mth_guard_tb
     input logic i_commit,
     input logic i_load,
     input logic i_track_entry,
+    input logic i_acq_entry,
     input logic [2:0] i_prev_mode,
     input logic [1:0] i_prev_phase,
     input logic i_prev_est,
@@ -19,6 +20,7 @@ module mth_guard_tb
     input logic [DT_STATE_W-1:0] i_drift_lim,
     input logic [BLOCKS_W-1:0] i_window,
     input logic [BLOCKS_W-1:0] i_hold,
+    input logic i_trim_en,
 
     // PROPOSALS
     input logic i_step_valid,
@@ -81,7 +83,8 @@ module mth_guard_tb
     output logic [MAX_M-1:0] o_st_reverse,
     output logic [MAX_M-1:0] o_st_moved,
     output logic [MAX_M-1:0] o_st_hits,
-    output logic o_st_hold
+    output logic o_st_hold,
+    output logic o_st_stop
 );
 
   mth_cfg_t blk_cfg;
@@ -95,6 +98,7 @@ module mth_guard_tb
     blk_cfg = CFG_RESET;
     blk_cfg.load = i_load;
     blk_cfg.track_entry = i_track_entry;
+    blk_cfg.acq_entry = i_acq_entry;
     prev_cfg = CFG_RESET;
     prev_cfg.mode = mth_mode_e'(i_prev_mode);
     prev_cfg.phase = mth_phase_e'(i_prev_phase);
@@ -103,6 +107,7 @@ module mth_guard_tb
     prev_cfg.loop.drift_lim = i_drift_lim;
     prev_cfg.loop.window = i_window;
     prev_cfg.loop.hold = i_hold;
+    prev_cfg.loop.trim_en = i_trim_en;
   end
 
   assign freeze = '{
@@ -191,5 +196,6 @@ module mth_guard_tb
   assign o_st_moved = status.moved;
   assign o_st_hits = status.hits;
   assign o_st_hold = status.hold;
+  assign o_st_stop = status.stop;
 
 endmodule

@@ -30,6 +30,7 @@ constexpr int DT_W = 18;
 constexpr int TRIM_W = 7;
 constexpr int MOVE_W = 8;
 constexpr int64_t TRIM_STATE_LSB = 65536;
+constexpr int64_t RUN_LIM = 0x600000;
 constexpr int64_t GAIN_ONE = int64_t{1} << 22;
 constexpr int DECIDE_CYCLE = 300;
 constexpr int COMMIT_CYCLE = 320;
@@ -71,6 +72,7 @@ struct BlockCfg {
   int64_t drift_lim = 0;
   int window = 16;
   int hold = 8;
+  bool trim_en = false;
 };
 
 struct Coef {
@@ -95,6 +97,7 @@ struct BlockEnd {
   BlockCfg prev;  // the block that ended
   bool load = false;
   bool track_entry = false;
+  bool acq_entry = false;
   bool give_step = false;
   bool give_stat = false;
   bool give_det = false;
@@ -111,7 +114,8 @@ struct Decision {
   unsigned frozen = 0;
   unsigned run = 0;
   unsigned why = 0;
-  bool drift = false;
+  bool drift = false;  // drift or runaway event, which replaces the commit
+  bool runaway = false;
   std::array<int64_t, M> step{};
   std::array<bool, M> clamp{};
   std::array<int64_t, M> state_p{};
@@ -145,6 +149,7 @@ struct Report {
   unsigned st_moved = 0;
   unsigned st_hits = 0;
   bool st_hold = false;
+  bool st_stop = false;
 };
 
 struct Cover {
@@ -154,6 +159,8 @@ struct Cover {
   long clamp = 0;
   long rollback = 0;
   long rollback_changed = 0;
+  long runaway = 0;
+  long stop_cleared = 0;
   long hold_done = 0;
   long window_snapshot = 0;
   long window_marked = 0;
@@ -178,6 +185,7 @@ class Model {
     snap_.fill(Coef{});
     zref_.fill(0);
     hold_ = 0;
+    stop_ = false;
     wcount_ = 0;
     wmark_ = false;
   }
@@ -201,7 +209,7 @@ class Model {
     const bool all = has(QUIET) || has(DET_ODD) || has(HOLD);
     if (all || has(CLIPPED) || (has(DET_EVEN) && has(OFS_IMPL))) d.frozen |= LOOP_OFS;
     if (all || has(CLIPPED) || has(DET_EVEN)) d.frozen |= LOOP_GAIN;
-    if (all || has(DET_EVEN) || has(RSS_LOW) || has(FRAMES)) d.frozen |= LOOP_SKEW;
+    if (all || has(DET_EVEN) || has(RSS_LOW) || has(FRAMES) || stop_) d.frozen |= LOOP_SKEW;
     if (!b.load) {
       d.run = d.allowed & ~d.frozen;
       if (!b.give_step) d.run &= ~LOOP_SKEW;
@@ -227,6 +235,12 @@ class Model {
         if (std::llabs(z - zref_[c]) > p.drift_lim) d.drift = true;
       }
     }
+    if ((d.run & LOOP_SKEW) && p.trim_en) {
+      for (int c = 1; c < M; ++c) {
+        if (std::llabs(d.state_p[c]) > RUN_LIM) d.runaway = true;
+      }
+    }
+    d.drift = d.drift || d.runaway;
     return d;
   }
 
@@ -248,6 +262,7 @@ class Model {
     r.rollback = d.drift;
     r.clamp = any_clamp;
     r.st_hold = hold_ > 0;
+    r.st_stop = stop_;
     r.st_hits = p.est ? b.hits : 0;
     for (int c = 1; c < M; ++c) {
       if (adapted & LOOP_OFS) {
@@ -294,6 +309,16 @@ class Model {
       snap_ = cur_;
       for (int c = 0; c < M; ++c) zref_[c] = static_skew(cur_[c]);
       hold_ = 0;
+      restart_window();
+    } else if (d.runaway) {
+      // Zero skew on channels 2 to M, which the snapshot then takes
+      ++cover.runaway;
+      for (int c = 1; c < M; ++c) {
+        cur_[c].state = 0;
+        cur_[c].code = 0;
+      }
+      snap_ = cur_;
+      for (int c = 0; c < M; ++c) zref_[c] = static_skew(cur_[c]);
       restart_window();
     } else if (d.drift) {
       ++cover.rollback;
@@ -360,6 +385,10 @@ class Model {
       }
     }
 
+    // Runaway stop
+    if (stop_ && (b.load || b.acq_entry)) ++cover.stop_cleared;
+    stop_ = (stop_ || d.runaway) && !b.load && !b.acq_entry;
+
     for (int c = 0; c < M; ++c) {
       const int64_t top = (int64_t{1} << (STATE_W - 1)) - 1;
       if (cur_[c].state == top || cur_[c].state == -top - 1) r.st_sat |= bit(c);
@@ -370,6 +399,7 @@ class Model {
 
   const std::array<Coef, M>& current() const { return cur_; }
   int hold() const { return hold_; }
+  bool stop() const { return stop_; }
 
   static int64_t dt_of(int64_t state) { return sat(floor_div(state + 32, 64), DT_W); }
   static int64_t offset_of(int64_t state) { return sat(floor_div(state + 32, 64), OFS_W); }
@@ -384,6 +414,7 @@ class Model {
   std::array<Coef, M> snap_{};
   std::array<int64_t, M> zref_{};
   int hold_ = 0;
+  bool stop_ = false;
   int wcount_ = 0;
   bool wmark_ = false;
 };
@@ -516,6 +547,8 @@ class Bench {
     check_.expect(top_->o_st_hold == (model_.hold() > 0),
                   "status hold %d after the commit, expected %d", top_->o_st_hold,
                   model_.hold() > 0);
+    check_.expect(top_->o_st_stop == model_.stop(), "status stop %d after the commit, expected %d",
+                  top_->o_st_stop, model_.stop());
     check_set("after commit");
 
     // The trim unit clears its moves after the commit.
@@ -568,6 +601,8 @@ class Bench {
     top_->i_move_valid = 0;
     top_->i_load = 0;
     top_->i_track_entry = 0;
+    top_->i_acq_entry = 0;
+    top_->i_trim_en = 0;
     top_->i_prev_mode = MODE_BYPASS;
     top_->i_prev_phase = PHASE_NONE;
     top_->i_prev_est = 0;
@@ -590,6 +625,8 @@ class Bench {
   void drive_cfg(const BlockEnd& b) {
     top_->i_load = b.load;
     top_->i_track_entry = b.track_entry;
+    top_->i_acq_entry = b.acq_entry;
+    top_->i_trim_en = b.prev.trim_en;
     top_->i_prev_mode = b.prev.mode;
     top_->i_prev_phase = b.prev.phase;
     top_->i_prev_est = b.prev.est;
@@ -679,6 +716,8 @@ class Bench {
                   e.st_hits);
     check_.expect(top_->o_st_hold == e.st_hold, "status hold %d in the commit cycle, expected %d",
                   top_->o_st_hold, e.st_hold);
+    check_.expect(top_->o_st_stop == e.st_stop, "status stop %d in the commit cycle, expected %d",
+                  top_->o_st_stop, e.st_stop);
   }
 
   void check_set(const char* when) {
@@ -825,6 +864,7 @@ BlockCfg random_loop_cfg(Bench& bench) {
   }
   cfg.window = bench.chance(85) ? bench.uniform(0, 5) : bench.uniform(6, 255);
   cfg.hold = bench.chance(85) ? bench.uniform(0, 4) : bench.uniform(5, 255);
+  cfg.trim_en = bench.chance(30);
   return cfg;
 }
 
@@ -839,6 +879,7 @@ class Sequence {
     cur_.drift_lim = loop_.drift_lim;
     cur_.window = loop_.window;
     cur_.hold = loop_.hold;
+    cur_.trim_en = loop_.trim_en;
     phase_blocks_ = 0;
   }
 
@@ -858,6 +899,7 @@ class Sequence {
                   : draw < 88 ? MODE_BYPASS
                               : MODE_HOLD;
       next.phase = next.mode == MODE_ACQUIRE ? PHASE_OFFSET : PHASE_NONE;
+      b.acq_entry = next.mode == MODE_ACQUIRE;
       phase_blocks_ = 0;
     } else if (next.mode == MODE_ACQUIRE && next.phase != PHASE_SKEW && ++phase_blocks_ > 3) {
       next.phase = next.phase == PHASE_OFFSET ? PHASE_GAIN : PHASE_SKEW;
@@ -1216,6 +1258,8 @@ int main(int argc, char** argv) {
       {"clamp", cv.clamp, 20},
       {"rollback", cv.rollback, 10},
       {"rollback that changes the set", cv.rollback_changed, 5},
+      {"runaway event", cv.runaway, 5},
+      {"stop cleared by a load or an acquire entry", cv.stop_cleared, 3},
       {"hold reaching zero", cv.hold_done, 4},
       {"window with snapshot", cv.window_snapshot, 10},
       {"marked window", cv.window_marked, 5},
