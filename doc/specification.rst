@@ -549,7 +549,9 @@ the hold counter is not set. A runaway event wins over a drift event at the
 same commit, and elsewhere in this specification a rollback is either
 event. The event also sets the stop flag (SEQ_STATUS.STOP). While the
 stop flag is set, every commit freezes the skew loop with reason stop, so
-no trim code moves, and the offset and gain loops go on. Reset and a
+no trim code moves, and the offset and gain loops go on. The stop reason
+has no bit in FREEZE_STAT.WHY. SEQ_STATUS.STOP shows it, and COUNT0.FRZ
+counts the commits it freezes. Reset and a
 factory load clear the flag, and so does the commit in the first block of
 every acquire entry. The flag holds through track entry, so track after a
 stopped acquire does not restart the loop.
@@ -872,7 +874,8 @@ acquire and in track, where it walks a code one LSB every TRIM_COUNT blocks.
 At 252/512 with μ = 1/32, 48 acquire and 120 track blocks, sets s07 and s12
 reach the state's saturation with and without noise, and s09 with 0.5 LSB
 of noise, while every other set keeps \|Δt\| at or below 55 trim LSBs. The
-runaway stop ends such a run at zero skew, near the bypass SNDR. It acts
+runaway stop ends such a run at zero skew (the double model then ends s07,
+s09 and s12 at their bypass SNDR of 23.11, 22.41 and 23.11 dB). It acts
 only at RUN_LIM, so a slower run can still end below bypass: after 88
 acquire blocks at μ = 1/16 without noise, s07 and s12 end at 21.2 and
 22.8 dB (bypass 23.1 dB) with \|Δt\| at 48 and 42 trim LSBs and rising.
