@@ -76,7 +76,10 @@ Release check
 
 Two sequencing cases added for the release, which enter off at the
 boundary after an estimation block, showed one fault that no review had
-found (H1).
+found (H1). A case added for the release, a noisy tone above the
+differentiator band, showed a runaway that no rule of the handoff stopped
+(H2). The rule that fixes it was written into the specification first and
+then into the RTL and the model.
 
 Findings without a covering test
 --------------------------------
@@ -727,3 +730,20 @@ Findings
      - seq_off_block_end_m4, seq_off_acquire_end_m4, the order proof
        (a_clock_for_work, now with off blocks) and the assertion
        a_drain_open of mth_pwrseq.
+   * - H2
+     - A skew loop that reads the wrong sign above the differentiator band
+       runs away, and no rule of the handoff stops it.
+     - trim_track_noise_k252_s07 (252/512 fs, 0.5 LSB of noise, set s07,
+       μ = 1/32, 120 track blocks): channels 2 and 3 reach code −64 in
+       acquire, the loop states of channels 3 and 4 saturate, channel 4 walks
+       one code every four track blocks, and the output ends 15.6 dB below its
+       bypass SNDR. The double model runs away on sets s07, s09 and s12 with
+       this stimulus.
+     - high
+     - Runaway stop: a proposed loop state past RUN_LIM (96 trim LSBs) with
+       TRIM_EN set writes zero skew to channels 2 to M and freezes the skew
+       loop until the next acquire entry or factory load (SEQ_STATUS.STOP).
+       The case now ends at 23.11 dB, 0.01 dB below bypass, and stays listed.
+       A code can still reach an end stop before the stop acts.
+     - trim_track_noise_k252_s07 (full suite) and unit_guard_m4, _m8 and
+       _m16 (runaway events, the stop flag and its clear).

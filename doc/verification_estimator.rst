@@ -177,7 +177,8 @@ trim_runaway_k252_*             m4       252/512 fs on the four CI sets with eve
                                          end stop, no DTSAT, SNDR not below bypass
 trim_track_noise_k252_s07       m4       252/512 fs with 0.5 LSB of noise on set
                                          s07, acquire then 120 track blocks at the
-                                         reset TRIM_CFG: SNDR within 3 dB of the
+                                         reset TRIM_CFG: runaway stop (STOP set,
+                                         no DTSAT), SNDR within 3 dB of the
                                          zero-skew figure with noise and not below
                                          bypass (full suite)
 sweep_ci_*                      m4       single-tone sweep subset
@@ -366,11 +367,15 @@ release. None of them is a mismatch between the RTL and the model.
   code −14 and jumps on to −32. The bracket set by its reversal excludes its
   skew near code −9 and closes at −15, and the digital Δt carries the rest
   at a differentiator gain of 0.29.
-* trim_track_noise_k252_s07 (7.53 dB, 15.59 dB below bypass, full suite).
-  With 0.5 LSB of noise set s07 runs away in the acquire skew phase, as the
-  double model's grid predicts for it. Channels 2 and 3 reach code −64, the
-  loop states of channels 3 and 4 saturate, and in track channel 4 walks one
-  code every four blocks. This case ran against the RTL without a mismatch.
+* trim_track_noise_k252_s07 (23.11 dB, 0.01 dB below bypass, full suite).
+  With 0.5 LSB of noise set s07 reads the wrong sign in the acquire skew
+  phase, as the double model's grid predicts for it. Channels 2 and 3 jump
+  one way until channel 3 reaches code −64, and the loop state of channel 4
+  then passes RUN_LIM, so the runaway stop writes zero skew and stops the
+  skew loop for the rest of the case. No state saturates and no code moves
+  in track, and the output is the bypass output with the offset and gain
+  loops running. Before the runaway stop the case ended at 7.53 dB, 15.59 dB
+  below bypass. This case ran against the RTL without a mismatch.
 
 The s01 and s03 cases passed under the rule with halving and a reverse margin
 (s03 at 53.97 dB in plan_reverse_move_k252_s03, s01 within 3 dB), so the

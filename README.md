@@ -129,9 +129,14 @@ check only.
   21.3 trim LSBs against a capture range of about 16 trim LSBs, ends at
   24.91 dB in trim_runaway_k252_s03 (0.04 dB below its bypass SNDR) and
   25.05 dB in plan_reverse_move_k252_s03. No code reaches an end stop and no
-  state saturates in these cases. With 0.5 LSB of plant noise, set s07 does
-  run away: two codes reach −64, two loop states saturate, and
-  trim_track_noise_k252_s07 ends 15.6 dB below its bypass SNDR (listed).
+  state saturates in these cases. With 0.5 LSB of plant noise, set s07 reads
+  the wrong sign and its codes jump to −64 in acquire. The runaway stop then
+  writes zero skew and stops the skew loop, so trim_track_noise_k252_s07
+  ends at its bypass output, 23.11 dB against a bypass SNDR of 23.12 dB
+  (listed). The stop acts when a loop state passes 96 trim LSBs, so a code
+  can reach an end stop before it, and in the double model a slower run
+  (sets s07 and s12 at 252/512 after 88 acquire blocks, no noise) still
+  ends up to 1.9 dB below bypass.
   Two acquire rules were tried: the halving rule passed s01 and left s03
   0.76 dB above bypass, which is the best figure, and the
   bracket rule that replaced it fixes a stall found by the design review but
