@@ -262,6 +262,8 @@ module mth_guard
   // COMMIT
   mth_adapt_t apply;
   mth_adapt_t bank_update;
+  logic [M-1:0][DT_STATE_W-1:0] bank_state;
+  logic [M-1:0][TRIM_W-1:0] bank_code;
   logic load;
   logic [M-1:0][OFS_STATE_W-1:0] upd_ofs_state;
   logic [M-1:0][GAIN_W-1:0] upd_gain;
@@ -508,17 +510,11 @@ module mth_guard
     end
   end
 
-  // A runaway event writes zero skew to channels 2 to M through the update path.
   always_ff @(posedge i_clk) begin
     if (i_move_valid) begin
       for (int c = 0; c < M; c++) begin
-        if (runaway_r && c != 0) begin
-          upd_state_r[c] <= '0;
-          upd_code_r[c]  <= '0;
-        end else begin
-          upd_state_r[c] <= shift_state(state_p_r[c], move[c]);
-          upd_code_r[c]  <= live_code[c] + TRIM_W'(move[c]);
-        end
+        upd_state_r[c] <= shift_state(state_p_r[c], move[c]);
+        upd_code_r[c]  <= live_code[c] + TRIM_W'(move[c]);
       end
     end
   end
@@ -528,9 +524,18 @@ module mth_guard
   assign apply.gain   = run_r.gain && !rollback_r;
   assign apply.skew   = run_r.skew && !rollback_r;
 
+  // A runaway event writes zero skew to channels 2 to M through the update path.
   always_comb begin
     bank_update = apply;
     bank_update.skew = apply.skew || runaway_r;
+    for (int c = 0; c < M; c++) begin
+      bank_state[c] = upd_state_r[c];
+      bank_code[c]  = upd_code_r[c];
+      if (runaway_r) begin
+        bank_state[c] = (c == 0) ? live_state[c] : '0;
+        bank_code[c]  = (c == 0) ? live_code[c] : '0;
+      end
+    end
   end
 
   // The offset and gain proposals hold until the next block's statistics,
@@ -635,8 +640,8 @@ module mth_guard
       .i_ref_take(ref_take),
       .i_upd_ofs_state(upd_ofs_state),
       .i_upd_gain(upd_gain),
-      .i_upd_state(upd_state_r),
-      .i_upd_code(upd_code_r),
+      .i_upd_state(bank_state),
+      .i_upd_code(bank_code),
       .i_fact_offset(i_fact_offset),
       .i_fact_gain(i_fact_gain),
       .i_fact_dt(i_fact_dt),

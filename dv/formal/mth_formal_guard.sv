@@ -1,4 +1,4 @@
-// Formal wrapper for the rollback and freeze rules of the guard and its bank.
+// Formal wrapper for the rollback, runaway and freeze rules of the guard and its bank.
 module mth_formal_guard
   import mth_pkg::*;
 #(
@@ -122,7 +122,8 @@ module mth_formal_guard
     all_loops = i_freeze.quiet || i_freeze.det_odd || status.hold;
     frozen.offset = all_loops || i_freeze.clipped || (i_freeze.det_even && i_freeze.ofs_implausible);
     frozen.gain = all_loops || i_freeze.clipped || i_freeze.det_even;
-    frozen.skew = all_loops || i_freeze.det_even || i_freeze.rss_low || i_freeze.frames;
+    frozen.skew = all_loops || i_freeze.det_even || i_freeze.rss_low || i_freeze.frames
+        || status.stop;
   end
 
   assign idle = (allowed & ~frozen) == '0;
@@ -160,16 +161,27 @@ module mth_formal_guard
   set_t live_past_r;
   set_t snap_past_r;
   logic run_past_r = 1'b0;  // out of reset in the previous cycle
-  logic rollback_commit_past_r;
+  logic rollback_commit_past_r;  // a drift event restored the snapshot
+  logic runaway_commit_past_r;
   logic idle_commit_past_r;
 
   always_ff @(posedge i_clk) begin
     live_past_r <= live_set;
     snap_past_r <= snap_ref;
     run_past_r <= i_rst_n && !init_r;
-    rollback_commit_past_r <= i_commit && !i_blk_cfg.load && report.rollback;
+    rollback_commit_past_r <= i_commit && !i_blk_cfg.load && report.rollback && !u_guard.runaway_r;
+    runaway_commit_past_r <= i_commit && !i_blk_cfg.load && u_guard.runaway_r;
     idle_commit_past_r <= i_commit && !i_blk_cfg.load && !report.rollback && idle_r;
   end
+
+  // Set after a runaway: channel 1 and the level states as before, zero skew elsewhere
+  function automatic set_t zero_skew(input set_t set);
+    zero_skew = set;
+    for (int c = 1; c < M; c++) begin
+      zero_skew[M*TRIM_W+c*DT_STATE_W+:DT_STATE_W] = '0;
+      zero_skew[c*TRIM_W+:TRIM_W] = '0;
+    end
+  endfunction
 
   // ENVIRONMENT
   a_reset_first :
@@ -179,6 +191,10 @@ module mth_formal_guard
   a_rollback_exact :
   assert property (@(posedge i_clk)
       !run_past_r || !rollback_commit_past_r || (live_set == snap_past_r));
+
+  a_runaway_zero :
+  assert property (@(posedge i_clk)
+      !run_past_r || !runaway_commit_past_r || (live_set == zero_skew(live_past_r)));
 
   a_frozen_kept :
   assert property (@(posedge i_clk)
@@ -193,12 +209,21 @@ module mth_formal_guard
   a_idle_decision :
   assert property (@(posedge i_clk) init_r || !idle_r || (u_guard.run_r == '0));
 
+  a_runaway_is_rollback :
+  assert property (@(posedge i_clk) init_r || !u_guard.runaway_r || u_guard.rollback_r);
+
 `ifdef VERILATOR
   // CONCURRENT FORMS
   s_rollback_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_commit && !i_blk_cfg.load && report.rollback) |=> (live_set == $past(
+      (i_commit && !i_blk_cfg.load && report.rollback && !u_guard.runaway_r) |=> (live_set == $past(
       snap_ref
+  )));
+
+  s_runaway_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_commit && !i_blk_cfg.load && u_guard.runaway_r) |=> (live_set == zero_skew(
+      $past(live_set)
   )));
 
   s_frozen_kept :

@@ -277,6 +277,10 @@ module mth_formal_handoff
   assert property (@(posedge i_clk) !run_past_r || !replace_commit_past_r || trim_state_clear());
 
   // INDUCTION INVARIANTS
+  // Guard
+  a_runaway_is_rollback :
+  assert property (@(posedge i_clk) init_r || !u_guard.runaway_r || u_guard.rollback_r);
+
   // Block timer
   a_cycle_count :
   assert property (@(posedge i_clk) init_r || (cycle_r == u_ingress.count_r));

@@ -383,7 +383,11 @@ module mth_formal_tb
       if ($urandom_range(7) == 0) begin
         fact_offset = (M * OFS_W)'({$urandom, $urandom, $urandom});
         fact_gain = {$urandom, $urandom, $urandom};
+        // Mostly within the runaway limit, so that loaded states still make trim moves
         fact_dt = (M * DT_W)'({$urandom, $urandom, $urandom});
+        if ($urandom_range(3) != 0) begin
+          for (int c = 0; c < M; c++) fact_dt[c] = DT_W'($signed(15'($urandom)));
+        end
         fact_code = (M * TRIM_W)'($urandom);
       end
 
