@@ -744,6 +744,8 @@ Findings
        TRIM_EN set writes zero skew to channels 2 to M and freezes the skew
        loop until the next acquire entry or factory load (SEQ_STATUS.STOP).
        The case now ends at 23.11 dB, 0.01 dB below bypass, and stays listed.
-       A code can still reach an end stop before the stop acts.
+       A code can still reach an end stop before the stop acts, and a code
+       that walks in track with a small Δt is not stopped (double model,
+       251/512, set s11 with noise, 11.4 dB below bypass).
      - trim_track_noise_k252_s07 (full suite) and unit_guard_m4, _m8 and
        _m16 (runaway events, the stop flag and its clear).

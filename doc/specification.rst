@@ -878,8 +878,12 @@ runaway stop ends such a run at zero skew (the double model then ends s07,
 s09 and s12 at their bypass SNDR of 23.11, 22.41 and 23.11 dB). It acts
 only at RUN_LIM, so a slower run can still end below bypass: after 88
 acquire blocks at μ = 1/16 without noise, s07 and s12 end at 21.2 and
-22.8 dB (bypass 23.1 dB) with \|Δt\| at 48 and 42 trim LSBs and rising.
-These sweep points are listed as misses.
+22.8 dB (bypass 23.1 dB) with \|Δt\| at 48 and 42 trim LSBs and rising. A
+code that walks in track while Δt stays small is not stopped either: at
+251/512 with 0.5 LSB of noise, μ = 1/32 and 120 track blocks, set s11 walks
+channels 3 and 4 to codes 38 and 54 and ends at 12.4 dB, 11.4 dB below
+bypass, while the other 99 points at 233, 241, 245, 249 and 251/512 end
+within 3 dB. These sweep points are listed as misses.
 
 Three further effects of g < 1 are known and left as they are:
 

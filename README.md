@@ -136,7 +136,12 @@ check only.
   (listed). The stop acts when a loop state passes 96 trim LSBs, so a code
   can reach an end stop before it, and in the double model a slower run
   (sets s07 and s12 at 252/512 after 88 acquire blocks, no noise) still
-  ends up to 1.9 dB below bypass.
+  ends up to 1.9 dB below bypass. A code that walks in track with a small
+  Δt is not stopped at all: at 251/512 with 0.5 LSB of noise, set s11 ends
+  11.4 dB below bypass in the double model. A limit on the static skew
+  instead of the loop state would catch both, but the end-stop cases
+  (skews of 0.14 and 0.16 T) would then need it programmed off, and it was
+  not done.
   Two acquire rules were tried: the halving rule passed s01 and left s03
   0.76 dB above bypass, which is the best figure, and the
   bracket rule that replaced it fixes a stall found by the design review but
