@@ -154,8 +154,11 @@ The guard wrapper keeps its own copy of the snapshot. It copies offset,
 gain, loop state and code of every channel from the outputs in the cycle
 after each commit with a factory load or a snapshot take of the guard.
 
-* At a commit with ``o_report.rollback`` and no factory load, the current
-  set becomes exactly the copy held before that commit.
+* At a commit with ``o_report.rollback``, no runaway event and no factory
+  load, the current set becomes exactly the copy held before that commit.
+* At a commit with a runaway event and no factory load, the current set
+  becomes the set before the commit with the loop state and code of
+  channels 2 to M at zero, and the copy takes it.
 
 The bank wrapper proves the same rule for the bank alone, with the copy
 taken at every commit with ``i_load`` or ``i_snap_take``.
@@ -166,7 +169,7 @@ No adaptation while frozen
 At each ``i_decide`` the guard wrapper records whether any loop is left to
 adapt. It forms the allowed loops from the ended block's estimation
 attribute, mode and phase, and the frozen loops from the freeze reasons,
-with the hold reason taken from ``o_status.hold``.
+with the hold and stop reasons taken from ``o_status``.
 
 * At a commit whose last decision left no loop to adapt (every allowed
   loop frozen, no estimation block, or hold), and without a factory load or
