@@ -551,10 +551,10 @@ event. The event also sets the stop flag (SEQ_STATUS.STOP). While the
 stop flag is set, every commit freezes the skew loop with reason stop, so
 no trim code moves, and the offset and gain loops go on. The stop reason
 has no bit in FREEZE_STAT.WHY. SEQ_STATUS.STOP shows it, and COUNT0.FRZ
-counts the commits it freezes. Reset and a
-factory load clear the flag, and so does the commit in the first block of
-every acquire entry. The flag holds through track entry, so track after a
-stopped acquire does not restart the loop.
+counts the commits it freezes. Reset and a factory load clear the flag,
+and so does the commit in the first block of every acquire entry. The flag
+holds through track entry, so track after a stopped acquire does not
+restart the loop.
 
 Zero skew is chosen over the snapshot because the snapshot can already be
 the runaway's own set: at 252/512 with 0.5 LSB of noise the loop of sets
