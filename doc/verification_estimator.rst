@@ -418,6 +418,36 @@ shared wait holds back, and trim_acquire_endstop_wait_m4 where the END cause
 is set again at the commit after a jump cut to zero. This is expected until
 the RTL follows the revised rule.
 
+Runaway stop runs
+-----------------
+
+The runaway stop of the specification was run against the RTL with
+``python3 dv/run_tests.py -j 3`` on the cases it can change and on those
+that must not change. Every case kept its earlier figure except
+trim_track_noise_k252_s07, which the stop ends at the bypass output.
+
+===========================================  ==========================================
+Cases                                        Result
+===========================================  ==========================================
+sweep_ci_* (112)                             112 passed, 71.50 to 73.98 dB, at least
+                                             11.44 dB above bypass
+guard_* (21)                                 19 passed, guard_fs8_acquire_reset_m4 and
+                                             guard_fs16_reset_default listed as before
+est_five_tone_m4                             89.03 dB SFDR at block 510
+est_track_fs16_m4, model_check,              passed
+regs_header_check
+trim_runaway_k252_s00 to s03                 73.17, 62.07, 73.40 and 24.91 dB, as before
+plan_reverse_move_k252_s00 to s03            73.29, 74.88, 73.41 and 25.05 dB, as before
+trim_track_noise_k252_s07 (full suite)       23.11 dB, 0.01 dB below bypass, STOP set,
+                                             no DTSAT (7.53 dB before)
+unit_guard_m4, _m8 and _m16                  passed, with runaway events and stop clears
+                                             among the cover goals
+===========================================  ==========================================
+
+The guard, handoff and bank proofs of ``make formal`` passed with the
+2,000,000-cycle twin. The timer, commit, duty and order proofs do not read
+the guard and were not run again.
+
 CI cost
 -------
 
