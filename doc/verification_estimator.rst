@@ -445,8 +445,13 @@ unit_guard_m4, _m8 and _m16                  passed, with runaway events and sto
 ===========================================  ==========================================
 
 The guard, handoff and bank proofs of ``make formal`` passed with the
-2,000,000-cycle twin. The timer, commit, duty and order proofs do not read
-the guard and were not run again.
+2,000,000-cycle twin. The timer, commit, duty, order and entry proofs do not
+read the guard and were not run again. The table was measured before the
+change was rebased onto the split register file. After the rebase, lint and
+elaboration of the m4 and default builds, the guard and handoff proofs with
+the twin, unit_guard_m4, _m8 and _m16 and 26 of the cases above (every
+252/512 case, sweep_ci_k249_*, the register, end-stop and drift cases) were
+run again with the same figures.
 
 CI cost
 -------
