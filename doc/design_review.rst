@@ -75,9 +75,12 @@ Release check
 ~~~~~~~~~~~~~
 
 Cases added for the release run the corner cases from reset, with every
-register that a case does not need left at its reset value, and enter off at
-the boundary after an estimation block. They showed two faults that no
-review had found (H1 and H2).
+register that a case does not need left at its reset value, enter off at
+the boundary after an estimation block, and drive a noisy tone above the
+differentiator band. They showed three faults that no review had found
+(H1 to H3). The rule that fixes H3 was written into the specification
+first, then reviewed the same way as the architecture (H4 to H13), and
+then put into the RTL and the model.
 
 Findings without a covering test
 --------------------------------
@@ -744,3 +747,22 @@ Findings
      - guard_fs8_acquire_reset_m4 and guard_fs16_reset_default (full suite),
        regs_reset_default, regs_reset_loops_m4, est_five_tone_m4,
        est_five_tone_ofs_m4 and the sweep_ci cases (no false freeze).
+   * - H3
+     - A skew loop that reads the wrong sign above the differentiator band
+       runs away, and no rule of the handoff stops it.
+     - trim_track_noise_k252_s07 (252/512 fs, 0.5 LSB of noise, set s07,
+       μ = 1/32, 120 track blocks): channels 2 and 3 reach code −64 in
+       acquire, the loop states of channels 3 and 4 saturate, channel 4 walks
+       one code every four track blocks, and the output ends 15.6 dB below its
+       bypass SNDR. The double model runs away on sets s07, s09 and s12 with
+       this stimulus.
+     - high
+     - Runaway stop: a proposed loop state past RUN_LIM (96 trim LSBs) with
+       TRIM_EN set writes zero skew to channels 2 to M and freezes the skew
+       loop until the next acquire entry or factory load (SEQ_STATUS.STOP).
+       The case now ends at 23.11 dB, 0.01 dB below bypass, and stays listed.
+       A code can still reach an end stop before the stop acts, and a code
+       that walks in track with a small Δt is not stopped (double model,
+       251/512, set s11 with noise, 11.4 dB below bypass).
+     - trim_track_noise_k252_s07 (full suite) and unit_guard_m4, _m8 and
+       _m16 (runaway events, the stop flag and its clear).

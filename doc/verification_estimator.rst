@@ -177,7 +177,8 @@ trim_runaway_k252_*             m4       252/512 fs on the four CI sets with eve
                                          end stop, no DTSAT, SNDR not below bypass
 trim_track_noise_k252_s07       m4       252/512 fs with 0.5 LSB of noise on set
                                          s07, acquire then 120 track blocks at the
-                                         reset TRIM_CFG: SNDR within 3 dB of the
+                                         reset TRIM_CFG: runaway stop (STOP set,
+                                         no DTSAT), SNDR within 3 dB of the
                                          zero-skew figure with noise and not below
                                          bypass (full suite)
 sweep_ci_*                      m4       single-tone sweep subset
@@ -366,11 +367,15 @@ release. None of them is a mismatch between the RTL and the model.
   code −14 and jumps on to −32. The bracket set by its reversal excludes its
   skew near code −9 and closes at −15, and the digital Δt carries the rest
   at a differentiator gain of 0.29.
-* trim_track_noise_k252_s07 (7.53 dB, 15.59 dB below bypass, full suite).
-  With 0.5 LSB of noise set s07 runs away in the acquire skew phase, as the
-  double model's grid predicts for it. Channels 2 and 3 reach code −64, the
-  loop states of channels 3 and 4 saturate, and in track channel 4 walks one
-  code every four blocks. This case ran against the RTL without a mismatch.
+* trim_track_noise_k252_s07 (23.11 dB, 0.01 dB below bypass, full suite).
+  With 0.5 LSB of noise set s07 reads the wrong sign in the acquire skew
+  phase, as the double model's grid predicts for it. Channels 2 and 3 jump
+  one way until channel 3 reaches code −64, and the loop state of channel 4
+  then passes RUN_LIM, so the runaway stop writes zero skew and stops the
+  skew loop for the rest of the case. No state saturates and no code moves
+  in track, and the output is the bypass output with the offset and gain
+  loops running. Before the runaway stop the case ended at 7.53 dB, 15.59 dB
+  below bypass. This case ran against the RTL without a mismatch.
 
 The s01 and s03 cases passed under the rule with halving and a reverse margin
 (s03 at 53.97 dB in plan_reverse_move_k252_s03, s01 within 3 dB), so the
@@ -412,6 +417,41 @@ another channel's jump, trim_end_stop_m4 at a jump of channel 3 that the
 shared wait holds back, and trim_acquire_endstop_wait_m4 where the END cause
 is set again at the commit after a jump cut to zero. This is expected until
 the RTL follows the revised rule.
+
+Runaway stop runs
+-----------------
+
+The runaway stop of the specification was run against the RTL with
+``python3 dv/run_tests.py -j 3`` on the cases it can change and on those
+that must not change. Every case kept its earlier figure except
+trim_track_noise_k252_s07, which the stop ends at the bypass output.
+
+===========================================  ==========================================
+Cases                                        Result
+===========================================  ==========================================
+sweep_ci_* (112)                             112 passed, 71.50 to 73.98 dB, at least
+                                             11.44 dB above bypass
+guard_* (21)                                 19 passed, guard_fs8_acquire_reset_m4 and
+                                             guard_fs16_reset_default listed as before
+est_five_tone_m4                             89.03 dB SFDR at block 510
+est_track_fs16_m4, model_check,              passed
+regs_header_check
+trim_runaway_k252_s00 to s03                 73.17, 62.07, 73.40 and 24.91 dB, as before
+plan_reverse_move_k252_s00 to s03            73.29, 74.88, 73.41 and 25.05 dB, as before
+trim_track_noise_k252_s07 (full suite)       23.11 dB, 0.01 dB below bypass, STOP set,
+                                             no DTSAT (7.53 dB before)
+unit_guard_m4, _m8 and _m16                  passed, with runaway events and stop clears
+                                             among the cover goals
+===========================================  ==========================================
+
+The guard, handoff and bank proofs of ``make formal`` passed with the
+2,000,000-cycle twin. The timer, commit, duty, order and entry proofs do not
+read the guard and were not run again. The table was measured before the
+change was rebased onto the split register file. After the rebase, lint and
+elaboration of the m4 and default builds, the guard and handoff proofs with
+the twin, unit_guard_m4, _m8 and _m16 and 26 of the cases above (every
+252/512 case, sweep_ci_k249_*, the register, end-stop and drift cases) were
+run again with the same figures.
 
 CI cost
 -------

@@ -277,6 +277,10 @@ module mth_formal_handoff
   assert property (@(posedge i_clk) !run_past_r || !replace_commit_past_r || trim_state_clear());
 
   // INDUCTION INVARIANTS
+  // Guard
+  a_runaway_is_rollback :
+  assert property (@(posedge i_clk) init_r || !u_guard.runaway_r || u_guard.rollback_r);
+
   // Block timer
   a_cycle_count :
   assert property (@(posedge i_clk) init_r || (cycle_r == u_ingress.count_r));
@@ -334,7 +338,7 @@ module mth_formal_handoff
   a_trim_replace_flag :
   assert property (@(posedge i_clk) init_r || !cycle_in(
       DECIDE_CYCLE + 5, COMMIT_CYCLE - 2
-  ) || ((u_trim.clear_r == (blk_cfg.load || u_guard.drift_r)) &&
+  ) || ((u_trim.clear_r == (blk_cfg.load || u_guard.rollback_r)) &&
         (!u_trim.clear_r ||
          (u_trim.acquire_clear_r && !u_trim.count_en_r && !u_trim.idle_r && u_trim.forget_r))));
 
