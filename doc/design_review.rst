@@ -89,8 +89,13 @@ Five findings have no covering test: C9, D12, F8, G4 and G6. Each is a
 limit that the specification states, or a margin, and its fix is none or a
 description. Parts of two more are not covered by a directed case:
 
-* D6: the window mark of a clamped skew step, and SETTLE_K = 0.
+* D6: the window mark of a clamped skew step (SETTLE_K = 0 is covered by
+  seq_settle_k_zero_m4).
 * F6: the window clear at a rollback and at a change of mode.
+
+The findings of the review of the runaway stop (H4 to H12) are not fixed in
+this revision. They are listed in the README's known issues, and none of
+them has a covering test.
 
 Findings
 --------
@@ -766,3 +771,91 @@ Findings
        251/512, set s11 with noise, 11.4 dB below bypass).
      - trim_track_noise_k252_s07 (full suite) and unit_guard_m4, _m8 and
        _m16 (runaway events, the stop flag and its clear).
+   * - H4
+     - The runaway stop latches, so skew calibration stays off after the tone
+       leaves the band.
+     - Set s07 at 252/512 stops in track, then the input moves to 97/512. STOP
+       clears only at reset, a factory load or an acquire entry, so the loop
+       stays frozen and the output stays near 31 dB against 65 to 74 dB with a
+       running loop. IRQ_EN resets to zero, so no interrupt tells software.
+     - high
+     - None yet. A stop duration counted like HOLD, and a clear at any served
+       mode request, were proposed.
+     - none
+   * - H5
+     - The stop is not checked with trim moves off, which is the reset state.
+     - At 252/512 with TRIM_EN clear, sets s01 and s03 saturate the digital Δt
+       (DTSAT) at μ = 1/64 and nothing fires.
+     - high
+     - None yet. Running the check whenever the skew loop adapts, writing zero
+       Δt and leaving the codes when TRIM_EN is clear, was proposed.
+     - none
+   * - H6
+     - A stopped acquire never times out.
+     - A runaway in the acquire skew phase freezes every later commit. The
+       phase counter counts only adapting commits, so neither TSKEW nor TOUT is
+       set and AUTO never enters track.
+     - medium
+     - None yet. Counting stopped commits, or setting TOUT at a runaway in
+       acquire, was proposed.
+     - none
+   * - H7
+     - The order of the stop and its clear at the first commit of an acquire
+       entry is not stated.
+     - Acquire requested from track, with the last track block proposing 97
+       trim LSBs: that commit is both a runaway event and the acquire-entry
+       commit that clears STOP.
+     - medium
+     - None yet. The rule "the flag is read before the clear, and an event at
+       this commit writes zero skew but leaves the flag clear" was proposed.
+     - none
+   * - H8
+     - The stop can fire on a right-signed loop in the few-tap builds.
+     - M = 8 with 15 taps at 252/512 (g = 0.193) with skews up to 20 trim LSBs
+       settles channel 5 at 104 trim LSBs, past RUN_LIM, for example after a
+       digital-only acquisition when software then sets TRIM_EN.
+     - medium
+     - None yet. A RUN_LIM register field, or a reset value per build, was
+       proposed.
+     - none
+   * - H9
+     - A code walk or an end stop can escape the stop while Δt stays small.
+     - 251/512, set s11 with 0.5 LSB of noise (double model): the codes walk to
+       38 and 54 and the output ends 11.4 dB below bypass with no event. With
+       STEP_LIM of one trim LSB and TRIM_COUNT 1 a wrong-signed channel walks
+       to its end stop one code a commit.
+     - medium
+     - None yet. A limit on the code's distance from its snapshot was proposed.
+     - none
+   * - H10
+     - Zero skew leaves channel 1's code, so the relative skew is not zero.
+     - A factory load sets every code to −30. A runaway then writes code 0 to
+       channels 2 to M while channel 1 keeps −30, a relative skew of 0.059 T,
+       which puts the output near 21 dB, below bypass.
+     - medium
+     - None yet. Writing channel 1's code and state to channels 2 to M was
+       proposed.
+     - none
+   * - H11
+     - The register outcomes at a runaway commit are not all stated.
+     - A clamped step that takes state_p to 96.5 trim LSBs: CLAMP_STAT.CLAMP,
+       COUNT0.CLMP, the CLAMP cause, FREEZE_STAT.ADAPT and COUNT1.MOVE are not
+       given, nor STOP after a load that collides with the event.
+     - low
+     - None yet.
+     - none
+   * - H12
+     - IRQ_RAW.ROLL does not tell a runaway from a drift rollback.
+     - An acquire entry can clear STOP before the handler reads it, so a
+       handler that sees ROLL cannot tell which event it was.
+     - low
+     - None yet. A separate cause bit was proposed.
+     - none
+   * - H13
+     - Two statements of the specification gave the Δt range without the stop.
+     - The End stops and Track sections said Δt keeps the rest up to its
+       saturation at ±128 trim LSBs.
+     - low
+     - Both sections now say that with TRIM_EN set the stop acts at ±96 trim
+       LSBs.
+     - review of the text

@@ -725,7 +725,8 @@ The hold-off keeps a channel from moving back soon after a move. REVL keeps
 it from toggling between two codes for ever: after a move back, no further
 move back is made until a move in the direction of the last one clears
 REVL. A drift that reverses once is followed, and what a second reversal
-leaves is carried by the digital Δt, whose range is ±128 trim LSBs. Without
+leaves is carried by the digital Δt, whose range is ±128 trim LSBs, or
+±96 trim LSBs with TRIM_EN set, where the runaway stop acts. Without
 REVL a code toggles whenever g < 1 leaves both codes past the threshold,
 which above the differentiator band is the rule (see Loop gain above the
 differentiator band), and a margin on Δt does not stop it, because both
@@ -742,7 +743,8 @@ reverse flags of TRIM_STAT describe the last commit after an estimation
 block, so a commit that a factory load or a rollback replaces clears
 them. The digital Δt keeps the rest, up to
 the 24-bit state's saturation, which sets the channel's saturation flag and
-the DTSAT cause.
+the DTSAT cause. With TRIM_EN set the runaway stop acts first, once a
+proposed state passes RUN_LIM.
 
 With the applied move s' the commit writes code + s' and
 sat_24(state_p + 65536·s'). ``o_trim_code`` shows the new code from block
