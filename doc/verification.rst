@@ -1125,10 +1125,11 @@ check. ``GLS_NETLIST`` selects another netlist.
 =========  ===========  ======  =======  ==========  ======
 Build      Cells        Cycles  Compile  Simulation  Result
 =========  ===========  ======  =======  ==========  ======
-M = 4      237,939      80      23 s     60 s        pass
+M = 4      346,863      80      40 s     82 s        pass
 =========  ===========  ======  =======  ==========  ======
 
-Simulation costs about 0.75 s per cycle. The x'' stage runs on a gated clock,
+The row is the netlist of release 1.0, run on a machine shared with layout
+jobs. Simulation costs about one second per cycle. The x'' stage runs on a gated clock,
 so a zero-delay run of a correcting mode could race it; we have not run the
 netlist with timing, in a mode other than bypass or with APB writes.
 
@@ -1390,10 +1391,12 @@ u_trim                             mth_trim            trim
 u_pwrseq                           mth_pwrseq          sequencer
 u_regs                             mth_regs            rest of the block
 u_ingress                          mth_ingress         rest of the block
-u_correct.u_coef, u_level, u_skew  mth_correct_coef,   rest of the block
-                                   _level, _skew
+u_correct.u_coef, u_level         mth_correct_coef,   rest of the block
+                                   _level
+u_correct.u_skew.g_lane[0..7]      mth_correct_skew    rest of the block
+                                   _lane
 u_deriv.g_lane[0..7].u_lane        mth_deriv_lane      rest of the block
-g_deriv2.u_deriv2.g_lane[0..7]     mth_deriv_lane      rest of the block
+g_deriv2.u_deriv2.g_lane[0..7]     mth_deriv_lane_x2   rest of the block
 =================================  ==================  ========================
 
 The share is the sum of the first seven rows (the estimator, solver, guard
