@@ -635,6 +635,10 @@ trim_load_hold_reverse_m4        a track move of −1, then a factory load in ho
 regs_fact_edge_default           a FACT write in block cycle 317 is taken by the
                                  load and one in cycle 318 waits for the next
                                  load, with the RB readback checked
+guard_runaway_load_m4            channel 3 loaded at the negative end of its loop
+                                 state with trim moves on: the first adapting
+                                 track commit is a runaway event, zero skew and
+                                 STOP, and the next commits stay frozen
 guard_fs8_acquire_m4             fs/8 on M = 4 from reset in acquire with DET_THR
                                  4096 and the skews of set s01: det_odd freezes
                                  every commit, the offset phase holds, RB stays at
