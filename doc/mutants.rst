@@ -312,9 +312,12 @@ disabled, so the assertion fires in that test.
 Status
 ------
 
-The table has 55 rows (m01 to m62 without m07, m09, m14, m15, m19, m36 and
-m46). Every unit is listed in ``dv/mutants/ci_units.txt``. The runs below
-used the RTL of this branch on 8 cores shared with other jobs.
+The table has 59 rows (m01 to m66 without m07, m09, m14, m15, m19, m36 and
+m46). Every unit is listed in ``dv/mutants/ci_units.txt``. On release 1.0,
+``make mutants MUTANT_UNITS=ci`` ran every row in a fresh clone, on 8 cores
+shared with layout and power jobs: 55 killed and 4 proved (m37, m39 and m63
+with eqy, m44 with its SymbiYosys miter), none waived, in 495 s. The
+paragraphs below record earlier runs.
 
 After the changes to the correction stages, the differentiator lanes, the
 offset loop state, the quiet check, the detector lanes and the KOFF limit,
