@@ -106,7 +106,9 @@ Address                  Name         Access  Contents
 0x068                    TRIM_STAT    RO      end stop and reverse block per channel
 0x06C                    COUNT0       RO      freeze and clamp counters
 0x070                    COUNT1       RO      rollback and move counters
-0x074 to 0x07C           reserved     none
+0x074                    RUN_CFG      shadow  runaway limit and stop lengths
+0x078                    STOP_STAT    RO      stop counter, exponent and runaway count
+0x07C                    reserved     none
 0x080 + 8·i              RESULT_LO    RO      bits 31:0 of block result i
 0x084 + 8·i              RESULT_HI    RO      bits 47:32 of block result i, sign-extended
 0x100 + 4·i              RESULT_CNT   RO      included frames of block result i
@@ -128,9 +130,9 @@ commit that a factory load or a rollback replaces. CLAMP_STAT.SAT follows the lo
 every commit: a channel's bit is set while its loop state is −2^23 or
 2^23 − 1. The DTSAT cause is set by a commit whose saturating 24-bit add
 clipped a channel's loop state, so a factory load that lands exactly on the
-limit does not set it. These fields, the counters and the causes ROLL, DET, END, TOUT,
-CLAMP and DTSAT change only at the end of block cycle 318, when the commit is
-written. TRACK is set at the boundary that enters track.
+limit does not set it. These fields, the counters, STOP_STAT and the causes ROLL, DET, END, TOUT,
+CLAMP, DTSAT and STOP change only at the end of block cycle 318, when the
+commit is written. TRACK is set at the boundary that enters track.
 SEQ_STATUS.PHASE and EST change at a boundary, the settled and timeout flags
 at a commit or an acquire entry, HOLD with the hold counter, and STOP at a
 commit.
@@ -161,7 +163,7 @@ CTRL         2:0      MODE    0 off, 1 bypass, 2 acquire, 3 track,          1
 CMD          0        COMMIT  apply the shadow configuration                0
 CMD          1        LOAD    load the factory coefficients                 0
 CMD          2        CAPT    capture the live coefficients                 0
-CMD          3        CLR     clear COUNT0 and COUNT1                       0
+CMD          3        CLR     clear COUNT0, COUNT1 and STOP_STAT.RUNS       0
 STATUS       0        CFGP    commit pending                                0
 STATUS       1        LOADP   load pending                                  0
 STATUS       2        CAPTP   capture pending                               0
@@ -176,14 +178,15 @@ LANE_DLY0    2l+1:2l  DLY     delay of lane l, cycles                       0
 LANE_DLY1    2l+1:2l  DLY     delay of lane 16+l, cycles                    0
 IRQ_RAW      0        BLK     new block results                             0
 IRQ_RAW      1        CAPT    capture served                                0
-IRQ_RAW      2        ROLL    drift or runaway event, bank rolled back      0
+IRQ_RAW      2        ROLL    drift event, bank rolled back                 0
 IRQ_RAW      3        DET     critical-frequency detection                  0
 IRQ_RAW      4        END     a trim move was limited at an end stop        0
 IRQ_RAW      5        TOUT    an acquire phase timed out                    0
 IRQ_RAW      6        CLAMP   a skew step was clamped                       0
 IRQ_RAW      7        TRACK   acquire entered track by itself               0
 IRQ_RAW      8        DTSAT   a loop state reached its saturation           0
-IRQ_EN       8:0      EN      enables of the causes above                   0
+IRQ_RAW      9        STOP    runaway event, skew loop stopped              0
+IRQ_EN       9:0      EN      enables of the causes above                   0
 LOOP_CFG     3:0      KOFF    k_off, 0 to 6, offset step 2^−k_off           2
 LOOP_CFG     7:4      KGAIN   k_gain, 2 to 15, gain step 2^−k_gain          3
 LOOP_CFG     10:8     DUTY    n, one track block in 2^n estimates           4
@@ -217,7 +220,7 @@ SEQ_STATUS   9        TGAIN   gain phase timed out                          0
 SEQ_STATUS   10       TSKEW   skew phase timed out                          0
 SEQ_STATUS   12       HOLD    post-rollback hold counter not zero           0
 SEQ_STATUS   13       EST     the current block estimates                   0
-SEQ_STATUS   14       STOP    skew loop stopped by a runaway event          0
+SEQ_STATUS   14       STOP    stop counter not zero                         0
 FREEZE_STAT  7:0      WHY     reasons of the last estimation commit:        0
                               quiet, det_odd, det_even,
                               ofs_implausible, rss_low, frames, hold,
@@ -236,6 +239,16 @@ COUNT0       15:0     FRZ     estimation commits with any allowed loop      0
 COUNT0       31:16    CLMP    commits with a clamp                          0
 COUNT1       15:0     ROLL    rollbacks                                     0
 COUNT1       31:16    MOVE    channel moves of the trim codes               0
+RUN_CFG      7:0      LIM     runaway limit RUN_LIM, trim LSBs, 0 off       80 for 27 or more
+                                                                            taps, 96 for 21
+                                                                            to 26, 120 below
+RUN_CFG      15:8     HOLD    stop length STOP_HOLD, estimation commits     64
+RUN_CFG      18:16    CAP     largest stop exponent STOP_CAP                4
+RUN_CFG      31:24    CLEAN   adapting commits that clear the exponent,     255
+                              STOP_CLEAN
+STOP_STAT    14:0     COUNT   stop counter, estimation commits left         0
+STOP_STAT    18:16    EXP     exponent of the next stop                     0
+STOP_STAT    31:24    RUNS    runaway events, saturating at 255             0
 FACT_OFFSET  19:0             signed offset, LSB 2^−4 output LSB            0
 FACT_GAIN    23:0             unsigned gain, 1.0 = 0x40_0000                0x40_0000
 FACT_DT      17:0             signed Δt, LSB 2^−19 T                        0
@@ -283,12 +296,13 @@ specification under Power sequencing.
 Shadow configuration and requests
 ---------------------------------
 
-CONFIG, ALIGN, LANE_DLY and the registers from LOOP_CFG to TRIM_CFG are
-shadow registers. Writing them changes nothing
+CONFIG, ALIGN, LANE_DLY, the registers from LOOP_CFG to TRIM_CFG and
+RUN_CFG are shadow registers. Writing them changes nothing
 in the datapath. CMD.COMMIT sets STATUS.CFGP, and at the next block boundary
 the shadow becomes active and CFGP clears.
 
-CMD.CLR clears every field of COUNT0 and COUNT1 in the cycle of the write.
+CMD.CLR clears every field of COUNT0 and COUNT1, and STOP_STAT.RUNS, in
+the cycle of the write.
 If a commit increments a field in the same cycle, that field takes the
 commit's increment (for MOVE, the number of channels moved), and the other
 fields read zero.
@@ -327,10 +341,16 @@ FACT write from block cycle 318 on                       the next load takes it
 hardware set and a write-one-to-clear in one cycle       the bit is set
 CTRL write while a change is pending                     the last value written applies
 CTRL write with byte 0 disabled                          no mode request
-factory load and a drift or runaway event at one commit  the load wins; no ROLL cause, no rollback
-                                                         count, the hold clears, and ADAPT reads
+factory load and a drift or runaway event at one commit  the load wins; no ROLL or STOP cause, no
+                                                         rollback or runaway count, the hold clears, and ADAPT reads
                                                          zero while WHY keeps the block's reasons
 mode request and automatic track entry at one boundary   the request wins
+runaway event at the commit of an acquire entry          the event writes its set, sets STOP and
+                                                         counts; the stop counter, exponent and
+                                                         clean count clear, so SEQ_STATUS.STOP
+                                                         reads zero
+factory load and a running stop at one commit            the load clears the stop counter, exponent
+                                                         and clean count
 hardware increment and CMD.CLR in one cycle              the counter takes the increment
 shadow write of a loop register during a block           the block-end work uses the value
                                                          latched with the block

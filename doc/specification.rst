@@ -546,46 +546,119 @@ check runs in track only.
 Runaway stop
 ^^^^^^^^^^^^
 
-Above the differentiator band a loop that reads the wrong sign drives its
-Δt, and the trim code with it, away from the skew until the state saturates
-(see Loop gain above the differentiator band). The guard stops such a loop
-and returns the channels to zero skew correction. At a commit in which the
-skew loop adapts, TRIM_EN is set and the block is in the acquire skew phase
-or in track, a runaway event occurs when ``|state_p| > RUN_LIM`` for any of
-channels 2 to M. RUN_LIM is fixed at 0x60_0000 loop-state LSBs (96 trim
-LSBs, 0.1875 T).
+Above the differentiator band a loop that reads the wrong sign drives the
+channel's correction away from its skew, in acquire through its jumps and
+digital state, and in track as a code that walks one LSB every TRIM_COUNT
+blocks while Δt stays small (see Loop gain above the differentiator band).
+The guard judges each channel by its whole correction relative to
+channel 1, stops such a loop for a while at zero relative correction, and
+then lets it adapt again.
 
-A runaway event replaces the commit. No loop adapts, and the skew loop
-state and trim code of channels 2 to M are set to zero, while the offset
-loop states, the gains and channel 1 keep their values. The snapshot and
-z_ref take the new set, the window restarts, the trim state clears, the
-ROLL cause is set and the rollback is counted, as for a drift event, but
-the hold counter is not set. A runaway event wins over a drift event at the
-same commit, and elsewhere in this specification a rollback is either
-event. The event also sets the stop flag (SEQ_STATUS.STOP). While the
-stop flag is set, every commit freezes the skew loop with reason stop, so
-no trim code moves, and the offset and gain loops go on. The stop reason
-has no bit in FREEZE_STAT.WHY. SEQ_STATUS.STOP shows it, and COUNT0.FRZ
-counts the commits it freezes. Reset and a factory load clear the flag,
-and so does the commit in the first block of every acquire entry. The flag
-holds through track entry, so track after a stopped acquire does not
-restart the loop.
+**Check.** At every commit in which the skew loop adapts, with TRIM_EN set
+or clear, the guard forms for each channel c = 2 to M::
 
-Zero skew is chosen over the snapshot because the snapshot can already be
-the runaway's own set: at 252/512 with 0.5 LSB of noise the loop of sets
-s07, s09 and s12 passes RUN_LIM in track, and a return to the snapshot of
-track entry ends 6.4, 1.8 and 3.0 dB below the bypass SNDR in the double
-model. With zero skew and the offset and gain loops still running, the
-output is the bypass output with the level errors corrected. A stopped skew
-loop never settles, so with LOOP_CFG.AUTO set acquire stays in its skew
-phase until software requests a mode.
+    w_c = (state_p,c − 65536·code_c) − (state_1 − 65536·code_1)
 
-With TRIM_EN clear the digital Δt carries the whole skew and the check
-does not run, so such a loop can still saturate (DTSAT). RUN_LIM lies above
-the largest \|Δt\| of a loop that settles above the band in the double
-model (55 trim LSBs at 252/512 with 31 taps, on the 20 sweep sets with and
-without noise) and 32 trim LSBs below the state's saturation, which a
-wrong-signed loop at the reset STEP_LIM reaches 16 commits later.
+with the codes as they stand before the commit. w_c is the channel's static
+skew relative to channel 1, so a trim move leaves it unchanged, and a code
+that walks while Δt stays small moves it by one trim LSB a move. A runaway
+event occurs when RUN_LIM is not zero and ``|w_c| > 65536·RUN_LIM`` for any
+channel. RUN_LIM is in trim LSBs (field RUN_CFG.LIM). Its reset value
+depends on the build's taps, because the loop of a tone above the band
+settles at Δt = τ/g and g falls with fewer taps:
+
+=======  ===========  ============================================
+Taps     RUN_LIM      g at 252/512
+=======  ===========  ============================================
+27, 31   80           0.289 (31 taps)
+21, 23   96           0.247 (23 taps)
+15, 19   120          0.193 (15 taps)
+=======  ===========  ============================================
+
+Each value lies above the largest \|w_c\| of a loop that reads the right
+sign on the 20 sweep sets at 249 to 252/512, and below the loop state's
+saturation at 128 trim LSBs, so with TRIM_EN clear the check acts before a
+state saturates.
+
+**Event.** A runaway event replaces the commit. No loop adapts. Channels 2
+to M take zero correction relative to channel 1, and the offset loop
+states, the gains and channel 1 keep their values:
+
+* with TRIM_EN set, code_c = code_1 and state_c = state_1
+* with TRIM_EN clear, the codes are kept and
+  state_c = sat_24(state_1 + 65536·(code_c − code_1)), so no code moves
+  while software owns the codes
+
+The snapshot and z_ref take the new set, the window restarts and the trim
+state clears, as for a drift event, but the hold counter is not set. A
+runaway event wins over a drift event at the same commit, and elsewhere in
+this specification a rollback is either event. The event sets the STOP
+cause (not ROLL), counts in COUNT1.ROLL and STOP_STAT.RUNS, and starts a
+stop.
+
+**Stop.** The guard keeps a stop counter, an exponent and a clean count.
+At an event the counter takes STOP_HOLD·2^exp, the exponent then becomes
+min(exp + 1, STOP_CAP), and the clean count clears. While the counter is
+not zero, every commit after an estimation block freezes the skew loop with
+reason stop and decrements the counter, so no trim code moves and the
+offset and gain loops go on. When it reaches zero the skew loop adapts again
+from the zero relative correction. At a commit in which the skew loop
+adapts and no event occurs, the clean count increments (it stops at 255),
+and when it is then at or above STOP_CLEAN the exponent clears. A tone that
+leaves the band is therefore calibrated again after at most
+STOP_HOLD·2^STOP_CAP estimation blocks, and a tone that stays above it
+spends a shrinking share of the time running away. At reset STOP_HOLD is
+64, STOP_CAP 4 and STOP_CLEAN 255. A STOP_HOLD of zero gives no stop, so
+the loop adapts again at the next commit.
+
+Reset and a factory load clear the counter, the exponent and the clean
+count, and so does the commit in the first block of every acquire entry,
+after its own check: an event at that commit writes its set, sets STOP and
+counts, and leaves the counter clear, so the new acquire starts adapting at
+once. A track entry keeps them. The stop reason has no bit in
+FREEZE_STAT.WHY. SEQ_STATUS.STOP shows a counter that is not zero, STOP_STAT
+shows the counter and the exponent, and COUNT0.FRZ counts the commits that
+the stop freezes.
+
+In the acquire skew phase a stopped commit advances the phase counter, so
+the phase times out (TSKEW and the TOUT cause) when the loop stays stopped.
+With AUTO set the skew phase enters track when the offset and gain loops
+are settled and the skew loop is settled or stopped, because a stopped loop
+cannot settle and staying in acquire would only repeat its jumps.
+
+The registers of a runaway commit:
+
+=========================  ====================================================
+Register                   Outcome
+=========================  ====================================================
+FREEZE_STAT.WHY, HITS      the block's reasons and hits, as at any estimation
+                           commit
+FREEZE_STAT.ADAPT          zero
+CLAMP_STAT.CLAMP           the channels whose proposed step was clamped
+COUNT0.CLMP, CLAMP cause   counted and set when any step was clamped
+COUNT0.FRZ                 counted when an allowed offset or gain loop was
+                           frozen
+COUNT1.MOVE                unchanged, the codes that the event writes are not
+                           moves
+COUNT1.ROLL, STOP_STAT     ROLL and RUNS count the event, COUNT and EXP as
+                           above
+IRQ_RAW                    STOP set, ROLL and DTSAT not set by the event
+TRIM_STAT                  cleared
+CLAMP_STAT.SAT             follows the new loop states
+SEQ_STATUS.STOP            set when STOP_HOLD·2^exp is not zero, clear at an
+                           acquire-entry commit
+=========================  ====================================================
+
+A factory load at the same commit wins over the event, which then does not
+occur, and clears the stop.
+
+Zero relative correction is chosen over the snapshot because the snapshot
+can already hold the runaway's own set. At 252/512 with 0.5 LSB of noise
+the loops of sets s07, s09 and s12 run away in track, and a return to the
+snapshot of track entry ends 6.4, 1.8 and 3.0 dB below the bypass SNDR in
+the double model. With zero relative correction and the offset and gain
+loops still running, the output is the bypass output with the level errors
+corrected.
 
 Trim handoff
 ~~~~~~~~~~~~
@@ -725,8 +798,8 @@ The hold-off keeps a channel from moving back soon after a move. REVL keeps
 it from toggling between two codes for ever: after a move back, no further
 move back is made until a move in the direction of the last one clears
 REVL. A drift that reverses once is followed, and what a second reversal
-leaves is carried by the digital Δt, whose range is ±128 trim LSBs, or
-±96 trim LSBs with TRIM_EN set, where the runaway stop acts. Without
+leaves is carried by the digital Δt, up to the point where the whole
+correction passes RUN_LIM and the runaway stop acts. Without
 REVL a code toggles whenever g < 1 leaves both codes past the threshold,
 which above the differentiator band is the rule (see Loop gain above the
 differentiator band), and a margin on Δt does not stop it, because both
@@ -743,8 +816,9 @@ reverse flags of TRIM_STAT describe the last commit after an estimation
 block, so a commit that a factory load or a rollback replaces clears
 them. The digital Δt keeps the rest, up to
 the 24-bit state's saturation, which sets the channel's saturation flag and
-the DTSAT cause. With TRIM_EN set the runaway stop acts first, once a
-proposed state passes RUN_LIM.
+the DTSAT cause. The runaway stop acts first, once a channel's whole
+correction relative to channel 1 passes RUN_LIM, which lies below the
+saturation.
 
 With the applied move s' the commit writes code + s' and
 sat_24(state_p + 65536·s'). ``o_trim_code`` shows the new code from block
@@ -927,8 +1001,9 @@ At the commit of a block, in this order of priority:
    the factory registers, with the skew loop state set to Δt·64 and the offset
    loop state to offset·64, and writes the
    snapshot and z_ref the same way.
-2. Otherwise a runaway event writes zero skew to channels 2 to M (see
-   Runaway stop), or a drift event restores the snapshot.
+2. Otherwise a runaway event writes zero correction relative to channel 1
+   to channels 2 to M (see Runaway stop), or a drift event restores the
+   snapshot.
 3. Otherwise every loop that adapts takes its step, and the trim moves are
    applied.
 4. Otherwise the set is unchanged.
@@ -947,7 +1022,8 @@ it repeats the present mode. At a boundary, in this order:
 2. Otherwise, in acquire, the offset phase moves to the gain phase when the
    offset loop is settled, the gain phase to the skew phase when the gain
    loop is settled, and the skew phase enters track (a track entry, which
-   sets the TRACK cause) when AUTO is set and all three loops are settled.
+   sets the TRACK cause) when AUTO is set, the offset and gain loops are
+   settled and the skew loop is settled or stopped (SEQ_STATUS.STOP).
    The phase counter clears on every phase change.
 3. The new block's estimation attribute is set in every acquire block, and
    in a track block when its index since the track entry is a multiple of
@@ -982,7 +1058,8 @@ scaled step also carries the estimation noise divided by the step size, so
 the skew threshold resets to 65536 loop-state LSBs (one trim LSB): a 0.5 FS
 tone with half an LSB of noise moves the loop state by about 1,700 LSBs per
 block at μ = 1/64, which a threshold of 4096 never lets settle. In acquire, a commit in which
-the present phase's loop adapted advances the phase counter, and when it
+the present phase's loop adapted, or in the skew phase a commit that the
+runaway stop froze, advances the phase counter, and when it
 reaches TIMEOUT in a phase that has not settled, the phase's timeout flag
 and the TIMEOUT cause are set (a TIMEOUT of zero never times out, and the
 counter stops at 0xFFFF). The phase continues. Frozen blocks and idle

@@ -70,6 +70,10 @@ package mth_pkg;
   localparam int unsigned RSS_THR_W = 10;  // R'ss fraction, LSB 2^-10
   localparam int unsigned QUIET_W = 32;  // AC power, output LSB^2
   localparam int unsigned TRIM_THR_W = 16;  // Δt LSBs
+  localparam int unsigned RUN_LIM_W = 8;  // runaway limit, trim LSBs
+  localparam int unsigned STOP_CAP_W = 3;  // doublings of the stop length, 0..7
+  localparam int unsigned STOP_CNT_W = BLOCKS_W + (1 << STOP_CAP_W) - 1;  // STOP_HOLD << 7
+  localparam int unsigned RUNS_W = 8;  // runaway events, saturating
 
   // BLOCK TIMING (block cycles, counted at the ingress output)
   localparam int unsigned SETTLE_CYCLES = 512;  // G
@@ -102,6 +106,18 @@ package mth_pkg;
     int unsigned spare;
     spare = LAT_MAX - latency(m, taps, deriv2);
     return (spare < 3) ? spare : 3;
+  endfunction
+
+  // Runaway limit at reset. It lies above the largest whole correction of a
+  // loop that settles above the differentiator band, which grows as the
+  // differentiator's gain near fs/2 falls with fewer taps.
+  function automatic logic [RUN_LIM_W-1:0] run_lim_reset(int unsigned taps);
+    if (taps >= 27) begin
+      return RUN_LIM_W'(80);
+    end else if (taps >= 21) begin
+      return RUN_LIM_W'(96);
+    end
+    return RUN_LIM_W'(120);
   endfunction
 
   typedef logic [BLK_CNT_W-1:0] mth_blk_count_t;
@@ -155,6 +171,10 @@ package mth_pkg;
     logic [BLOCKS_W-1:0] trim_count;
     logic [BLOCKS_W-1:0] trim_holdoff;
     logic [BLOCKS_W-1:0] acq_wait;
+    logic [RUN_LIM_W-1:0] run_lim;  // trim LSBs, 0 off
+    logic [BLOCKS_W-1:0] stop_hold;  // estimation commits
+    logic [STOP_CAP_W-1:0] stop_cap;
+    logic [BLOCKS_W-1:0] stop_clean;  // adapting commits
   } mth_loop_cfg_t;
 
   localparam mth_loop_cfg_t LOOP_CFG_RESET = '{
@@ -179,7 +199,11 @@ package mth_pkg;
       trim_thr: TRIM_THR_W'(512),
       trim_count: BLOCKS_W'(4),
       trim_holdoff: BLOCKS_W'(16),
-      acq_wait: BLOCKS_W'(8)
+      acq_wait: BLOCKS_W'(8),
+      run_lim: RUN_LIM_W'(96),  // mth_regs_config applies run_lim_reset(TAPS)
+      stop_hold: BLOCKS_W'(64),
+      stop_cap: STOP_CAP_W'(4),
+      stop_clean: BLOCKS_W'(255)
   };
 
   // BLOCK CONFIGURATION
@@ -266,7 +290,9 @@ package mth_pkg;
     mth_freeze_t freeze;
     logic frozen;  // an allowed loop was frozen
     logic load;
-    logic rollback;
+    logic rollback;  // drift or runaway event
+    logic runaway;  // runaway event
+    logic stopped;  // skew loop frozen by the stop counter
     logic clamp;  // a skew step was clamped
     logic [OFS_STEP_W-1:0] max_ofs_step;  // largest |offset step| applied
     logic [STEP_MAG_W-1:0] max_gain_step;  // largest |gain step| applied, saturated
@@ -282,7 +308,9 @@ package mth_pkg;
     logic [MAX_M-1:0] moved;  // trim code changed by a move
     logic [MAX_M-1:0] hits;  // detector hit, bit k-1 for k
     logic hold;  // post-rollback hold counter not zero
-    logic stop;  // skew loop stopped by a runaway event
+    logic stop;  // stop counter not zero
+    logic [STOP_CNT_W-1:0] stop_count;  // estimation commits left in the stop
+    logic [STOP_CAP_W-1:0] stop_exp;  // doublings of the next stop
   } mth_guard_status_t;
 
   // Sequencer state for the status register.
