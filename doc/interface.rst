@@ -132,7 +132,8 @@ every commit: a channel's bit is set while its loop state is −2^23 or
 clipped a channel's loop state, so a factory load that lands exactly on the
 limit does not set it. These fields, the counters, STOP_STAT and the causes ROLL, DET, END, TOUT,
 CLAMP, DTSAT and STOP change only at the end of block cycle 318, when the
-commit is written. TRACK is set at the boundary that enters track.
+commit is written, except that CMD.CLR clears the counters and
+STOP_STAT.RUNS in the cycle of its write. TRACK is set at the boundary that enters track.
 SEQ_STATUS.PHASE and EST change at a boundary, the settled and timeout flags
 at a commit or an acquire entry, HOLD with the hold counter, and STOP at a
 commit.
@@ -239,9 +240,10 @@ COUNT0       15:0     FRZ     estimation commits with any allowed loop      0
 COUNT0       31:16    CLMP    commits with a clamp                          0
 COUNT1       15:0     ROLL    rollbacks                                     0
 COUNT1       31:16    MOVE    channel moves of the trim codes               0
-RUN_CFG      7:0      LIM     runaway limit RUN_LIM, trim LSBs, 0 off       80 for 27 or more
-                                                                            taps, 96 for 21
-                                                                            to 26, 120 below
+RUN_CFG      7:0      LIM     runaway limit RUN_LIM, trim LSBs, 0 off       by taps: 120, 112,
+                                                                            104, 96, 96, 88,
+                                                                            88, 88, 80 for
+                                                                            15 to 31
 RUN_CFG      15:8     HOLD    stop length STOP_HOLD, estimation commits     64
 RUN_CFG      18:16    CAP     largest stop exponent STOP_CAP                4
 RUN_CFG      31:24    CLEAN   adapting commits that clear the exponent,     255
@@ -351,7 +353,10 @@ runaway event at the commit of an acquire entry          the event writes its se
                                                          reads zero
 factory load and a running stop at one commit            the load clears the stop counter, exponent
                                                          and clean count
-hardware increment and CMD.CLR in one cycle              the counter takes the increment
+hardware increment and CMD.CLR in one cycle              the counter takes the increment (RUNS reads
+                                                         1 after a runaway event), the other
+                                                         counters read zero, and STOP_STAT.COUNT
+                                                         and EXP take the commit's values
 shadow write of a loop register during a block           the block-end work uses the value
                                                          latched with the block
 reset in mid-block                                       every request and the block timer are

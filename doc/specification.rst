@@ -561,24 +561,38 @@ or clear, the guard forms for each channel c = 2 to M::
 
 with the codes as they stand before the commit. w_c is the channel's static
 skew relative to channel 1, so a trim move leaves it unchanged, and a code
-that walks while Δt stays small moves it by one trim LSB a move. A runaway
-event occurs when RUN_LIM is not zero and ``|w_c| > 65536·RUN_LIM`` for any
-channel. RUN_LIM is in trim LSBs (field RUN_CFG.LIM). Its reset value
-depends on the build's taps, because the loop of a tone above the band
-settles at Δt = τ/g and g falls with fewer taps:
+that walks while Δt stays small moves it by one trim LSB a move. When
+RUN_LIM is not zero, a runaway event occurs when, for any of channels 2
+to M, ``|w_c| > 65536·RUN_LIM`` or the proposed state state_p,c lies at its
+saturation (−2^23 or 2^23 − 1). RUN_LIM is in trim LSBs (field
+RUN_CFG.LIM), and zero turns the check off.
 
-=======  ===========  ============================================
-Taps     RUN_LIM      g at 252/512
-=======  ===========  ============================================
-27, 31   80           0.289 (31 taps)
-21, 23   96           0.247 (23 taps)
-15, 19   120          0.193 (15 taps)
-=======  ===========  ============================================
+A loop that reads the right sign settles at Δt = τ/g above the band, where
+τ is the channel's skew relative to channel 1, and it reaches that value
+before its first acquire jump, so \|w_c\| can reach τ/g with TRIM_EN set
+or clear. The reset value of RUN_LIM is therefore about 1.1 times the
+largest τ/g at 249 to 252/512 for a relative skew of 0.04 T (20.48 trim
+LSBs), the range of the sweep, and it depends on the build's taps:
 
-Each value lies above the largest \|w_c\| of a loop that reads the right
-sign on the 20 sweep sets at 249 to 252/512, and below the loop state's
-saturation at 128 trim LSBs, so with TRIM_EN clear the check acts before a
-state saturates.
+=====  =============  ======  =======
+Taps   g at 252/512   τ/g     RUN_LIM
+=====  =============  ======  =======
+15     0.193          105.9   120
+17     0.208          98.3    112
+19     0.222          92.4    104
+21     0.235          87.1    96
+23     0.247          82.9    96
+25     0.258          79.3    88
+27     0.268          76.4    88
+29     0.279          73.5    88
+31     0.289          71.0    80
+=====  =============  ======  =======
+
+(g from the tap table by ``tone_gain`` of the double model, τ/g in trim
+LSBs.) A larger relative skew above the band needs a larger RUN_LIM, up to
+127. The saturation test catches a loop whose state saturates below
+RUN_LIM, which happens when channel 1's state or a code difference that
+software loaded takes up part of the state's range.
 
 **Event.** A runaway event replaces the commit. No loop adapts. Channels 2
 to M take zero correction relative to channel 1, and the offset loop
@@ -589,6 +603,12 @@ states, the gains and channel 1 keep their values:
   state_c = sat_24(state_1 + 65536·(code_c − code_1)), so no code moves
   while software owns the codes
 
+With TRIM_EN clear, software that owns the codes must keep
+65536·\|code_c − code_1\| + \|state_1\| below 2^23 − 65536·RUN_LIM.
+Outside that range the written state saturates, the relative correction
+is not zero, and the next adapting commit raises another event, so the
+stops repeat with their back-off.
+
 The snapshot and z_ref take the new set, the window restarts and the trim
 state clears, as for a drift event, but the hold counter is not set. A
 runaway event wins over a drift event at the same commit, and elsewhere in
@@ -597,19 +617,28 @@ cause (not ROLL), counts in COUNT1.ROLL and STOP_STAT.RUNS, and starts a
 stop.
 
 **Stop.** The guard keeps a stop counter, an exponent and a clean count.
-At an event the counter takes STOP_HOLD·2^exp, the exponent then becomes
-min(exp + 1, STOP_CAP), and the clean count clears. While the counter is
-not zero, every commit after an estimation block freezes the skew loop with
-reason stop and decrements the counter, so no trim code moves and the
-offset and gain loops go on. When it reaches zero the skew loop adapts again
-from the zero relative correction. At a commit in which the skew loop
-adapts and no event occurs, the clean count increments (it stops at 255),
-and when it is then at or above STOP_CLEAN the exponent clears. A tone that
-leaves the band is therefore calibrated again after at most
-STOP_HOLD·2^STOP_CAP estimation blocks, and a tone that stays above it
-spends a shrinking share of the time running away. At reset STOP_HOLD is
-64, STOP_CAP 4 and STOP_CLEAN 255. A STOP_HOLD of zero gives no stop, so
-the loop adapts again at the next commit.
+At an event the counter takes STOP_HOLD·2^min(exp, STOP_CAP), and then,
+when STOP_HOLD is not zero, the exponent becomes min(exp + 1, STOP_CAP).
+The clean count clears. While the counter is not zero, every commit after
+an estimation block freezes the skew loop with reason stop and decrements
+the counter, so no trim code moves and the offset and gain loops go on.
+When it reaches zero the skew loop adapts again from the zero relative
+correction.
+
+The exponent clears only after the loop has stayed well inside the limit
+for a while. At a commit in which the skew loop adapts and no event occurs,
+the clean count increments (it stops at 255) when no code moves and every
+\|w_c\| is at or below 65536·RUN_LIM/2, and clears otherwise. When it is
+then at or above STOP_CLEAN, the exponent clears. A code that walks moves
+at least once every TRIM_COUNT adapting commits, so a walk never counts as
+clean, and neither does a slow digital run past half the limit. A tone
+that leaves the band is calibrated again after at most
+STOP_HOLD·2^STOP_CAP estimation blocks. A tone that stays above it and
+runs away in R adapting commits spends at most R/(R + STOP_HOLD·2^STOP_CAP)
+of the time running away once the exponent has reached its cap, that is
+below 1/5 for a run of 256 commits at the reset values. At reset STOP_HOLD
+is 64, STOP_CAP 4 and STOP_CLEAN 255. A STOP_HOLD of zero gives no stop,
+so the loop adapts again at the next commit.
 
 Reset and a factory load clear the counter, the exponent and the clean
 count, and so does the commit in the first block of every acquire entry,
@@ -620,8 +649,9 @@ FREEZE_STAT.WHY. SEQ_STATUS.STOP shows a counter that is not zero, STOP_STAT
 shows the counter and the exponent, and COUNT0.FRZ counts the commits that
 the stop freezes.
 
-In the acquire skew phase a stopped commit advances the phase counter, so
-the phase times out (TSKEW and the TOUT cause) when the loop stays stopped.
+In the acquire skew phase a stopped commit advances the phase counter,
+whatever other freeze reasons the block has, so the phase times out (TSKEW
+and the TOUT cause) when the loop stays stopped.
 With AUTO set the skew phase enters track when the offset and gain loops
 are settled and the skew loop is settled or stopped, because a stopped loop
 cannot settle and staying in acquire would only repeat its jumps.
@@ -1059,7 +1089,8 @@ the skew threshold resets to 65536 loop-state LSBs (one trim LSB): a 0.5 FS
 tone with half an LSB of noise moves the loop state by about 1,700 LSBs per
 block at μ = 1/64, which a threshold of 4096 never lets settle. In acquire, a commit in which
 the present phase's loop adapted, or in the skew phase a commit that the
-runaway stop froze, advances the phase counter, and when it
+runaway stop froze (whatever its other reasons), advances the phase
+counter, and when it
 reaches TIMEOUT in a phase that has not settled, the phase's timeout flag
 and the TIMEOUT cause are set (a TIMEOUT of zero never times out, and the
 counter stops at 0xFFFF). The phase continues. Frozen blocks and idle
