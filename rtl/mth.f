@@ -19,6 +19,7 @@ mth_guard_det_quiet.sv
 mth_guard_det.sv
 mth_trim.sv
 mth_guard_bank.sv
+mth_guard_stop.sv
 mth_guard.sv
 mth_pwrseq_settle.sv
 mth_pwrseq.sv

@@ -1,4 +1,4 @@
-// Commit decision of the calibration loops: freeze, step limit, drift, snapshot and hold.
+// Commit decision of the calibration loops: freeze, step limit, drift, runaway, snapshot and hold.
 module mth_guard
   import mth_pkg::*;
 #(
@@ -67,7 +67,6 @@ module mth_guard
   localparam int unsigned HI_W = DT_STATE_W - CODE_SHIFT;  // state bits a trim move touches
   localparam int unsigned WIN_W = BLOCKS_W + 1;
   localparam logic [STEP_MAG_W-1:0] STEP_MAG_MAX = '1;
-  localparam logic signed [DT_STATE_W-1:0] RUN_LIM = DT_STATE_W'('h60_0000);  // 96 trim LSBs
 
   // SATURATING ARITHMETIC
   function automatic logic [DT_STATE_W-1:0] add_state(input logic [DT_STATE_W-1:0] state,
@@ -247,8 +246,14 @@ module mth_guard
   logic runaway;
   logic rollback_r;  // drift or runaway event replaces the commit
   logic runaway_r;
-  logic stop_r;  // skew loop stopped by a runaway event
   logic prop_valid_r;
+
+  // RUNAWAY STOP
+  logic stop;  // stop counter not zero
+  logic [M-1:1][DT_STATE_W-1:0] event_state;
+  logic [M-1:1][TRIM_W-1:0] event_code;
+  logic [STOP_CNT_W-1:0] stop_count;
+  logic [STOP_CAP_W-1:0] stop_exp;
 
   // MOVES
   logic [M-1:0][MOVE_W-1:0] move;
@@ -325,7 +330,7 @@ module mth_guard
   assign stop_level = stop_all || reasons.clipped;
   assign frozen.offset = stop_level || (reasons.det_even && reasons.ofs_implausible);
   assign frozen.gain = stop_level || reasons.det_even;
-  assign frozen.skew = stop_all || reasons.det_even || reasons.rss_low || reasons.frames || stop_r;
+  assign frozen.skew = stop_all || reasons.det_even || reasons.rss_low || reasons.frames || stop;
 
   assign run.offset = allowed.offset && !frozen.offset && !load;
   assign run.gain = allowed.gain && !frozen.gain && !load;
@@ -472,18 +477,6 @@ module mth_guard
     drift = track_r && run_r.skew && (limit != '0) && over;
   end
 
-  // RUNAWAY CHECK
-  // The skew loop adapts only in the acquire skew phase and in track, so the
-  // phase needs no test of its own.
-  always_comb begin
-    logic over;
-    over = 1'b0;
-    for (int c = 1; c < M; c++) begin
-      over = over || ($signed(state_p_r[c]) > RUN_LIM) || ($signed(state_p_r[c]) < -RUN_LIM);
-    end
-    runaway = run_r.skew && i_prev_cfg.loop.trim_en && over;
-  end
-
   // MOVES
   // Moves are taken only when the skew loop adapts, and channel 1 never moves.
   always_comb begin
@@ -524,16 +517,19 @@ module mth_guard
   assign apply.gain   = run_r.gain && !rollback_r;
   assign apply.skew   = run_r.skew && !rollback_r;
 
-  // A runaway event writes zero skew to channels 2 to M through the update path.
+  // A runaway event writes zero correction relative to channel 1 through the
+  // update path.
   always_comb begin
     bank_update = apply;
     bank_update.skew = apply.skew || runaway_r;
-    for (int c = 0; c < M; c++) begin
-      bank_state[c] = upd_state_r[c];
-      bank_code[c]  = upd_code_r[c];
-      if (runaway_r) begin
-        bank_state[c] = (c == 0) ? live_state[c] : '0;
-        bank_code[c]  = (c == 0) ? live_code[c] : '0;
+    bank_state = upd_state_r;
+    bank_code = upd_code_r;
+    if (runaway_r) begin
+      bank_state[0] = live_state[0];
+      bank_code[0]  = live_code[0];
+      for (int c = 1; c < M; c++) begin
+        bank_state[c] = event_state[c];
+        bank_code[c]  = event_code[c];
       end
     end
   end
@@ -618,13 +614,38 @@ module mth_guard
   end
 
   // RUNAWAY STOP
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stop_r <= 1'b0;
-    end else if (i_commit) begin
-      stop_r <= (stop_r || runaway_r) && !load && !i_blk_cfg.acq_entry;
-    end
-  end
+  // The check runs over the two stages after the proposed state, so its
+  // decision is ready with the drift check's.
+  mth_guard_stop #(
+      .M(M)
+  ) u_stop (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_base(stage_r[0]),
+      .i_diff(stage_r[1]),
+      .i_run_skew(run_r.skew),
+      .i_trim_en(i_prev_cfg.loop.trim_en),
+      .i_run_lim(i_prev_cfg.loop.run_lim),
+      .i_state_p(state_p_r),
+      .i_state_ref(live_state[0]),
+      .i_code(live_code),
+      .o_runaway(runaway),
+      .o_event_state(event_state),
+      .o_event_code(event_code),
+      .i_commit(i_commit),
+      .i_est(i_prev_cfg.est),
+      .i_load(load),
+      .i_acq_entry(i_blk_cfg.acq_entry),
+      .i_event(runaway_r && !load),
+      .i_adapted(apply.skew),
+      .i_moved(moved_r != '0),
+      .i_stop_hold(i_prev_cfg.loop.stop_hold),
+      .i_stop_cap(i_prev_cfg.loop.stop_cap),
+      .i_stop_clean(i_prev_cfg.loop.stop_clean),
+      .o_stop(stop),
+      .o_stop_count(stop_count),
+      .o_stop_exp(stop_exp)
+  );
 
   // STATE BANK
   mth_guard_bank #(
@@ -680,6 +701,8 @@ module mth_guard
     o_report.frozen = (allowed_r & frozen_r) != '0;
     o_report.load = load;
     o_report.rollback = rollback_r;
+    o_report.runaway = runaway_r && !load;
+    o_report.stopped = i_prev_cfg.est && stop;
     o_report.clamp = (clamp_r != '0);
     o_report.max_ofs_step = apply.offset ? ofs_max_r : '0;
     o_report.max_gain_step = apply.gain ? gain_max_r : '0;
@@ -695,7 +718,9 @@ module mth_guard
     o_status.moved = MAX_M'(moved_r);
     o_status.hits = MAX_M'(hits_r);
     o_status.hold = (hold_r != '0);
-    o_status.stop = stop_r;
+    o_status.stop = stop;
+    o_status.stop_count = stop_count;
+    o_status.stop_exp = stop_exp;
   end
 
   // ASSERTIONS
@@ -835,16 +860,60 @@ module mth_guard
       window_mark_r
   ));
 
+  // Runaway stop
   a_stop_freezes :
-  assert property (i_decide && stop_r |-> !run.skew);
+  assert property (i_decide && stop |-> !run.skew);
+
+  a_stop_at_commit :
+  assert property (!i_commit |=> $stable(stop_count) && $stable(stop_exp));
+
+  a_stop_counts_down :
+  assert property (i_commit && i_prev_cfg.est && stop && !load && !i_blk_cfg.acq_entry |=>
+      stop_count == $past(
+      stop_count
+  ) - STOP_CNT_W'(1));
+
+  a_stop_idle_kept :
+  assert property (i_commit && !i_prev_cfg.est && !load && !i_blk_cfg.acq_entry |=> $stable(
+      stop_count
+  ));
+
+  a_stop_cleared :
+  assert property (i_commit && (load || i_blk_cfg.acq_entry) |=> {stop_count, stop_exp} == '0);
 
   a_rollback_sets_hold :
   assert property (i_commit && rollback_r && !runaway_r && !load |=> hold_r == $past(
       i_prev_cfg.loop.hold
   ));
 
-  a_runaway_zero_skew :
-  assert property (i_commit && runaway_r && !load |=> o_dt_state[M-1:1] == '0 && o_code[M-1:1] == '0);
+  localparam int unsigned TARGET_W = DT_STATE_W + TRIM_W + 2;
+  localparam logic signed [TARGET_W-1:0] TARGET_MAX = TARGET_W'((1 << (DT_STATE_W - 1)) - 1);
+  localparam logic signed [TARGET_W-1:0] TARGET_MIN = -TARGET_W'(1 << (DT_STATE_W - 1));
+
+  // Channels 2 to M at zero correction relative to channel 1
+  function automatic logic relative_set(
+      input logic [M-1:0][DT_STATE_W-1:0] state, input logic [M-1:0][TRIM_W-1:0] code,
+      input logic [DT_STATE_W-1:0] state_ref, input logic [M-1:0][TRIM_W-1:0] code_before,
+      input logic trim_en);
+    logic signed [TARGET_W-1:0] target;
+    relative_set = (state[0] == state_ref) && (code[0] == code_before[0]);
+    for (int c = 1; c < M; c++) begin
+      target = TARGET_W'($signed(state_ref)) + (
+          (TARGET_W'($signed(code_before[c])) - TARGET_W'($signed(code_before[0]))) <<< CODE_SHIFT);
+      target = (target > TARGET_MAX) ? TARGET_MAX : (target < TARGET_MIN) ? TARGET_MIN : target;
+      if (trim_en) begin
+        relative_set = relative_set && (state[c] == state_ref) && (code[c] == code_before[0]);
+      end else begin
+        relative_set = relative_set && (state[c] == DT_STATE_W'(target))
+            && (code[c] == code_before[c]);
+      end
+    end
+  endfunction
+
+  a_runaway_relative :
+  assert property (i_commit && runaway_r && !load |=> relative_set(
+      o_dt_state, o_code, $past(o_dt_state[0]), $past(o_code), $past(i_prev_cfg.loop.trim_en)
+  ));
 
   // COVER POINTS
   c_rollback :
@@ -858,6 +927,13 @@ module mth_guard
 
   c_runaway :
   cover property (i_commit && runaway_r);
+
+  c_runaway_trim_off :
+  cover property (i_commit && runaway_r && !i_prev_cfg.loop.trim_en);
+
+  c_stop_expired :
+  cover property (i_commit && i_prev_cfg.est && stop_count == STOP_CNT_W'(1) && !load
+      && !i_blk_cfg.acq_entry);
 `endif
 
 endmodule

@@ -24,6 +24,7 @@ module mth_pwrseq
     input logic        [M-1:0][ OFS_STEP_W-1:0] i_ofs_step,
     input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
     input logic        [M-1:0][ DT_STATE_W-1:0] i_skew_step,
+    input logic                                 i_stop,       // guard stop counter not zero
 
     // NEXT BLOCK AND STATUS
     output mth_cfg_t        o_cfg_next,
@@ -95,8 +96,10 @@ module mth_pwrseq
   assign phase_now = i_blk_cfg.phase;
   assign request = i_mode_req;
 
+  // A stopped skew loop cannot settle, so the stop stands in for its flag.
   assign auto_entry = !request && (mode_now == MODE_ACQUIRE) && (phase_now == PHASE_SKEW)
-      && i_cfg_sw.loop.auto_track && (&settled_r);
+      && i_cfg_sw.loop.auto_track && settled_r[LOOP_OFFSET] && settled_r[LOOP_GAIN]
+      && (settled_r[LOOP_SKEW] || i_stop);
   assign acq_entry = request && (i_cfg_sw.mode == MODE_ACQUIRE);
   assign track_entry = (request && (i_cfg_sw.mode == MODE_TRACK) && (mode_now != MODE_TRACK))
       || auto_entry;
@@ -273,9 +276,12 @@ module mth_pwrseq
   end
 
   // PHASE COUNT AND TIMEOUT
-  // Only blocks of the present phase of the present acquire run count.
+  // Only blocks of the present phase of the present acquire run count. In
+  // the skew phase a commit that the runaway stop froze counts as well, so
+  // a loop that stays stopped times out.
   logic phase_block;
   logic [1:0] phase_loop;
+  logic phase_stopped;
   logic phase_advance;
   logic [TIMEOUT_W-1:0] phase_count_inc;
   logic timeout_set;
@@ -283,7 +289,8 @@ module mth_pwrseq
   assign phase_loop = loop_of(phase_now);
   assign phase_block = (mode_now == MODE_ACQUIRE) && (phase_now != PHASE_NONE)
       && (i_prev_cfg.mode == MODE_ACQUIRE) && (i_prev_cfg.phase == phase_now);
-  assign phase_advance = commit_counts && phase_block && adapted[phase_loop]
+  assign phase_stopped = (phase_now == PHASE_SKEW) && i_report.stopped;
+  assign phase_advance = commit_counts && phase_block && (adapted[phase_loop] || phase_stopped)
       && (phase_count_r != PHASE_COUNT_MAX);
   assign phase_count_inc = phase_count_r + TIMEOUT_W'(1);
   assign timeout_set = phase_advance && (phase_count_inc == i_prev_cfg.loop.timeout)
@@ -455,6 +462,10 @@ module mth_pwrseq
   a_track_set_auto :
   assert property (o_track_set |-> !i_mode_req && o_cfg_next.track_entry);
 
+  a_auto_entry_settled :
+  assert property (o_track_set |-> settled_r[LOOP_OFFSET] && settled_r[LOOP_GAIN]
+      && (settled_r[LOOP_SKEW] || i_stop));
+
   a_request_wins :
   assert property (i_mode_req |-> (o_cfg_next.mode == i_cfg_sw.mode));
 
@@ -473,6 +484,19 @@ module mth_pwrseq
 
   a_timeout_in_acquire :
   assert property (o_timeout_set |-> (i_blk_cfg.mode == MODE_ACQUIRE));
+
+  // Phase counter
+  a_stopped_advances :
+  assert property (commit_counts && phase_block && (phase_now == PHASE_SKEW) && i_report.stopped
+      && (phase_count_r != PHASE_COUNT_MAX) |=> phase_count_r == $past(
+      phase_count_inc
+  ));
+
+  a_phase_count_at_commit :
+  assert property (!i_report.valid && !i_blk_wrap |=> $stable(phase_count_r));
+
+  a_stopped_frozen :
+  assert property (i_report.valid && i_report.stopped |-> i_report.est && !i_report.adapted.skew);
 
   a_settled_held :
   assert property (!i_report.valid && !i_blk_wrap |=> $stable(settled_r) && $stable(timeout_r));
@@ -522,6 +546,12 @@ module mth_pwrseq
 
   c_timeout :
   cover property (o_timeout_set);
+
+  c_stopped_timeout :
+  cover property (o_timeout_set && phase_stopped);
+
+  c_stopped_track_entry :
+  cover property (o_track_set && !settled_r[LOOP_SKEW]);
 `endif
 
 endmodule

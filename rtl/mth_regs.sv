@@ -88,6 +88,9 @@ module mth_regs
   localparam logic [ADDR_W-1:0] ADDR_TRIM_STAT = 12'h068;
   localparam logic [ADDR_W-1:0] ADDR_COUNT0 = 12'h06C;
   localparam logic [ADDR_W-1:0] ADDR_COUNT1 = 12'h070;
+  localparam logic [ADDR_W-1:0] ADDR_RUN_CFG = 12'h074;
+  localparam logic [ADDR_W-1:0] ADDR_STOP_STAT = 12'h078;
+  localparam logic [ADDR_W-1:0] ADDR_RESERVED = 12'h07C;
   localparam logic [ADDR_W-1:0] ADDR_RESULT = 12'h080;
   localparam logic [ADDR_W-1:0] ADDR_RESULT_CNT = 12'h100;
   localparam logic [ADDR_W-1:0] ADDR_FACT = 12'h200;
@@ -190,6 +193,7 @@ module mth_regs
   logic [DATA_W-1:0] dly0_word;
   logic [DATA_W-1:0] dly1_word;
   logic [LOOP_WORDS-1:0][DATA_W-1:0] loop_word;
+  logic [DATA_W-1:0] run_word;
 
   // STATUS BLOCK WORDS
   logic [DATA_W-1:0] irq_raw_word;
@@ -200,6 +204,7 @@ module mth_regs
   logic [DATA_W-1:0] trim_stat_word;
   logic [DATA_W-1:0] count0_word;
   logic [DATA_W-1:0] count1_word;
+  logic [DATA_W-1:0] stop_stat_word;
 
   always_comb begin
     build_word = '0;
@@ -256,6 +261,8 @@ module mth_regs
         ADDR_TRIM_STAT[ADDR_W-1:2]: read_data = trim_stat_word;
         ADDR_COUNT0[ADDR_W-1:2]: read_data = count0_word;
         ADDR_COUNT1[ADDR_W-1:2]: read_data = count1_word;
+        ADDR_RUN_CFG[ADDR_W-1:2]: read_data = run_word;
+        ADDR_STOP_STAT[ADDR_W-1:2]: read_data = stop_stat_word;
         default: read_data = '0;
       endcase
     end
@@ -282,6 +289,7 @@ module mth_regs
   logic write_irq_raw;
   logic write_irq_enable;
   logic write_loop;
+  logic write_run;
   logic write_fact;
   logic [CMD_W-1:0] cmd_bits;
   logic [DATA_W-1:0] strobed_data;
@@ -295,6 +303,7 @@ module mth_regs
   assign write_irq_raw = write && (word == ADDR_IRQ_RAW[ADDR_W-1:2]);
   assign write_irq_enable = write && (word == ADDR_IRQ_EN[ADDR_W-1:2]);
   assign write_loop = write && in_loop;
+  assign write_run = write && (word == ADDR_RUN_CFG[ADDR_W-1:2]);
   assign write_fact = write && in_fact;
 
   // Read-write registers merge the strobed bytes into their read value.
@@ -323,6 +332,7 @@ module mth_regs
       .i_dly1_write(write_dly1),
       .i_loop_write(write_loop),
       .i_loop_index(loop_index),
+      .i_run_write(write_run),
       .i_fact_write(write_fact),
       .i_channel(channel),
       .i_field(field),
@@ -348,6 +358,7 @@ module mth_regs
       .o_dly0_word(dly0_word),
       .o_dly1_word(dly1_word),
       .o_loop_word(loop_word),
+      .o_run_word(run_word),
       .o_fact_word(fact_word),
       .o_rb_word(rb_word)
   );
@@ -381,6 +392,7 @@ module mth_regs
       .o_trim_stat_word(trim_stat_word),
       .o_count0_word(count0_word),
       .o_count1_word(count1_word),
+      .o_stop_stat_word(stop_stat_word),
       .o_irq(o_irq)
   );
 
@@ -429,6 +441,10 @@ module mth_regs
 
   a_prdata_read :
   assert property (@(posedge i_clk) !read_access |-> o_prdata == '0);
+
+  a_reserved_reads_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_access && (word == ADDR_RESERVED[ADDR_W-1:2]) |-> o_prdata == '0 && !o_pslverr);
 
   a_track_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_track_set |-> i_blk_wrap);

@@ -21,6 +21,7 @@ module mth_regs_config
     input logic                                i_dly1_write,
     input logic                                i_loop_write,
     input logic      [ $clog2(LOOP_WORDS)-1:0] i_loop_index,
+    input logic                                i_run_write,
     input logic                                i_fact_write,
     input logic      [      $clog2(MAX_M)-1:0] i_channel,
     input logic      [$clog2(COEF_FIELDS)-1:0] i_field,
@@ -54,6 +55,7 @@ module mth_regs_config
     output logic [APB_DATA_W-1:0]                                  o_dly0_word,
     output logic [APB_DATA_W-1:0]                                  o_dly1_word,
     output logic [LOOP_WORDS-1:0][ APB_DATA_W-1:0]                 o_loop_word,
+    output logic [APB_DATA_W-1:0]                                  o_run_word,
     output logic [         M-1:0][COEF_FIELDS-1:0][APB_DATA_W-1:0] o_fact_word,
     output logic [         M-1:0][COEF_FIELDS-1:0][APB_DATA_W-1:0] o_rb_word
 );
@@ -97,6 +99,7 @@ module mth_regs_config
   localparam int unsigned DRIFT_LIM_WORD = 8;
   localparam int unsigned WINDOW_CFG_WORD = 9;
   localparam int unsigned TRIM_CFG_WORD = 10;
+  localparam int unsigned RUN_CFG_WORD = LOOP_WORDS;  // decoded apart, at 0x074
   localparam int unsigned LOOP_KOFF_LSB = 0;
   localparam int unsigned LOOP_KGAIN_LSB = 4;
   localparam int unsigned LOOP_DUTY_LSB = 8;
@@ -116,11 +119,16 @@ module mth_regs_config
   localparam int unsigned TRIM_THR_LSB = 0;
   localparam int unsigned TRIM_COUNT_LSB = 16;
   localparam int unsigned TRIM_HOFF_LSB = 24;
+  localparam int unsigned RUN_LIM_LSB = 0;
+  localparam int unsigned RUN_HOLD_LSB = 8;
+  localparam int unsigned RUN_CAP_LSB = 16;
+  localparam int unsigned RUN_CLEAN_LSB = 24;
 
   // RESET VALUES
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
   localparam logic X2EN_RESET = CFG_RESET.x2_en && DERIV2;
   localparam logic [ROT_W-1:0] ROT_MASK = ROT_W'(LANES - 1);
+  localparam logic [RUN_LIM_W-1:0] RUN_LIM_RESET = run_lim_reset(TAPS);
 
   function automatic logic [MAX_LANES-1:0][DLY_W-1:0] built_lanes();
     for (int lane = 0; lane < MAX_LANES; lane++) begin
@@ -146,7 +154,7 @@ module mth_regs_config
     end
   endfunction
 
-  typedef logic [LOOP_WORDS-1:0][DATA_W-1:0] loop_words_t;
+  typedef logic [LOOP_WORDS:0][DATA_W-1:0] loop_words_t;
 
   function automatic loop_words_t loop_pack(input mth_loop_cfg_t cfg);
     loop_pack = '0;
@@ -172,6 +180,10 @@ module mth_regs_config
     loop_pack[TRIM_CFG_WORD][TRIM_THR_LSB+:TRIM_THR_W] = cfg.trim_thr;
     loop_pack[TRIM_CFG_WORD][TRIM_COUNT_LSB+:BLOCKS_W] = cfg.trim_count;
     loop_pack[TRIM_CFG_WORD][TRIM_HOFF_LSB+:BLOCKS_W] = cfg.trim_holdoff;
+    loop_pack[RUN_CFG_WORD][RUN_LIM_LSB+:RUN_LIM_W] = cfg.run_lim;
+    loop_pack[RUN_CFG_WORD][RUN_HOLD_LSB+:BLOCKS_W] = cfg.stop_hold;
+    loop_pack[RUN_CFG_WORD][RUN_CAP_LSB+:STOP_CAP_W] = cfg.stop_cap;
+    loop_pack[RUN_CFG_WORD][RUN_CLEAN_LSB+:BLOCKS_W] = cfg.stop_clean;
   endfunction
 
   function automatic mth_loop_cfg_t loop_unpack(input loop_words_t words);
@@ -197,6 +209,10 @@ module mth_regs_config
     loop_unpack.trim_thr = words[TRIM_CFG_WORD][TRIM_THR_LSB+:TRIM_THR_W];
     loop_unpack.trim_count = words[TRIM_CFG_WORD][TRIM_COUNT_LSB+:BLOCKS_W];
     loop_unpack.trim_holdoff = words[TRIM_CFG_WORD][TRIM_HOFF_LSB+:BLOCKS_W];
+    loop_unpack.run_lim = words[RUN_CFG_WORD][RUN_LIM_LSB+:RUN_LIM_W];
+    loop_unpack.stop_hold = words[RUN_CFG_WORD][RUN_HOLD_LSB+:BLOCKS_W];
+    loop_unpack.stop_cap = words[RUN_CFG_WORD][RUN_CAP_LSB+:STOP_CAP_W];
+    loop_unpack.stop_clean = words[RUN_CFG_WORD][RUN_CLEAN_LSB+:BLOCKS_W];
   endfunction
 
   // REQUESTS
@@ -238,6 +254,14 @@ module mth_regs_config
   logic [MAX_LANES-1:0][DLY_W-1:0] active_dly_r;
   mth_loop_cfg_t active_loop_r;
 
+  // The runaway limit at reset depends on the build's taps.
+  mth_loop_cfg_t loop_reset;
+
+  always_comb begin
+    loop_reset = LOOP_CFG_RESET;
+    loop_reset.run_lim = RUN_LIM_RESET;
+  end
+
   // FACTORY AND CAPTURED SETS
   logic [M-1:0][OFS_W-1:0] fact_offset_r;
   logic [M-1:0][OFS_W-1:0] fact_offset_nxt;
@@ -278,7 +302,12 @@ module mth_regs_config
   end
 
   assign o_block_count_word = block_count_r;
-  assign o_loop_word = loop_pack(shadow_loop_r);
+  // RUN_CFG is the word after TRIM_CFG in the packed form only.
+  loop_words_t shadow_loop_words;
+
+  assign shadow_loop_words = loop_pack(shadow_loop_r);
+  assign o_loop_word = shadow_loop_words[LOOP_WORDS-1:0];
+  assign o_run_word = shadow_loop_words[RUN_CFG_WORD];
 
   // CHANNEL REGISTER WORDS
   for (genvar c = 0; c < M; c++) begin : g_channel_word
@@ -333,9 +362,12 @@ module mth_regs_config
   loop_words_t loop_write_word;
 
   always_comb begin
-    loop_write_word = o_loop_word;
+    loop_write_word = shadow_loop_words;
     if (i_loop_write) begin
       loop_write_word[i_loop_index] = i_write_word;
+    end
+    if (i_run_write) begin
+      loop_write_word[RUN_CFG_WORD] = i_write_word;
     end
     shadow_loop_nxt = loop_unpack(loop_write_word);
     if (shadow_loop_nxt.k_off > KOFF_MAX) begin
@@ -442,14 +474,14 @@ module mth_regs_config
       shadow_x2_en_r <= X2EN_RESET;
       shadow_rot_r <= CFG_RESET.rot;
       shadow_dly_r <= CFG_RESET.lane_dly;
-      shadow_loop_r <= LOOP_CFG_RESET;
+      shadow_loop_r <= loop_reset;
       active_llog_r <= CFG_RESET.l_log2;
       active_mu_k_r <= CFG_RESET.mu_k;
       active_trim_lat_r <= CFG_RESET.trim_lat;
       active_x2_en_r <= X2EN_RESET;
       active_rot_r <= CFG_RESET.rot;
       active_dly_r <= CFG_RESET.lane_dly;
-      active_loop_r <= LOOP_CFG_RESET;
+      active_loop_r <= loop_reset;
     end else begin
       shadow_llog_r <= shadow_llog_nxt;
       shadow_mu_k_r <= shadow_mu_k_nxt;
@@ -539,6 +571,15 @@ module mth_regs_config
   a_rot_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(shadow_rot_r) < LANES && 32'(active_rot_r) < LANES);
+
+  a_run_write_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run_write |=> $stable(o_run_word));
+
+  a_active_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_blk_wrap |=> $stable(active_loop_r));
+
+  a_run_loop_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_run_write && i_loop_write));
 
   a_koff_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_loop_r.k_off <= KOFF_MAX);

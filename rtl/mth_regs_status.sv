@@ -34,6 +34,7 @@ module mth_regs_status
     output logic [APB_DATA_W-1:0] o_trim_stat_word,
     output logic [APB_DATA_W-1:0] o_count0_word,
     output logic [APB_DATA_W-1:0] o_count1_word,
+    output logic [APB_DATA_W-1:0] o_stop_stat_word,
 
     output logic o_irq
 );
@@ -41,7 +42,7 @@ module mth_regs_status
   localparam int unsigned DATA_W = APB_DATA_W;
 
   // INTERRUPT CAUSES
-  localparam int unsigned IRQ_W = 9;
+  localparam int unsigned IRQ_W = 10;
   localparam int unsigned IRQ_BLK_BIT = 0;
   localparam int unsigned IRQ_CAPT_BIT = 1;
   localparam int unsigned IRQ_ROLL_BIT = 2;
@@ -51,6 +52,7 @@ module mth_regs_status
   localparam int unsigned IRQ_CLAMP_BIT = 6;
   localparam int unsigned IRQ_TRACK_BIT = 7;
   localparam int unsigned IRQ_DTSAT_BIT = 8;
+  localparam int unsigned IRQ_STOP_BIT = 9;
 
   // STATUS REGISTER FIELDS
   localparam int unsigned LOOPS = 3;
@@ -70,6 +72,10 @@ module mth_regs_status
   localparam int unsigned REVERSE_LSB = 16;
   localparam int unsigned COUNT_W = 16;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  localparam int unsigned STOP_COUNT_LSB = 0;
+  localparam int unsigned STOP_EXP_LSB = 16;
+  localparam int unsigned STOP_RUNS_LSB = 24;
+  localparam logic [RUNS_W-1:0] RUNS_MAX = '1;
 
   // HELPERS
   // Freeze reasons in register order, quiet in bit 0. Clipping came last, so
@@ -128,6 +134,8 @@ module mth_regs_status
   logic [COUNT_W-1:0] rollback_count_nxt;
   logic [COUNT_W-1:0] move_count_r;
   logic [COUNT_W-1:0] move_count_nxt;
+  logic [RUNS_W-1:0] runs_r;
+  logic [RUNS_W-1:0] runs_nxt;
 
   // INTERRUPTS
   logic [IRQ_W-1:0] irq_raw_r;
@@ -140,7 +148,7 @@ module mth_regs_status
   // COMMIT STATUS UPDATE
   // FREEZE_STAT, CLAMP_STAT.CLAMP and TRIM_STAT follow estimation commits
   // only, CLAMP_STAT.SAT and the counters every commit. A commit that a load
-  // or a drift event replaces clears TRIM_STAT, estimating or not.
+  // or a rollback replaces clears TRIM_STAT, estimating or not.
   assign commit = i_report.valid;
   assign est_commit = i_report.valid && i_report.est;
 
@@ -176,11 +184,15 @@ module mth_regs_status
     clamp_count_nxt = i_clear_counts ? '0 : clamp_count_r;
     rollback_count_nxt = i_clear_counts ? '0 : rollback_count_r;
     move_count_nxt = i_clear_counts ? '0 : move_count_r;
+    runs_nxt = i_clear_counts ? '0 : runs_r;
     if (commit) begin
       freeze_count_nxt = count_add(freeze_count_nxt, COUNT_W'(i_report.est && i_report.frozen));
       clamp_count_nxt = count_add(clamp_count_nxt, COUNT_W'(i_report.clamp));
       rollback_count_nxt = count_add(rollback_count_nxt, COUNT_W'(i_report.rollback));
       move_count_nxt = count_add(move_count_nxt, ones(M'(i_status.moved)));
+      if (i_report.runaway && (runs_nxt != RUNS_MAX)) begin
+        runs_nxt = runs_nxt + RUNS_W'(1);
+      end
     end
   end
 
@@ -191,13 +203,14 @@ module mth_regs_status
     irq_set = '0;
     irq_set[IRQ_BLK_BIT] = i_result_store;
     irq_set[IRQ_CAPT_BIT] = i_capture;
-    irq_set[IRQ_ROLL_BIT] = commit && i_report.rollback;
+    irq_set[IRQ_ROLL_BIT] = commit && i_report.rollback && !i_report.runaway;
     irq_set[IRQ_DET_BIT] = est_commit && (|M'(i_status.hits));
     irq_set[IRQ_END_BIT] = commit && (|M'(i_status.end_stop));
     irq_set[IRQ_TOUT_BIT] = i_timeout_set;
     irq_set[IRQ_CLAMP_BIT] = commit && i_report.clamp;
     irq_set[IRQ_TRACK_BIT] = i_track_set;
     irq_set[IRQ_DTSAT_BIT] = commit && i_report.adapted.skew && (|M'(i_status.sat));
+    irq_set[IRQ_STOP_BIT] = commit && i_report.runaway;
     irq_clear = i_irq_raw_write ? i_strobed_data[IRQ_W-1:0] : '0;
     irq_raw_nxt = (irq_raw_r & ~irq_clear) | irq_set;
     irq_enable_nxt = i_irq_enable_write ? i_write_word[IRQ_W-1:0] : irq_enable_r;
@@ -217,6 +230,7 @@ module mth_regs_status
       clamp_count_r <= '0;
       rollback_count_r <= '0;
       move_count_r <= '0;
+      runs_r <= '0;
       irq_raw_r <= '0;
       irq_enable_r <= '0;
     end else begin
@@ -231,6 +245,7 @@ module mth_regs_status
       clamp_count_r <= clamp_count_nxt;
       rollback_count_r <= rollback_count_nxt;
       move_count_r <= move_count_nxt;
+      runs_r <= runs_nxt;
       irq_raw_r <= irq_raw_nxt;
       irq_enable_r <= irq_enable_nxt;
     end
@@ -268,6 +283,11 @@ module mth_regs_status
 
     o_count0_word = {clamp_count_r, freeze_count_r};
     o_count1_word = {move_count_r, rollback_count_r};
+
+    o_stop_stat_word = '0;
+    o_stop_stat_word[STOP_COUNT_LSB+:STOP_CNT_W] = i_status.stop_count;
+    o_stop_stat_word[STOP_EXP_LSB+:STOP_CAP_W] = i_status.stop_exp;
+    o_stop_stat_word[STOP_RUNS_LSB+:RUNS_W] = runs_r;
   end
 
   assign o_irq = i_rst_n && |(irq_raw_r & irq_enable_r);
@@ -286,6 +306,7 @@ module mth_regs_status
     i_report.max_ofs_step,
     i_report.max_gain_step,
     i_report.max_skew_step,
+    i_report.stopped,
     i_status
   };
 
@@ -302,12 +323,37 @@ module mth_regs_status
 
   a_counts_at_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit && !i_clear_counts |=> $stable(
-      {freeze_count_r, clamp_count_r, rollback_count_r, move_count_r}
+      {freeze_count_r, clamp_count_r, rollback_count_r, move_count_r, runs_r}
   ));
+
+  a_runs_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit && i_report.runaway && !i_clear_counts && (runs_r != RUNS_MAX)
+      |=> runs_r == $past(
+      runs_r
+  ) + RUNS_W'(1));
+
+  a_runs_clear_increment_wins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear_counts |=> runs_r == RUNS_W'($past(
+      commit && i_report.runaway
+  )));
+
+  a_stop_cause_at_runaway :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      irq_set[IRQ_STOP_BIT] |-> commit && i_report.runaway);
+
+  a_roll_cause_drift_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      irq_set[IRQ_ROLL_BIT] |-> commit && i_report.rollback && !i_report.runaway);
+
+  a_runaway_rolls_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit && i_report.runaway |-> i_report.rollback && !i_report.load);
 
   a_commit_causes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !commit |-> irq_set[IRQ_DTSAT_BIT:IRQ_ROLL_BIT] == '0 || i_timeout_set || i_track_set);
+      !commit |-> irq_set[IRQ_STOP_BIT:IRQ_ROLL_BIT] == '0 || i_timeout_set || i_track_set);
 
   a_timeout_with_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_timeout_set |-> commit);

@@ -184,6 +184,7 @@ module mth_top
       .i_ofs_step(ofs_step),
       .i_gain_step(gain_step),
       .i_skew_step(solve_step),
+      .i_stop(guard_status.stop),
       .o_cfg_next(cfg_next),
       .o_seq_status(seq_status),
       .o_timeout_set(timeout_set),

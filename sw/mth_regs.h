@@ -31,6 +31,8 @@
 #define MTH_TRIM_STAT_OFFSET   0x068u
 #define MTH_COUNT0_OFFSET      0x06Cu
 #define MTH_COUNT1_OFFSET      0x070u
+#define MTH_RUN_CFG_OFFSET     0x074u
+#define MTH_STOP_STAT_OFFSET   0x078u
 
 /* BLOCK RESULTS */
 /* Result 0 is R'ss and result i (1 to M-1) is d_i. */
@@ -135,7 +137,8 @@
 #define MTH_IRQ_CLAMP_MASK 0x00000040u
 #define MTH_IRQ_TRACK_MASK 0x00000080u
 #define MTH_IRQ_DTSAT_MASK 0x00000100u
-#define MTH_IRQ_ALL_MASK   0x000001FFu
+#define MTH_IRQ_STOP_MASK  0x00000200u
+#define MTH_IRQ_ALL_MASK   0x000003FFu
 
 /* LOOP_CFG */
 #define MTH_LOOP_CFG_KOFF_SHIFT  0u
@@ -248,6 +251,25 @@
 #define MTH_COUNT1_MOVE_MASK  0xFFFF0000u
 #define MTH_COUNT_MAX         0xFFFFu
 
+/* RUN_CFG */
+#define MTH_RUN_CFG_LIM_SHIFT   0u
+#define MTH_RUN_CFG_LIM_MASK    0x000000FFu
+#define MTH_RUN_CFG_HOLD_SHIFT  8u
+#define MTH_RUN_CFG_HOLD_MASK   0x0000FF00u
+#define MTH_RUN_CFG_CAP_SHIFT   16u
+#define MTH_RUN_CFG_CAP_MASK    0x00070000u
+#define MTH_RUN_CFG_CLEAN_SHIFT 24u
+#define MTH_RUN_CFG_CLEAN_MASK  0xFF000000u
+
+/* STOP_STAT. RUNS saturates at 0xFF and clears on CMD.CLR. */
+#define MTH_STOP_STAT_COUNT_SHIFT 0u
+#define MTH_STOP_STAT_COUNT_MASK  0x00007FFFu
+#define MTH_STOP_STAT_EXP_SHIFT   16u
+#define MTH_STOP_STAT_EXP_MASK    0x00070000u
+#define MTH_STOP_STAT_RUNS_SHIFT  24u
+#define MTH_STOP_STAT_RUNS_MASK   0xFF000000u
+#define MTH_RUNS_MAX              0xFFu
+
 /* RESULT_HI holds bits 47:32, sign-extended. */
 #define MTH_RESULT_HI_MASK  0x0000FFFFu
 #define MTH_RESULT_CNT_MASK 0xFFFFFFFFu
@@ -280,12 +302,20 @@
 #define MTH_DRIFT_LIM_RESET   0x00000000u
 #define MTH_WINDOW_CFG_RESET  0x00080810u
 #define MTH_TRIM_CFG_RESET    0x10040200u
+#define MTH_RUN_LIM_RESET(taps)        \
+  (((unsigned)(taps) <= 15u) ? 120u :  \
+   ((unsigned)(taps) <= 17u) ? 112u :  \
+   ((unsigned)(taps) <= 19u) ? 104u :  \
+   ((unsigned)(taps) <= 23u) ? 96u :   \
+   ((unsigned)(taps) <= 29u) ? 88u : 80u)
+#define MTH_RUN_CFG_RESET(taps) (0xFF044000u | MTH_RUN_LIM_RESET(taps))
 #define MTH_SEQ_STATUS_RESET  0x00000003u
 #define MTH_FREEZE_STAT_RESET 0x00000000u
 #define MTH_CLAMP_STAT_RESET  0x00000000u
 #define MTH_TRIM_STAT_RESET   0x00000000u
 #define MTH_COUNT0_RESET      0x00000000u
 #define MTH_COUNT1_RESET      0x00000000u
+#define MTH_STOP_STAT_RESET   0x00000000u
 #define MTH_RESULT_RESET      0x00000000u
 #define MTH_FACT_OFFSET_RESET 0x00000000u
 #define MTH_FACT_GAIN_RESET   MTH_GAIN_ONE

@@ -16,7 +16,8 @@ module mth_formal_duty
     input mth_report_t                          i_report,
     input logic        [M-1:0][ OFS_STEP_W-1:0] i_ofs_step,
     input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
-    input logic        [M-1:0][ DT_STATE_W-1:0] i_skew_step
+    input logic        [M-1:0][ DT_STATE_W-1:0] i_skew_step,
+    input logic                                 i_stop
 );
 
   localparam int unsigned INDEX_W = 2 ** DUTY_W - 1;
@@ -51,6 +52,7 @@ module mth_formal_duty
       .i_ofs_step(i_ofs_step),
       .i_gain_step(i_gain_step),
       .i_skew_step(i_skew_step),
+      .i_stop(i_stop),
       .o_cfg_next(cfg_next),
       .o_seq_status(seq_status),
       .o_timeout_set(timeout_set),

@@ -13,7 +13,8 @@ module mth_formal_entry
     input mth_report_t                          i_report,
     input logic        [M-1:0][ OFS_STEP_W-1:0] i_ofs_step,
     input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
-    input logic        [M-1:0][ DT_STATE_W-1:0] i_skew_step
+    input logic        [M-1:0][ DT_STATE_W-1:0] i_skew_step,
+    input logic                                 i_stop
 );
 
   localparam int unsigned LANES = 2 * M;
@@ -75,6 +76,7 @@ module mth_formal_entry
       .i_ofs_step(i_ofs_step),
       .i_gain_step(i_gain_step),
       .i_skew_step(i_skew_step),
+      .i_stop(i_stop),
       .o_cfg_next(cfg_next),
       .o_seq_status(seq_status),
       .o_timeout_set(timeout_set),

@@ -1,4 +1,4 @@
-// Formal wrapper for the rollback, runaway and freeze rules of the guard and its bank.
+// Formal wrapper for the rollback, runaway, stop and freeze rules of the guard and its bank.
 module mth_formal_guard
   import mth_pkg::*;
 #(
@@ -149,12 +149,33 @@ module mth_formal_guard
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      snap_ref_r  <= {{(M * OFS_STATE_W) {1'b0}}, {M{GAIN_ONE}}, {(M * (DT_STATE_W + TRIM_W)) {1'b0}}};
+      snap_ref_r <= {
+        {(M * OFS_STATE_W) {1'b0}}, {M{GAIN_ONE}}, {(M * (DT_STATE_W + TRIM_W)) {1'b0}}
+      };
       take_past_r <= 1'b0;
     end else begin
       snap_ref_r  <= snap_ref;
       take_past_r <= i_commit && (i_blk_cfg.load || u_guard.snap_take);
     end
+  end
+
+  // RUNAWAY BASE
+  // Copied from the outputs when the guard forms the set that an event
+  // writes. The bank changes only at a commit, so in the block-end order
+  // this is the set before the event's commit.
+  set_t base_r;
+  logic base_trim_en_r;
+  logic base_valid_r = 1'b0;
+  set_t base_event;
+
+  // The first cycle forgets the base, so that induction cannot start from a
+  // base that the design never took.
+  always_ff @(posedge i_clk) begin
+    if (u_guard.stage_r[0]) begin
+      base_r <= live_set;
+      base_trim_en_r <= i_prev_cfg.loop.trim_en;
+    end
+    base_valid_r <= (base_valid_r && !init_r) || u_guard.stage_r[0];
   end
 
   // PREVIOUS CYCLE
@@ -164,6 +185,13 @@ module mth_formal_guard
   logic rollback_commit_past_r;  // a drift event restored the snapshot
   logic runaway_commit_past_r;
   logic idle_commit_past_r;
+  logic commit_past_r;
+  set_t base_past_r;
+  logic base_trim_en_past_r;
+  logic stop_clear_past_r;  // a load or an acquire entry cleared the stop
+  logic stop_step_past_r;  // an estimation commit in a stop, with no event
+  logic [STOP_CNT_W-1:0] stop_count_past_r;
+  logic [STOP_CAP_W-1:0] stop_exp_past_r;
 
   always_ff @(posedge i_clk) begin
     live_past_r <= live_set;
@@ -172,16 +200,40 @@ module mth_formal_guard
     rollback_commit_past_r <= i_commit && !i_blk_cfg.load && report.rollback && !u_guard.runaway_r;
     runaway_commit_past_r <= i_commit && !i_blk_cfg.load && u_guard.runaway_r;
     idle_commit_past_r <= i_commit && !i_blk_cfg.load && !report.rollback && idle_r;
+    commit_past_r <= i_commit;
+    base_past_r <= base_r;
+    base_trim_en_past_r <= base_trim_en_r;
+    stop_clear_past_r <= i_commit && (i_blk_cfg.load || i_blk_cfg.acq_entry);
+    stop_step_past_r <= i_commit && i_prev_cfg.est && status.stop && !report.runaway;
+    stop_count_past_r <= status.stop_count;
+    stop_exp_past_r <= status.stop_exp;
   end
 
-  // Set after a runaway: channel 1 and the level states as before, zero skew elsewhere
-  function automatic set_t zero_skew(input set_t set);
-    zero_skew = set;
+  // Set after a runaway: channel 1 and the level states as before, and
+  // channels 2 to M at zero correction relative to channel 1 of the base
+  localparam int unsigned TARGET_W = DT_STATE_W + TRIM_W + 2;
+  localparam logic signed [TARGET_W-1:0] TARGET_MAX = TARGET_W'((1 << (DT_STATE_W - 1)) - 1);
+  localparam logic signed [TARGET_W-1:0] TARGET_MIN = -TARGET_W'(1 << (DT_STATE_W - 1));
+
+  function automatic set_t relative_skew(input set_t set, input set_t base, input logic trim_en);
+    logic [DT_STATE_W-1:0] state_ref;
+    logic [TRIM_W-1:0] code_ref;
+    logic [TRIM_W-1:0] code;
+    logic signed [TARGET_W-1:0] target;
+    relative_skew = set;
+    state_ref = base[M*TRIM_W+:DT_STATE_W];
+    code_ref = base[0+:TRIM_W];
     for (int c = 1; c < M; c++) begin
-      zero_skew[M*TRIM_W+c*DT_STATE_W+:DT_STATE_W] = '0;
-      zero_skew[c*TRIM_W+:TRIM_W] = '0;
+      code = base[c*TRIM_W+:TRIM_W];
+      target = TARGET_W'($signed(state_ref)) +
+          (TARGET_W'($signed(code)) - TARGET_W'($signed(code_ref))) * TARGET_W'(TRIM_STATE_LSB);
+      target = (target > TARGET_MAX) ? TARGET_MAX : (target < TARGET_MIN) ? TARGET_MIN : target;
+      relative_skew[M*TRIM_W+c*DT_STATE_W+:DT_STATE_W] = trim_en ? state_ref : DT_STATE_W'(target);
+      relative_skew[c*TRIM_W+:TRIM_W] = trim_en ? code_ref : code;
     end
   endfunction
+
+  assign base_event = relative_skew(base_r, base_r, base_trim_en_r);
 
   // ENVIRONMENT
   a_reset_first :
@@ -192,9 +244,26 @@ module mth_formal_guard
   assert property (@(posedge i_clk)
       !run_past_r || !rollback_commit_past_r || (live_set == snap_past_r));
 
-  a_runaway_zero :
+  a_runaway_relative :
   assert property (@(posedge i_clk)
-      !run_past_r || !runaway_commit_past_r || (live_set == zero_skew(live_past_r)));
+      !run_past_r || !runaway_commit_past_r
+      || (live_set == relative_skew(
+      live_past_r, base_past_r, base_trim_en_past_r
+  )));
+
+  a_stop_at_commit :
+  assert property (@(posedge i_clk)
+      !run_past_r || commit_past_r
+      || (status.stop_count == stop_count_past_r && status.stop_exp == stop_exp_past_r));
+
+  a_stop_counts_down :
+  assert property (@(posedge i_clk)
+      !run_past_r || !stop_step_past_r || stop_clear_past_r
+      || (status.stop_count == stop_count_past_r - STOP_CNT_W'(1)));
+
+  a_stop_cleared :
+  assert property (@(posedge i_clk)
+      !run_past_r || !stop_clear_past_r || (status.stop_count == '0 && status.stop_exp == '0));
 
   a_frozen_kept :
   assert property (@(posedge i_clk)
@@ -212,6 +281,16 @@ module mth_formal_guard
   a_runaway_is_rollback :
   assert property (@(posedge i_clk) init_r || !u_guard.runaway_r || u_guard.rollback_r);
 
+  a_base_taken :
+  assert property (@(posedge i_clk)
+      init_r || base_valid_r || !(u_guard.stage_r[1] || u_guard.stage_r[2] || u_guard.runaway_r));
+
+  a_event_set_matches :
+  assert property (@(posedge i_clk)
+      init_r || !base_valid_r || ({u_guard.event_state, u_guard.event_code} == {
+        base_event[M*TRIM_W+DT_STATE_W+:(M-1)*DT_STATE_W], base_event[TRIM_W+:(M-1)*TRIM_W]
+      }));
+
 `ifdef VERILATOR
   // CONCURRENT FORMS
   s_rollback_exact :
@@ -220,10 +299,10 @@ module mth_formal_guard
       snap_ref
   )));
 
-  s_runaway_zero :
+  s_runaway_relative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_commit && !i_blk_cfg.load && u_guard.runaway_r) |=> (live_set == zero_skew(
-      $past(live_set)
+      (i_commit && !i_blk_cfg.load && u_guard.runaway_r) |=> (live_set == relative_skew(
+      $past(live_set), $past(base_r), $past(base_trim_en_r)
   )));
 
   s_frozen_kept :

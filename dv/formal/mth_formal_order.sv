@@ -198,7 +198,8 @@ module mth_formal_order
       .o_hits(det_hits)
   );
 
-  // No loop reports a commit, so the settle windows stay empty.
+  // No loop reports a commit and the guard never stops, so the settle
+  // windows stay empty.
   mth_pwrseq #(
       .M(M)
   ) u_pwrseq (
@@ -216,6 +217,7 @@ module mth_formal_order
       .i_ofs_step(ofs_step),
       .i_gain_step(gain_step),
       .i_skew_step(solve_step),
+      .i_stop(1'b0),
       .o_cfg_next(cfg_next),
       .o_seq_status(seq_status),
       .o_timeout_set(timeout_set),

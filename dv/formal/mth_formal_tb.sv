@@ -191,7 +191,8 @@ module mth_formal_tb
   );
 
   // The sequencer's enable assertions expect the block timer's spacing of
-  // decide and commit, so both stay low and the reports stay invalid here.
+  // decide and commit, so both stay low, and the reports stay invalid and
+  // the guard's stop low here.
   mth_formal_duty u_duty (
       .i_clk(clk),
       .i_rst_n(duty_rst_n),
@@ -205,7 +206,8 @@ module mth_formal_tb
       .i_report('0),
       .i_ofs_step('0),
       .i_gain_step('0),
-      .i_skew_step('0)
+      .i_skew_step('0),
+      .i_stop(1'b0)
   );
 
   // RANDOM CONFIGURATION

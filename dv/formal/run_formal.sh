@@ -33,7 +33,7 @@ for proof in "${proofs[@]}"; do
 done
 
 # RANDOM SIMULATION
-rtl=(mth_pkg mth_solve_tab_pkg mth_ingress mth_guard_bank mth_guard mth_trim mth_pwrseq_settle mth_pwrseq
+rtl=(mth_pkg mth_solve_tab_pkg mth_ingress mth_guard_bank mth_guard_stop mth_guard mth_trim mth_pwrseq_settle mth_pwrseq
   mth_correct_coef mth_correct_level mth_correct_skew_lane mth_correct_skew mth_correct
   mth_xcorr mth_solve mth_gainoff mth_guard_det_scale mth_guard_det_mac mth_guard_det_quiet mth_guard_det)
 wrappers=(mth_formal_timer mth_formal_handoff mth_formal_bank mth_formal_guard mth_formal_commit

@@ -84,6 +84,8 @@ const Reg kRegs[] = {
     {"TRIM_STAT", 0x068, 0, MTH_TRIM_STAT_OFFSET, MTH_TRIM_STAT_OFFSET},
     {"COUNT0", 0x06C, 0, MTH_COUNT0_OFFSET, MTH_COUNT0_OFFSET},
     {"COUNT1", 0x070, 0, MTH_COUNT1_OFFSET, MTH_COUNT1_OFFSET},
+    {"RUN_CFG", 0x074, 0, MTH_RUN_CFG_OFFSET, MTH_RUN_CFG_OFFSET},
+    {"STOP_STAT", 0x078, 0, MTH_STOP_STAT_OFFSET, MTH_STOP_STAT_OFFSET},
     {"RESULT_LO", 0x080, 8, MTH_RESULT_LO_OFFSET(0), MTH_RESULT_LO_OFFSET(1)},
     {"RESULT_HI", 0x084, 8, MTH_RESULT_HI_OFFSET(0), MTH_RESULT_HI_OFFSET(1)},
     {"RESULT_CNT", 0x100, 4, MTH_RESULT_CNT_OFFSET(0), MTH_RESULT_CNT_OFFSET(1)},
@@ -147,7 +149,8 @@ const Field kFields[] = {
     {"IRQ_RAW", "CLAMP", 6, 6, 0, MTH_IRQ_CLAMP_MASK, kNoShift},
     {"IRQ_RAW", "TRACK", 7, 7, 0, MTH_IRQ_TRACK_MASK, kNoShift},
     {"IRQ_RAW", "DTSAT", 8, 8, 0, MTH_IRQ_DTSAT_MASK, kNoShift},
-    {"IRQ_EN", "EN", 8, 0, 0, MTH_IRQ_ALL_MASK, kNoShift},
+    {"IRQ_RAW", "STOP", 9, 9, 0, MTH_IRQ_STOP_MASK, kNoShift},
+    {"IRQ_EN", "EN", 9, 0, 0, MTH_IRQ_ALL_MASK, kNoShift},
     {"LOOP_CFG", "KOFF", 3, 0, 2, MTH_LOOP_CFG_KOFF_MASK, MTH_LOOP_CFG_KOFF_SHIFT},
     {"LOOP_CFG", "KGAIN", 7, 4, 3, MTH_LOOP_CFG_KGAIN_MASK, MTH_LOOP_CFG_KGAIN_SHIFT},
     {"LOOP_CFG", "DUTY", 10, 8, 4, MTH_LOOP_CFG_DUTY_MASK, MTH_LOOP_CFG_DUTY_SHIFT},
@@ -191,6 +194,13 @@ const Field kFields[] = {
     {"COUNT0", "CLMP", 31, 16, 0, MTH_COUNT0_CLMP_MASK, MTH_COUNT0_CLMP_SHIFT},
     {"COUNT1", "ROLL", 15, 0, 0, MTH_COUNT1_ROLL_MASK, MTH_COUNT1_ROLL_SHIFT},
     {"COUNT1", "MOVE", 31, 16, 0, MTH_COUNT1_MOVE_MASK, MTH_COUNT1_MOVE_SHIFT},
+    {"RUN_CFG", "LIM", 7, 0, kBuildValue, MTH_RUN_CFG_LIM_MASK, MTH_RUN_CFG_LIM_SHIFT},
+    {"RUN_CFG", "HOLD", 15, 8, 64, MTH_RUN_CFG_HOLD_MASK, MTH_RUN_CFG_HOLD_SHIFT},
+    {"RUN_CFG", "CAP", 18, 16, 4, MTH_RUN_CFG_CAP_MASK, MTH_RUN_CFG_CAP_SHIFT},
+    {"RUN_CFG", "CLEAN", 31, 24, 255, MTH_RUN_CFG_CLEAN_MASK, MTH_RUN_CFG_CLEAN_SHIFT},
+    {"STOP_STAT", "COUNT", 14, 0, 0, MTH_STOP_STAT_COUNT_MASK, MTH_STOP_STAT_COUNT_SHIFT},
+    {"STOP_STAT", "EXP", 18, 16, 0, MTH_STOP_STAT_EXP_MASK, MTH_STOP_STAT_EXP_SHIFT},
+    {"STOP_STAT", "RUNS", 31, 24, 0, MTH_STOP_STAT_RUNS_MASK, MTH_STOP_STAT_RUNS_SHIFT},
     {"RESULT_LO", "LO", 31, 0, 0, 0xFFFFFFFFu, kNoShift},
     {"RESULT_HI", "HI", 15, 0, 0, MTH_RESULT_HI_MASK, kNoShift},
     {"RESULT_CNT", "CNT", 31, 0, 0, MTH_RESULT_CNT_MASK, kNoShift},
@@ -229,6 +239,7 @@ const Constant kConstants[] = {
     {"MTH_KOFF_MAX", MTH_KOFF_MAX, 6},
     {"MTH_KGAIN_MIN", MTH_KGAIN_MIN, 2},
     {"MTH_COUNT_MAX", MTH_COUNT_MAX, 0xFFFF},
+    {"MTH_RUNS_MAX", MTH_RUNS_MAX, 0xFF},
     {"MTH_GAIN_ONE", MTH_GAIN_ONE, 0x400000},
     {"MTH_LANE_DLY_LANES", MTH_LANE_DLY_LANES, 16},
     {"MTH_FREEZE_QUIET_MASK", MTH_FREEZE_QUIET_MASK, 1u << 0},
@@ -276,6 +287,7 @@ const ResetMacro kResetMacros[] = {
     {"TRIM_STAT", MTH_TRIM_STAT_RESET},
     {"COUNT0", MTH_COUNT0_RESET},
     {"COUNT1", MTH_COUNT1_RESET},
+    {"STOP_STAT", MTH_STOP_STAT_RESET},
     {"RESULT_LO", MTH_RESULT_RESET},
     {"RESULT_HI", MTH_RESULT_RESET},
     {"RESULT_CNT", MTH_RESULT_RESET},
@@ -289,9 +301,35 @@ const ResetMacro kResetMacros[] = {
     {"RB_CODE", MTH_RB_CODE_RESET},
 };
 
+// Runaway limit at reset, from the table of taps in the specification
+uint32_t run_lim(int taps) {
+  switch (taps) {
+    case 15:
+      return 120;
+    case 17:
+      return 112;
+    case 19:
+      return 104;
+    case 21:
+    case 23:
+      return 96;
+    case 25:
+    case 27:
+    case 29:
+      return 88;
+    case 31:
+      return 80;
+    default:
+      std::printf("FAIL: no runaway limit for %d taps\n", taps);
+      ++failures;
+      return 0;
+  }
+}
+
 // Value of a build-dependent field
 uint32_t build_field(const Field& f, const BuildCase& b) {
   const std::string n = f.name;
+  if (std::string(f.reg) == "RUN_CFG" && n == "LIM") return run_lim(b.taps);
   if (n == "M") return static_cast<uint32_t>(b.m);
   if (n == "IN_W") return static_cast<uint32_t>(b.in_w);
   if (n == "TAPS") return static_cast<uint32_t>(b.taps);
@@ -378,6 +416,11 @@ void check_header() {
     expect("BUILD value" + n, MTH_BUILD_VALUE(b.m, b.in_w, b.taps, b.deriv2, dly_max(b)),
            spec_reset("BUILD", b));
     expect("CONFIG reset" + n, MTH_CONFIG_RESET(b.deriv2), spec_reset("CONFIG", b));
+    expect("RUN_CFG reset" + n, MTH_RUN_CFG_RESET(b.taps), spec_reset("RUN_CFG", b));
+  }
+  for (int taps = 15; taps <= 31; taps += 2) {
+    expect("RUN_CFG.LIM reset of " + std::to_string(taps) + " taps", MTH_RUN_LIM_RESET(taps),
+           run_lim(taps));
   }
 }
 

@@ -40,7 +40,12 @@ for m in (4, 8, 16):
             packages=["mth_pkg.sv"],
             params={"M": m},
             defines={"TB_M": m},
-            sources=[RTL / "mth_guard_bank.sv", RTL / "mth_guard.sv", UNIT / "guard" / "mth_guard_tb.sv"],
+            sources=[
+                RTL / "mth_guard_bank.sv",
+                RTL / "mth_guard_stop.sv",
+                RTL / "mth_guard.sv",
+                UNIT / "guard" / "mth_guard_tb.sv",
+            ],
             cpp=[UNIT / "guard" / "tb_guard.cpp"],
         )
     )

@@ -21,6 +21,10 @@ module mth_guard_tb
     input logic [BLOCKS_W-1:0] i_window,
     input logic [BLOCKS_W-1:0] i_hold,
     input logic i_trim_en,
+    input logic [RUN_LIM_W-1:0] i_run_lim,
+    input logic [BLOCKS_W-1:0] i_stop_hold,
+    input logic [STOP_CAP_W-1:0] i_stop_cap,
+    input logic [BLOCKS_W-1:0] i_stop_clean,
 
     // PROPOSALS
     input logic i_step_valid,
@@ -71,6 +75,8 @@ module mth_guard_tb
     output logic o_rep_frozen,
     output logic o_rep_load,
     output logic o_rep_rollback,
+    output logic o_rep_runaway,
+    output logic o_rep_stopped,
     output logic o_rep_clamp,
     output logic [OFS_STEP_W-1:0] o_rep_max_ofs,
     output logic [STEP_MAG_W-1:0] o_rep_max_gain,
@@ -84,7 +90,9 @@ module mth_guard_tb
     output logic [MAX_M-1:0] o_st_moved,
     output logic [MAX_M-1:0] o_st_hits,
     output logic o_st_hold,
-    output logic o_st_stop
+    output logic o_st_stop,
+    output logic [STOP_CNT_W-1:0] o_st_stop_count,
+    output logic [STOP_CAP_W-1:0] o_st_stop_exp
 );
 
   mth_cfg_t blk_cfg;
@@ -108,6 +116,10 @@ module mth_guard_tb
     prev_cfg.loop.window = i_window;
     prev_cfg.loop.hold = i_hold;
     prev_cfg.loop.trim_en = i_trim_en;
+    prev_cfg.loop.run_lim = i_run_lim;
+    prev_cfg.loop.stop_hold = i_stop_hold;
+    prev_cfg.loop.stop_cap = i_stop_cap;
+    prev_cfg.loop.stop_clean = i_stop_clean;
   end
 
   assign freeze = '{
@@ -184,6 +196,8 @@ module mth_guard_tb
   assign o_rep_frozen = report.frozen;
   assign o_rep_load = report.load;
   assign o_rep_rollback = report.rollback;
+  assign o_rep_runaway = report.runaway;
+  assign o_rep_stopped = report.stopped;
   assign o_rep_clamp = report.clamp;
   assign o_rep_max_ofs = report.max_ofs_step;
   assign o_rep_max_gain = report.max_gain_step;
@@ -197,5 +211,7 @@ module mth_guard_tb
   assign o_st_hits = status.hits;
   assign o_st_hold = status.hold;
   assign o_st_stop = status.stop;
+  assign o_st_stop_count = status.stop_count;
+  assign o_st_stop_exp = status.stop_exp;
 
 endmodule

@@ -30,7 +30,7 @@ constexpr int DT_W = 18;
 constexpr int TRIM_W = 7;
 constexpr int MOVE_W = 8;
 constexpr int64_t TRIM_STATE_LSB = 65536;
-constexpr int64_t RUN_LIM = 0x600000;
+constexpr int CLEAN_MAX = 255;
 constexpr int64_t GAIN_ONE = int64_t{1} << 22;
 constexpr int DECIDE_CYCLE = 300;
 constexpr int COMMIT_CYCLE = 320;
@@ -73,6 +73,10 @@ struct BlockCfg {
   int window = 16;
   int hold = 8;
   bool trim_en = false;
+  int run_lim = 0;  // trim LSBs
+  int stop_hold = 64;
+  int stop_cap = 4;
+  int stop_clean = 255;
 };
 
 struct Coef {
@@ -116,6 +120,8 @@ struct Decision {
   unsigned why = 0;
   bool drift = false;  // drift or runaway event, which replaces the commit
   bool runaway = false;
+  bool stopped = false;  // skew loop frozen by the stop counter
+  bool outside_half = false;  // some channel past half RUN_LIM, not a clean commit
   std::array<int64_t, M> step{};
   std::array<bool, M> clamp{};
   std::array<int64_t, M> state_p{};
@@ -138,6 +144,8 @@ struct Report {
   bool frozen = false;
   bool load = false;
   bool rollback = false;
+  bool runaway = false;
+  bool stopped = false;
   bool clamp = false;
   uint64_t max_ofs = 0;
   uint64_t max_gain = 0;
@@ -150,6 +158,8 @@ struct Report {
   unsigned st_hits = 0;
   bool st_hold = false;
   bool st_stop = false;
+  unsigned st_stop_count = 0;
+  unsigned st_stop_exp = 0;
 };
 
 struct Cover {
@@ -160,7 +170,13 @@ struct Cover {
   long rollback = 0;
   long rollback_changed = 0;
   long runaway = 0;
+  long runaway_trim_off = 0;
+  long runaway_acq_entry = 0;
+  long stopped = 0;
+  long stop_expired = 0;
   long stop_cleared = 0;
+  long stop_capped = 0;
+  long exp_cleaned = 0;
   long hold_done = 0;
   long window_snapshot = 0;
   long window_marked = 0;
@@ -185,7 +201,9 @@ class Model {
     snap_.fill(Coef{});
     zref_.fill(0);
     hold_ = 0;
-    stop_ = false;
+    stop_count_ = 0;
+    stop_exp_ = 0;
+    stop_clean_ = 0;
     wcount_ = 0;
     wmark_ = false;
   }
@@ -209,7 +227,10 @@ class Model {
     const bool all = has(QUIET) || has(DET_ODD) || has(HOLD);
     if (all || has(CLIPPED) || (has(DET_EVEN) && has(OFS_IMPL))) d.frozen |= LOOP_OFS;
     if (all || has(CLIPPED) || has(DET_EVEN)) d.frozen |= LOOP_GAIN;
-    if (all || has(DET_EVEN) || has(RSS_LOW) || has(FRAMES) || stop_) d.frozen |= LOOP_SKEW;
+    if (all || has(DET_EVEN) || has(RSS_LOW) || has(FRAMES) || stop_count_ > 0) {
+      d.frozen |= LOOP_SKEW;
+    }
+    d.stopped = p.est && stop_count_ > 0;
     if (!b.load) {
       d.run = d.allowed & ~d.frozen;
       if (!b.give_step) d.run &= ~LOOP_SKEW;
@@ -235,9 +256,15 @@ class Model {
         if (std::llabs(z - zref_[c]) > p.drift_lim) d.drift = true;
       }
     }
-    if ((d.run & LOOP_SKEW) && p.trim_en) {
+    // Whole correction relative to channel 1, with the codes before the commit
+    if ((d.run & LOOP_SKEW) && p.run_lim != 0) {
+      const int64_t reference = static_skew(cur_[0]);
+      const int64_t top = (int64_t{1} << (STATE_W - 1)) - 1;
       for (int c = 1; c < M; ++c) {
-        if (std::llabs(d.state_p[c]) > RUN_LIM) d.runaway = true;
+        const int64_t w = d.state_p[c] - TRIM_STATE_LSB * cur_[c].code - reference;
+        if (std::llabs(w) > TRIM_STATE_LSB * p.run_lim) d.runaway = true;
+        if (d.state_p[c] == top || d.state_p[c] == -top - 1) d.runaway = true;
+        if (2 * std::llabs(w) > TRIM_STATE_LSB * p.run_lim) d.outside_half = true;
       }
     }
     d.drift = d.drift || d.runaway;
@@ -260,9 +287,13 @@ class Model {
     r.frozen = (d.allowed & d.frozen) != 0;
     r.load = b.load;
     r.rollback = d.drift;
+    r.runaway = d.runaway && !b.load;
+    r.stopped = d.stopped;
     r.clamp = any_clamp;
     r.st_hold = hold_ > 0;
-    r.st_stop = stop_;
+    r.st_stop = stop_count_ > 0;
+    r.st_stop_count = static_cast<unsigned>(stop_count_);
+    r.st_stop_exp = static_cast<unsigned>(stop_exp_);
     r.st_hits = p.est ? b.hits : 0;
     for (int c = 1; c < M; ++c) {
       if (adapted & LOOP_OFS) {
@@ -311,11 +342,18 @@ class Model {
       hold_ = 0;
       restart_window();
     } else if (d.runaway) {
-      // Zero skew on channels 2 to M, which the snapshot then takes
+      // Zero correction relative to channel 1, which the snapshot then takes
       ++cover.runaway;
+      if (!p.trim_en) ++cover.runaway_trim_off;
+      if (b.acq_entry) ++cover.runaway_acq_entry;
       for (int c = 1; c < M; ++c) {
-        cur_[c].state = 0;
-        cur_[c].code = 0;
+        if (p.trim_en) {
+          cur_[c].state = cur_[0].state;
+          cur_[c].code = cur_[0].code;
+        } else {
+          cur_[c].state =
+              sat(cur_[0].state + TRIM_STATE_LSB * (cur_[c].code - cur_[0].code), STATE_W);
+        }
       }
       snap_ = cur_;
       for (int c = 0; c < M; ++c) zref_[c] = static_skew(cur_[c]);
@@ -386,8 +424,34 @@ class Model {
     }
 
     // Runaway stop
-    if (stop_ && (b.load || b.acq_entry)) ++cover.stop_cleared;
-    stop_ = (stop_ || d.runaway) && !b.load && !b.acq_entry;
+    if (d.stopped) ++cover.stopped;
+    if (stop_count_ > 0 && (b.load || b.acq_entry)) ++cover.stop_cleared;
+    if (p.est && stop_count_ > 0) {
+      --stop_count_;
+      if (stop_count_ == 0 && !b.load && !b.acq_entry) ++cover.stop_expired;
+    }
+    bool moved = false;
+    for (int c = 1; c < M; ++c) moved = moved || mv.move[c] != 0;
+    if (d.runaway) {
+      const int used = std::min(stop_exp_, p.stop_cap);
+      if (used >= p.stop_cap) ++cover.stop_capped;
+      stop_count_ = static_cast<int64_t>(p.stop_hold) << used;
+      if (p.stop_hold != 0) stop_exp_ = std::min(used + 1, p.stop_cap);
+      stop_clean_ = 0;
+    } else if ((adapted & LOOP_SKEW) && (moved || d.outside_half)) {
+      stop_clean_ = 0;
+    } else if (adapted & LOOP_SKEW) {
+      stop_clean_ = std::min(stop_clean_ + 1, CLEAN_MAX);
+      if (stop_clean_ >= p.stop_clean) {
+        if (stop_exp_ > 0) ++cover.exp_cleaned;
+        stop_exp_ = 0;
+      }
+    }
+    if (b.load || b.acq_entry) {
+      stop_count_ = 0;
+      stop_exp_ = 0;
+      stop_clean_ = 0;
+    }
 
     for (int c = 0; c < M; ++c) {
       const int64_t top = (int64_t{1} << (STATE_W - 1)) - 1;
@@ -399,7 +463,8 @@ class Model {
 
   const std::array<Coef, M>& current() const { return cur_; }
   int hold() const { return hold_; }
-  bool stop() const { return stop_; }
+  int64_t stop_count() const { return stop_count_; }
+  int stop_exp() const { return stop_exp_; }
 
   static int64_t dt_of(int64_t state) { return sat(floor_div(state + 32, 64), DT_W); }
   static int64_t offset_of(int64_t state) { return sat(floor_div(state + 32, 64), OFS_W); }
@@ -414,7 +479,9 @@ class Model {
   std::array<Coef, M> snap_{};
   std::array<int64_t, M> zref_{};
   int hold_ = 0;
-  bool stop_ = false;
+  int64_t stop_count_ = 0;
+  int stop_exp_ = 0;
+  int stop_clean_ = 0;
   int wcount_ = 0;
   bool wmark_ = false;
 };
@@ -547,8 +614,15 @@ class Bench {
     check_.expect(top_->o_st_hold == (model_.hold() > 0),
                   "status hold %d after the commit, expected %d", top_->o_st_hold,
                   model_.hold() > 0);
-    check_.expect(top_->o_st_stop == model_.stop(), "status stop %d after the commit, expected %d",
-                  top_->o_st_stop, model_.stop());
+    check_.expect(top_->o_st_stop == (model_.stop_count() > 0),
+                  "status stop %d after the commit, expected %d", top_->o_st_stop,
+                  model_.stop_count() > 0);
+    check_.expect(top_->o_st_stop_count == model_.stop_count(),
+                  "stop count %u after the commit, expected %lld", top_->o_st_stop_count,
+                  static_cast<long long>(model_.stop_count()));
+    check_.expect(top_->o_st_stop_exp == static_cast<unsigned>(model_.stop_exp()),
+                  "stop exponent %u after the commit, expected %d", top_->o_st_stop_exp,
+                  model_.stop_exp());
     check_set("after commit");
 
     // The trim unit clears its moves after the commit.
@@ -557,6 +631,18 @@ class Bench {
     check_trim_code();
     tick();
   }
+
+  // DUT outcome of the last commit and its set, for the directed checks
+  const Report& seen() const { return seen_; }
+  tb::Checker& checker() { return check_; }
+  int64_t state_of(int c) {
+    return tb::sign_extend(tb::get(top_->o_dt_state, c * STATE_W, STATE_W), STATE_W);
+  }
+  int64_t code_of(int c) {
+    return tb::sign_extend(tb::get(top_->o_code, c * TRIM_W, TRIM_W), TRIM_W);
+  }
+  unsigned stop_count() { return top_->o_st_stop_count; }
+  unsigned stop_exp() { return top_->o_st_stop_exp; }
 
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
   int64_t uniform64(int64_t lo, int64_t hi) {
@@ -603,6 +689,10 @@ class Bench {
     top_->i_track_entry = 0;
     top_->i_acq_entry = 0;
     top_->i_trim_en = 0;
+    top_->i_run_lim = 0;
+    top_->i_stop_hold = 0;
+    top_->i_stop_cap = 0;
+    top_->i_stop_clean = 0;
     top_->i_prev_mode = MODE_BYPASS;
     top_->i_prev_phase = PHASE_NONE;
     top_->i_prev_est = 0;
@@ -627,6 +717,10 @@ class Bench {
     top_->i_track_entry = b.track_entry;
     top_->i_acq_entry = b.acq_entry;
     top_->i_trim_en = b.prev.trim_en;
+    top_->i_run_lim = b.prev.run_lim;
+    top_->i_stop_hold = b.prev.stop_hold;
+    top_->i_stop_cap = b.prev.stop_cap;
+    top_->i_stop_clean = b.prev.stop_clean;
     top_->i_prev_mode = b.prev.mode;
     top_->i_prev_phase = b.prev.phase;
     top_->i_prev_est = b.prev.est;
@@ -694,6 +788,10 @@ class Bench {
     check_.expect(top_->o_rep_load == e.load, "load %d, expected %d", top_->o_rep_load, e.load);
     check_.expect(top_->o_rep_rollback == e.rollback, "rollback %d, expected %d",
                   top_->o_rep_rollback, e.rollback);
+    check_.expect(top_->o_rep_runaway == e.runaway, "runaway %d, expected %d", top_->o_rep_runaway,
+                  e.runaway);
+    check_.expect(top_->o_rep_stopped == e.stopped, "stopped %d, expected %d", top_->o_rep_stopped,
+                  e.stopped);
     check_.expect(top_->o_rep_clamp == e.clamp, "clamp %d, expected %d", top_->o_rep_clamp,
                   e.clamp);
     check_.expect(top_->o_rep_max_ofs == e.max_ofs, "max offset step %u, expected %llu",
@@ -718,6 +816,16 @@ class Bench {
                   top_->o_st_hold, e.st_hold);
     check_.expect(top_->o_st_stop == e.st_stop, "status stop %d in the commit cycle, expected %d",
                   top_->o_st_stop, e.st_stop);
+    check_.expect(top_->o_st_stop_count == e.st_stop_count,
+                  "stop count %u in the commit cycle, expected %u", top_->o_st_stop_count,
+                  e.st_stop_count);
+    check_.expect(top_->o_st_stop_exp == e.st_stop_exp,
+                  "stop exponent %u in the commit cycle, expected %u", top_->o_st_stop_exp,
+                  e.st_stop_exp);
+    seen_.runaway = top_->o_rep_runaway;
+    seen_.stopped = top_->o_rep_stopped;
+    seen_.rollback = top_->o_rep_rollback;
+    seen_.adapted = top_->o_rep_adapted;
   }
 
   void check_set(const char* when) {
@@ -795,6 +903,7 @@ class Bench {
   std::unique_ptr<Vmth_guard_tb> top_;
   Model model_;
   Cover cover_;
+  Report seen_;
   long cycle_ = 0;
   long blocks_ = 0;
   bool trace_ = Verilated::commandArgsPlusMatch("trace")[0] != 0;
@@ -865,6 +974,12 @@ BlockCfg random_loop_cfg(Bench& bench) {
   cfg.window = bench.chance(85) ? bench.uniform(0, 5) : bench.uniform(6, 255);
   cfg.hold = bench.chance(85) ? bench.uniform(0, 4) : bench.uniform(5, 255);
   cfg.trim_en = bench.chance(30);
+  const int run = bench.uniform(0, 99);
+  cfg.run_lim = run < 25 ? 0 : run < 70 ? bench.uniform(1, 8) : bench.uniform(9, 255);
+  const int length = bench.uniform(0, 99);
+  cfg.stop_hold = length < 10 ? 0 : length < 85 ? bench.uniform(1, 4) : bench.uniform(5, 255);
+  cfg.stop_cap = bench.uniform(0, 7);
+  cfg.stop_clean = bench.chance(60) ? bench.uniform(0, 6) : bench.uniform(7, 255);
   return cfg;
 }
 
@@ -880,6 +995,10 @@ class Sequence {
     cur_.window = loop_.window;
     cur_.hold = loop_.hold;
     cur_.trim_en = loop_.trim_en;
+    cur_.run_lim = loop_.run_lim;
+    cur_.stop_hold = loop_.stop_hold;
+    cur_.stop_cap = loop_.stop_cap;
+    cur_.stop_clean = loop_.stop_clean;
     phase_blocks_ = 0;
   }
 
@@ -1206,6 +1325,274 @@ void directed_moves(Bench& bench, const TrimPolicy& trim) {
   bench.block(b, trim);
 }
 
+
+// RUNAWAY STOP
+
+// Factory load of dt and code per channel, with level states at their reset
+void load_set(Bench& bench, const TrimPolicy& trim, const std::array<int64_t, M>& dt,
+              const std::array<int64_t, M>& code) {
+  BlockEnd b;
+  b.prev.mode = MODE_HOLD;
+  b.load = true;
+  for (int c = 0; c < M; ++c) {
+    b.fact[c].dt = dt[c];
+    b.fact[c].code = code[c];
+  }
+  bench.block(b, trim);
+}
+
+BlockCfg stop_cfg(int run_lim, int hold, int cap, int clean, bool trim_en) {
+  BlockCfg cfg = est_cfg(MODE_ACQUIRE, PHASE_SKEW);
+  cfg.run_lim = run_lim;
+  cfg.stop_hold = hold;
+  cfg.stop_cap = cap;
+  cfg.stop_clean = clean;
+  cfg.trim_en = trim_en;
+  return cfg;
+}
+
+// Skew block with zero steps except on the last channel
+BlockEnd skew_block(Bench& bench, const BlockCfg& cfg, int64_t last_step) {
+  BlockEnd b = est_block(bench, cfg);
+  b.why = 0;
+  same_steps(b, 0);
+  b.step[M - 1] = last_step;
+  return b;
+}
+
+void expect_outcome(Bench& bench, const char* what, bool runaway, bool stopped, unsigned count,
+                    unsigned exp) {
+  const Report& r = bench.seen();
+  tb::Checker& check = bench.checker();
+  check.expect(r.runaway == runaway, "%s: runaway %d, expected %d", what, r.runaway, runaway);
+  check.expect(r.stopped == stopped, "%s: stopped %d, expected %d", what, r.stopped, stopped);
+  check.expect(bench.stop_count() == count, "%s: stop count %u, expected %u", what,
+               bench.stop_count(), count);
+  check.expect(bench.stop_exp() == exp, "%s: stop exponent %u, expected %u", what,
+               bench.stop_exp(), exp);
+}
+
+void expect_channel(Bench& bench, const char* what, int c, int64_t state, int64_t code) {
+  tb::Checker& check = bench.checker();
+  check.expect(bench.state_of(c) == state, "%s: state[%d] %lld, expected %lld", what, c,
+               static_cast<long long>(bench.state_of(c)), static_cast<long long>(state));
+  check.expect(bench.code_of(c) == code, "%s: code[%d] %lld, expected %lld", what, c,
+               static_cast<long long>(bench.code_of(c)), static_cast<long long>(code));
+}
+
+// With TRIM_EN clear the codes stay, and each state takes channel 1's state
+// plus its code difference. Codes 5 LSBs apart pass a limit of 4 with zero
+// steps.
+void directed_runaway_trim_off(Bench& bench, const TrimPolicy& trim) {
+  std::array<int64_t, M> dt{};
+  std::array<int64_t, M> code{};
+  code[0] = 3;
+  for (int c = 1; c < M; ++c) code[c] = (c % 2) ? -2 : 5;
+  load_set(bench, trim, dt, code);
+
+  const BlockCfg cfg = stop_cfg(4, 2, 4, 255, false);
+  bench.block(skew_block(bench, cfg, 0), trim);
+  expect_outcome(bench, "trim off event", true, false, 2, 1);
+  bench.checker().expect(bench.seen().rollback, "trim off event: rollback not reported");
+  expect_channel(bench, "trim off event", 0, 0, 3);
+  for (int c = 1; c < M; ++c) {
+    expect_channel(bench, "trim off event", c, TRIM_STATE_LSB * (code[c] - 3), code[c]);
+  }
+
+  // Two stopped blocks, then the loop adapts from the relative zero
+  bench.block(skew_block(bench, cfg, 100000), trim);
+  expect_outcome(bench, "trim off stop 1", false, true, 1, 1);
+  bench.block(skew_block(bench, cfg, 100000), trim);
+  expect_outcome(bench, "trim off stop 2", false, true, 0, 1);
+  bench.block(skew_block(bench, cfg, 1000), trim);
+  expect_outcome(bench, "trim off adapt", false, false, 0, 1);
+  bench.checker().expect((bench.seen().adapted & LOOP_SKEW) != 0,
+                         "trim off adapt: skew loop did not adapt after the stop");
+}
+
+// Channel 1 loaded at code -30: with TRIM_EN set every channel takes its
+// code and state.
+void directed_runaway_reference(Bench& bench, const TrimPolicy& trim) {
+  std::array<int64_t, M> dt{};
+  std::array<int64_t, M> code{};
+  dt[0] = 1000;
+  code[0] = -30;
+  for (int c = 1; c < M; ++c) {
+    dt[c] = -500 + 7 * c;
+    code[c] = 10 - c;
+  }
+  load_set(bench, trim, dt, code);
+  bench.block(skew_block(bench, stop_cfg(8, 3, 4, 255, true), 0), trim);
+  expect_outcome(bench, "reference event", true, false, 3, 1);
+  for (int c = 0; c < M; ++c) expect_channel(bench, "reference event", c, 64000, -30);
+}
+
+// A code that walks one LSB a block while the state stays at one trim LSB
+// passes a limit of 5 at the sixth block.
+void directed_code_walk(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const BlockCfg cfg = stop_cfg(5, 2, 4, 255, true);
+  for (int k = 1; k <= 6; ++k) {
+    Moves mv;
+    mv.move[M - 1] = 1;
+    bench.block(skew_block(bench, cfg, -TRIM_STATE_LSB), trim, Cut::NONE, &mv);
+    if (k < 6) {
+      expect_outcome(bench, "code walk", false, false, 0, 0);
+      expect_channel(bench, "code walk", M - 1, 0, k);
+    } else {
+      expect_outcome(bench, "code walk event", true, false, 2, 1);
+      expect_channel(bench, "code walk event", M - 1, 0, 0);
+    }
+  }
+}
+
+// A whole correction exactly at the limit passes, one LSB past it is an
+// event, in both signs.
+void directed_limit_edge(Bench& bench, const TrimPolicy& trim) {
+  for (int sign : {1, -1}) {
+    load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+    const BlockCfg cfg = stop_cfg(3, 1, 4, 255, sign > 0);
+    bench.block(skew_block(bench, cfg, sign * 3 * TRIM_STATE_LSB), trim);
+    expect_outcome(bench, "at the limit", false, false, 0, 0);
+    bench.block(skew_block(bench, cfg, sign), trim);
+    expect_outcome(bench, "past the limit", true, false, 1, 1);
+  }
+}
+
+// Stops of STOP_HOLD, 2, 4 and 4 times STOP_HOLD with STOP_CAP 2, each
+// event following the end of the stop before it
+void directed_stop_length(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const BlockCfg cfg = stop_cfg(1, 2, 2, 255, true);
+  const unsigned lengths[] = {2, 4, 8, 8};
+  const unsigned exps[] = {1, 2, 2, 2};
+  for (int n = 0; n < 4; ++n) {
+    bench.block(skew_block(bench, cfg, 2 * TRIM_STATE_LSB), trim);
+    expect_outcome(bench, "stop length event", true, false, lengths[n], exps[n]);
+    for (unsigned k = 1; k <= lengths[n]; ++k) {
+      bench.block(skew_block(bench, cfg, 2 * TRIM_STATE_LSB), trim);
+      expect_outcome(bench, "stop length", false, true, lengths[n] - k, exps[n]);
+    }
+  }
+
+  // An idle block in a stop neither counts nor adapts
+  bench.block(skew_block(bench, cfg, 2 * TRIM_STATE_LSB), trim);
+  expect_outcome(bench, "stop before idle", true, false, 8, 2);
+  BlockCfg idle = cfg;
+  idle.mode = MODE_TRACK;
+  idle.phase = PHASE_NONE;
+  idle.est = false;
+  BlockEnd b;
+  b.prev = idle;
+  bench.block(b, trim);
+  expect_outcome(bench, "idle in stop", false, false, 8, 2);
+
+  // A zero STOP_HOLD gives no stop, and a running stop ends as it began.
+  BlockCfg none = cfg;
+  none.stop_hold = 0;
+  for (unsigned k = 1; k <= 8; ++k) {
+    bench.block(skew_block(bench, none, 0), trim);
+    expect_outcome(bench, "stop with zero hold", false, true, 8 - k, 2);
+  }
+  bench.block(skew_block(bench, none, 2 * TRIM_STATE_LSB), trim);
+  expect_outcome(bench, "zero hold event", true, false, 0, 2);
+  bench.block(skew_block(bench, none, 0), trim);
+  expect_outcome(bench, "zero hold adapts", false, false, 0, 2);
+}
+
+// STOP_CLEAN adapting commits after a stop clear the exponent, one fewer
+// does not.
+void directed_clean(Bench& bench, const TrimPolicy& trim) {
+  const TrimPolicy still{100, 0, 0, 0};
+  const TrimPolicy step{0, 100, 0, 0};
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const BlockCfg cfg = stop_cfg(1, 1, 4, 3, true);
+  bench.block(skew_block(bench, cfg, 2 * TRIM_STATE_LSB), still);
+  expect_outcome(bench, "clean event 1", true, false, 1, 1);
+  bench.block(skew_block(bench, cfg, 0), still);
+  expect_outcome(bench, "clean stop 1", false, true, 0, 1);
+  for (int k = 0; k < 2; ++k) {
+    bench.block(skew_block(bench, cfg, 1000), still);
+    expect_outcome(bench, "two clean commits", false, false, 0, 1);
+  }
+  bench.block(skew_block(bench, cfg, 2 * TRIM_STATE_LSB), still);
+  expect_outcome(bench, "clean event 2", true, false, 2, 2);
+  for (int k = 0; k < 2; ++k) bench.block(skew_block(bench, cfg, 0), still);
+  for (int k = 0; k < 2; ++k) {
+    bench.block(skew_block(bench, cfg, -1000), still);
+    expect_outcome(bench, "clean commits", false, false, 0, 2);
+  }
+  bench.block(skew_block(bench, cfg, -1000), still);
+  expect_outcome(bench, "third clean commit", false, false, 0, 0);
+  bench.block(skew_block(bench, cfg, 2 * TRIM_STATE_LSB), still);
+  expect_outcome(bench, "clean event 3", true, false, 1, 1);
+  bench.block(skew_block(bench, cfg, 0), still);
+
+  // A code move, or a channel past half the limit, is not a clean commit
+  for (int k = 0; k < 3; ++k) {
+    bench.block(skew_block(bench, cfg, 0), step);
+    expect_outcome(bench, "commits with a move", false, false, 0, 1);
+  }
+  for (int k = 0; k < 3; ++k) {
+    bench.block(skew_block(bench, cfg, k == 0 ? 40000 : 0), still);
+    expect_outcome(bench, "commits past half the limit", false, false, 0, 1);
+  }
+}
+
+// An event at the commit of an acquire entry writes its set and reports,
+// and the entry clears the stop it would start.
+void directed_acq_entry(Bench& bench, const TrimPolicy& trim) {
+  for (bool trim_en : {false, true}) {
+    load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+    const BlockCfg cfg = stop_cfg(1, 2, 4, 255, trim_en);
+    bench.block(skew_block(bench, cfg, 2 * TRIM_STATE_LSB), trim);
+    bench.block(skew_block(bench, cfg, 0), trim);
+    bench.block(skew_block(bench, cfg, 0), trim);
+    expect_outcome(bench, "before entry", false, true, 0, 1);
+
+    BlockEnd entry = skew_block(bench, cfg, 2 * TRIM_STATE_LSB);
+    entry.acq_entry = true;
+    bench.block(entry, trim);
+    expect_outcome(bench, "entry event", true, false, 0, 0);
+    bench.checker().expect(bench.seen().rollback, "entry event: rollback not reported");
+    expect_channel(bench, "entry event", M - 1, 0, 0);
+    bench.block(skew_block(bench, cfg, 1000), trim);
+    expect_outcome(bench, "after entry", false, false, 0, 0);
+    bench.checker().expect((bench.seen().adapted & LOOP_SKEW) != 0,
+                           "after entry: skew loop did not adapt");
+  }
+}
+
+// A load in a stop clears it, and an event a load meets does not occur. A
+// track entry keeps the stop.
+void directed_stop_load(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const BlockCfg cfg = stop_cfg(1, 3, 4, 255, true);
+  bench.block(skew_block(bench, cfg, 2 * TRIM_STATE_LSB), trim);
+  expect_outcome(bench, "load stop event", true, false, 3, 1);
+  BlockEnd track = skew_block(bench, cfg, 0);
+  track.track_entry = true;
+  bench.block(track, trim);
+  expect_outcome(bench, "track entry in stop", false, true, 2, 1);
+
+  BlockCfg in_track = cfg;
+  in_track.mode = MODE_TRACK;
+  in_track.phase = PHASE_NONE;
+  BlockEnd b = skew_block(bench, in_track, 2 * TRIM_STATE_LSB);
+  b.load = true;
+  bench.block(b, trim);
+  expect_outcome(bench, "load in stop", false, true, 0, 0);
+
+  b = skew_block(bench, in_track, 0);
+  for (int c = 0; c < M; ++c) b.fact[c] = Fact{};
+  b.fact[M - 1].dt = 10000;
+  b.load = true;
+  b.step[M - 1] = 2 * TRIM_STATE_LSB;
+  bench.block(b, trim);
+  expect_outcome(bench, "load with an event", false, false, 0, 0);
+  expect_channel(bench, "load with an event", M - 1, 640000, 0);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1225,6 +1612,14 @@ int main(int argc, char** argv) {
   directed_drift_edge(bench, trim);
   directed_load(bench, trim);
   directed_moves(bench, trim);
+  directed_runaway_trim_off(bench, trim);
+  directed_runaway_reference(bench, trim);
+  directed_code_walk(bench, trim);
+  directed_limit_edge(bench, trim);
+  directed_stop_length(bench, trim);
+  directed_clean(bench, trim);
+  directed_acq_entry(bench, trim);
+  directed_stop_load(bench, trim);
 
   // Random block ends, with resets cut into some of them
   Sequence seq(bench);
@@ -1259,7 +1654,13 @@ int main(int argc, char** argv) {
       {"rollback", cv.rollback, 10},
       {"rollback that changes the set", cv.rollback_changed, 5},
       {"runaway event", cv.runaway, 5},
+      {"runaway event with TRIM_EN clear", cv.runaway_trim_off, 5},
+      {"runaway event at an acquire entry", cv.runaway_acq_entry, 2},
+      {"stopped commit", cv.stopped, 20},
+      {"stop expired", cv.stop_expired, 5},
       {"stop cleared by a load or an acquire entry", cv.stop_cleared, 3},
+      {"event at the stop exponent cap", cv.stop_capped, 3},
+      {"exponent cleared by clean commits", cv.exp_cleaned, 3},
       {"hold reaching zero", cv.hold_done, 4},
       {"window with snapshot", cv.window_snapshot, 10},
       {"marked window", cv.window_marked, 5},
@@ -1281,6 +1682,10 @@ int main(int argc, char** argv) {
               " moves %ld resets %ld\n",
               cv.commits, cv.rollback, cv.hold_done, cv.window_snapshot, cv.window_marked, cv.load,
               cv.track_entry, cv.moves, cv.resets);
+  std::printf("cover: runaways %ld (trim off %ld, acquire entry %ld) stopped %ld expired %ld"
+              " cleared %ld capped %ld cleaned %ld\n",
+              cv.runaway, cv.runaway_trim_off, cv.runaway_acq_entry, cv.stopped, cv.stop_expired,
+              cv.stop_cleared, cv.stop_capped, cv.exp_cleaned);
   std::printf("%s: %ld blocks, %ld checks, %ld failures\n", check.failures ? "FAIL" : "PASS",
               bench.blocks(), check.checks, check.failures);
   return check.failures ? 1 : 0;

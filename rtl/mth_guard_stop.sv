@@ -1,0 +1,232 @@
+// Runaway check of each channel's whole skew correction against channel 1, and the stop it starts.
+module mth_guard_stop
+  import mth_pkg::*;
+#(
+    parameter int unsigned M = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // CHECK
+    input  logic                                  i_base,         // proposals formed this cycle
+    input  logic                                  i_diff,         // proposals registered
+    input  logic                                  i_run_skew,
+    input  logic                                  i_trim_en,
+    input  logic [ RUN_LIM_W-1:0]                 i_run_lim,      // trim LSBs, 0 off
+    input  logic [         M-1:0][DT_STATE_W-1:0] i_state_p,
+    input  logic [DT_STATE_W-1:0]                 i_state_ref,    // channel 1
+    input  logic [         M-1:0][    TRIM_W-1:0] i_code,
+    output logic                                  o_runaway,      // valid in the cycle after i_diff
+    output logic [         M-1:1][DT_STATE_W-1:0] o_event_state,
+    output logic [         M-1:1][    TRIM_W-1:0] o_event_code,
+
+    // STOP
+    input  logic                  i_commit,
+    input  logic                  i_est,
+    input  logic                  i_load,
+    input  logic                  i_acq_entry,
+    input  logic                  i_event,
+    input  logic                  i_adapted,     // skew loop adapted, no event
+    input  logic                  i_moved,       // a trim code moves at this commit
+    input  logic [  BLOCKS_W-1:0] i_stop_hold,
+    input  logic [STOP_CAP_W-1:0] i_stop_cap,
+    input  logic [  BLOCKS_W-1:0] i_stop_clean,
+    output logic                  o_stop,
+    output logic [STOP_CNT_W-1:0] o_stop_count,
+    output logic [STOP_CAP_W-1:0] o_stop_exp
+);
+
+  localparam int unsigned CODE_SHIFT = $clog2(TRIM_STATE_LSB);
+  localparam int unsigned UPPER_W = DT_STATE_W - CODE_SHIFT + 1;  // upper state bits and a carry
+  localparam int unsigned REL_W = DT_STATE_W + 1;
+  localparam int unsigned WIDE_W = DT_STATE_W + 2;
+  localparam int unsigned CLEAN_W = 8;
+  localparam logic [CLEAN_W-1:0] CLEAN_MAX = '1;
+
+  // Channel 1's state moved by the code difference. Only the bits from
+  // CODE_SHIFT up take part in the add.
+  function automatic logic [REL_W-1:0] relative(input logic [DT_STATE_W-1:0] state,
+                                                input logic [TRIM_W-1:0] code,
+                                                input logic [TRIM_W-1:0] code_ref);
+    logic [UPPER_W-1:0] upper;
+    upper = UPPER_W'($signed(state[DT_STATE_W-1:CODE_SHIFT])) + UPPER_W'($signed(code)) -
+        UPPER_W'($signed(code_ref));
+    relative = {upper, state[CODE_SHIFT-1:0]};
+  endfunction
+
+  function automatic logic [DT_STATE_W-1:0] saturate(input logic [REL_W-1:0] value);
+    if (value[REL_W-1] != value[REL_W-2]) begin
+      saturate = {value[REL_W-1], {(DT_STATE_W - 1) {~value[REL_W-1]}}};
+    end else begin
+      saturate = value[DT_STATE_W-1:0];
+    end
+  endfunction
+
+  // CHECK
+  logic [M-1:1][REL_W-1:0] rel;
+  logic [M-1:1][REL_W-1:0] rel_r;
+  logic [M-1:1][WIDE_W-1:0] wide_r;
+  logic [M-1:1][DT_STATE_W-1:0] event_state_r;
+  logic [M-1:1][TRIM_W-1:0] event_code_r;
+  logic [M-1:1] sat_r;  // proposed state at its saturation
+  logic outside_half;  // some channel past half the limit
+
+  // STOP
+  logic [STOP_CNT_W-1:0] count_r;
+  logic [STOP_CNT_W-1:0] count_nxt;
+  logic [STOP_CNT_W-1:0] stop_length;
+  logic [STOP_CAP_W-1:0] exp_r;
+  logic [STOP_CAP_W-1:0] exp_nxt;
+  logic [CLEAN_W-1:0] clean_r;
+  logic [CLEAN_W-1:0] clean_nxt;
+  logic [CLEAN_W-1:0] clean_inc;
+  logic [STOP_CAP_W-1:0] exp_used;
+  logic clean_commit;
+
+  // ZERO RELATIVE CORRECTION
+  always_comb begin
+    for (int c = 1; c < M; c++) begin
+      rel[c] = relative(i_state_ref, i_code[c], i_code[0]);
+    end
+  end
+
+  // The bank changes only at a commit, so the set formed with the
+  // proposals is still the live one when the event writes it.
+  always_ff @(posedge i_clk) begin
+    if (i_base) begin
+      for (int c = 1; c < M; c++) begin
+        rel_r[c] <= rel[c];
+        event_state_r[c] <= i_trim_en ? i_state_ref : saturate(rel[c]);
+        event_code_r[c] <= i_trim_en ? i_code[0] : i_code[c];
+      end
+    end
+  end
+
+  // Static skew relative to channel 1
+  always_ff @(posedge i_clk) begin
+    if (i_diff) begin
+      for (int c = 1; c < M; c++) begin
+        wide_r[c] <= WIDE_W'($signed(i_state_p[c])) - WIDE_W'($signed(rel_r[c]));
+        sat_r[c] <= (i_state_p[c] == {1'b0, {(DT_STATE_W - 1) {1'b1}}})
+            || (i_state_p[c] == {1'b1, {(DT_STATE_W - 1) {1'b0}}});
+      end
+    end
+  end
+
+  // Limit test, as sign checks of one add each
+  always_comb begin
+    logic [WIDE_W:0] limit;
+    logic [WIDE_W:0] half;
+    logic [WIDE_W:0] high;
+    logic [WIDE_W:0] low;
+    logic over;
+    limit = (WIDE_W + 1)'({i_run_lim, CODE_SHIFT'(0)});
+    half = limit >> 1;
+    over = 1'b0;
+    outside_half = 1'b0;
+    for (int c = 1; c < M; c++) begin
+      high = limit - {wide_r[c][WIDE_W-1], wide_r[c]};
+      low = {wide_r[c][WIDE_W-1], wide_r[c]} + limit;
+      over = over || high[WIDE_W] || low[WIDE_W] || sat_r[c];
+      high = half - {wide_r[c][WIDE_W-1], wide_r[c]};
+      low = {wide_r[c][WIDE_W-1], wide_r[c]} + half;
+      outside_half = outside_half || high[WIDE_W] || low[WIDE_W];
+    end
+    o_runaway = i_run_skew && (i_run_lim != '0) && over;
+  end
+
+  assign o_event_state = event_state_r;
+  assign o_event_code = event_code_r;
+
+  // STOP COUNTER
+  // A cap lowered below the exponent applies to the next stop at once.
+  assign exp_used = (exp_r > i_stop_cap) ? i_stop_cap : exp_r;
+  assign stop_length = STOP_CNT_W'(i_stop_hold) << exp_used;
+  assign clean_inc = (clean_r == CLEAN_MAX) ? CLEAN_MAX : clean_r + CLEAN_W'(1);
+
+  // Only a commit well inside the limit with no code moving counts as clean,
+  // so a code walk or a slow run past half the limit keeps the back-off.
+  assign clean_commit = !i_moved && !outside_half;
+
+  // A stopped loop cannot run away, so an event never meets a running count.
+  always_comb begin
+    count_nxt = count_r;
+    exp_nxt   = exp_r;
+    clean_nxt = clean_r;
+    if (i_commit) begin
+      if (i_est && count_r != '0) begin
+        count_nxt = count_r - STOP_CNT_W'(1);
+      end
+
+      if (i_event) begin
+        count_nxt = stop_length;
+        if (i_stop_hold != '0) begin
+          exp_nxt = (exp_used >= i_stop_cap) ? i_stop_cap : exp_used + STOP_CAP_W'(1);
+        end
+        clean_nxt = '0;
+      end else if (i_adapted && !clean_commit) begin
+        clean_nxt = '0;
+      end else if (i_adapted) begin
+        clean_nxt = clean_inc;
+        if (clean_inc >= i_stop_clean) begin
+          exp_nxt = '0;
+        end
+      end
+
+      // An acquire entry clears after its own event.
+      if (i_load || i_acq_entry) begin
+        count_nxt = '0;
+        exp_nxt   = '0;
+        clean_nxt = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      exp_r   <= '0;
+      clean_r <= '0;
+    end else begin
+      count_r <= count_nxt;
+      exp_r   <= exp_nxt;
+      clean_r <= clean_nxt;
+    end
+  end
+
+  assign o_stop = (count_r != '0);
+  assign o_stop_count = count_r;
+  assign o_stop_exp = exp_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (TRIM_W + 2 > UPPER_W || STOP_CNT_W < BLOCKS_W + (1 << STOP_CAP_W) - 1) begin : g_width_check
+    $error("mth_guard_stop: the code difference or the stop length does not fit");
+  end
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  // Event and stop
+  a_event_alone :
+  assert property (i_commit && i_event |-> !i_load && count_r == '0);
+
+  a_event_adapts_nothing :
+  assert property (i_commit && i_event |-> !i_adapted);
+
+  a_clean_at_commit :
+  assert property (!i_commit |=> $stable(clean_r));
+
+  a_stop_length :
+  assert property (i_commit && i_event && !i_acq_entry |=> count_r == $past(stop_length));
+
+  a_exp_capped :
+  assert property (i_commit && i_event && !i_acq_entry |=> exp_r <= $past(i_stop_cap));
+
+  a_walk_not_clean :
+  assert property (i_commit && i_adapted && i_moved |=> clean_r == '0);
+`endif
+
+endmodule
