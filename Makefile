@@ -62,13 +62,23 @@ test:
 	$(PYTHON) dv/run_tests.py --suite ci --coverage $(COVERAGE_DIR) --wall-limit 1800
 
 # SWEEP
-# The full single-tone grid, MTH_JOBS points at a time. MTH_SETS picks the skew
-# sets of this run, and build/sweep/results.txt gathers every set run so far.
+# The full single-tone grid, MTH_JOBS points at a time. Each finished set is
+# written to dv/sweep/set_<set>.txt, and a set whose table was made on the
+# current rtl/ tree is skipped unless MTH_RERUN=1. MTH_SETS picks the skew sets.
 MTH_JOBS ?= $(shell nproc)
 MTH_SETS ?=
+MTH_RERUN ?=
+SWEEP_COMMAND = make sweep$(if $(strip $(MTH_SETS)), MTH_SETS="$(strip $(MTH_SETS))")$(if $(filter 1,$(MTH_RERUN)), MTH_RERUN=1)
+.PHONY: sweep-summary
 sweep:
-	@$(call need,$(PYTHON) verilator nproc)
-	$(PYTHON) dv/scripts/sweep.py --full -j $(MTH_JOBS) --build $(BUILD_DIR)/sweep $(if $(strip $(MTH_SETS)),--sets $(MTH_SETS))
+	@$(call need,$(PYTHON) verilator nproc git)
+	$(PYTHON) dv/scripts/sweep.py --full -j $(MTH_JOBS) --build $(BUILD_DIR)/sweep \
+	  $(if $(strip $(MTH_SETS)),--sets $(MTH_SETS)) $(if $(filter 1,$(MTH_RERUN)),--rerun) \
+	  --command '$(SWEEP_COMMAND)'
+
+sweep-summary:
+	@$(call need,$(PYTHON) git)
+	$(PYTHON) dv/scripts/sweep.py --summary
 
 # COVERAGE
 # Line and branch coverage of rtl/ over the ci cases, 90 % of each. Cases
