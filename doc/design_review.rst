@@ -82,20 +82,26 @@ differentiator band. They showed three faults that no review had found
 first, then reviewed the same way as the architecture (H4 to H13), and
 then put into the RTL and the model.
 
+Review of the runaway stop change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stop was then specified again to fix H4 to H12: the whole correction
+relative to channel 1 is checked with trim moves on or off, and a stop ends
+after a back-off length. A reviewer with only the requirements and the
+changed specification and interface documents worked cases through it
+(I1 to I7), and the fixes went into the specification before the RTL and
+the model were finished.
+
 Findings without a covering test
 --------------------------------
 
-Five findings have no covering test: C9, D12, F8, G4 and G6. Each is a
+Six findings have no covering test: C9, D12, F8, G4, G6 and I4. Each is a
 limit that the specification states, or a margin, and its fix is none or a
 description. Parts of two more are not covered by a directed case:
 
 * D6: the window mark of a clamped skew step (SETTLE_K = 0 is covered by
   seq_settle_k_zero_m4).
 * F6: the window clear at a rollback and at a change of mode.
-
-The findings of the review of the runaway stop (H4 to H12) are not fixed in
-this revision. They are listed in the README's known issues, and none of
-them has a covering test.
 
 Findings
 --------
@@ -779,26 +785,30 @@ Findings
        stays frozen and the output stays near 31 dB against 65 to 74 dB with a
        running loop. IRQ_EN resets to zero, so no interrupt tells software.
      - high
-     - None yet. A stop duration counted like HOLD, and a clear at any served
-       mode request, were proposed.
-     - none
+     - A stop lasts STOP_HOLD·2^exp estimation commits, the exponent doubling
+       up to STOP_CAP and clearing after STOP_CLEAN clean commits, and the loop
+       then adapts again from zero relative correction (I1, I5).
+     - guard_stop_release_s07 (full suite), regs_stop_length_m4 and
+       unit_guard_m4, _m8 and _m16.
    * - H5
      - The stop is not checked with trim moves off, which is the reset state.
      - At 252/512 with TRIM_EN clear, sets s01 and s03 saturate the digital Δt
        (DTSAT) at μ = 1/64 and nothing fires.
      - high
-     - None yet. Running the check whenever the skew loop adapts, writing zero
-       Δt and leaving the codes when TRIM_EN is clear, was proposed.
-     - none
+     - The check runs at every commit in which the skew loop adapts. With
+       TRIM_EN clear the event keeps the codes and writes the zero relative
+       state, and a saturated proposed state is an event of its own (I2).
+     - guard_stop_trim_off_k252_s01 and guard_stop_trim_off_k252_s03.
    * - H6
      - A stopped acquire never times out.
      - A runaway in the acquire skew phase freezes every later commit. The
        phase counter counts only adapting commits, so neither TSKEW nor TOUT is
        set and AUTO never enters track.
      - medium
-     - None yet. Counting stopped commits, or setting TOUT at a runaway in
-       acquire, was proposed.
-     - none
+     - A stopped commit advances the skew phase counter, and AUTO enters track
+       when the offset and gain loops are settled and the skew loop is settled
+       or stopped.
+     - seq_stop_auto_track_m4 and seq_stop_timeout_m4.
    * - H7
      - The order of the stop and its clear at the first commit of an acquire
        entry is not stated.
@@ -806,18 +816,22 @@ Findings
        trim LSBs: that commit is both a runaway event and the acquire-entry
        commit that clears STOP.
      - medium
-     - None yet. The rule "the flag is read before the clear, and an event at
-       this commit writes zero skew but leaves the flag clear" was proposed.
-     - none
+     - The event writes its set, sets the STOP cause and counts, and the
+       acquire entry then clears the counter, the exponent and the clean count.
+       The interface specification lists the collision.
+     - seq_stop_acquire_entry_m4 and unit_guard_m4.
    * - H8
      - The stop can fire on a right-signed loop in the few-tap builds.
      - M = 8 with 15 taps at 252/512 (g = 0.193) with skews up to 20 trim LSBs
-       settles channel 5 at 104 trim LSBs, past RUN_LIM, for example after a
-       digital-only acquisition when software then sets TRIM_EN.
+       settles channel 5 at 104 trim LSBs, past the fixed limit of 96, for
+       example after a digital-only acquisition when software then sets
+       TRIM_EN.
      - medium
-     - None yet. A RUN_LIM register field, or a reset value per build, was
-       proposed.
-     - none
+     - RUN_LIM is a field of RUN_CFG whose reset depends on the taps (120 for
+       15 taps, 96 for 23, 80 for 31), about 1.1 times τ/g at 252/512 for a
+       relative skew of 0.04 T (I3).
+     - guard_stop_right_sign_m8_t15, regs_reset_default and
+       regs_stop_length_m4 (reset reads), and the header check.
    * - H9
      - A code walk or an end stop can escape the stop while Δt stays small.
      - 251/512, set s11 with 0.5 LSB of noise (double model): the codes walk to
@@ -825,32 +839,37 @@ Findings
        STEP_LIM of one trim LSB and TRIM_COUNT 1 a wrong-signed channel walks
        to its end stop one code a commit.
      - medium
-     - None yet. A limit on the code's distance from its snapshot was proposed.
-     - none
+     - The check judges w_c, the static skew of each channel relative to
+       channel 1, which a trim move leaves unchanged and a walk moves by one
+       trim LSB a move.
+     - guard_stop_code_walk_m4, trim_track_noise_k251_s11 (full suite) and
+       unit_guard_m4.
    * - H10
      - Zero skew leaves channel 1's code, so the relative skew is not zero.
      - A factory load sets every code to −30. A runaway then writes code 0 to
        channels 2 to M while channel 1 keeps −30, a relative skew of 0.059 T,
        which puts the output near 21 dB, below bypass.
      - medium
-     - None yet. Writing channel 1's code and state to channels 2 to M was
-       proposed.
-     - none
+     - With TRIM_EN set an event writes channel 1's code and loop state to
+       channels 2 to M.
+     - guard_stop_relative_m4 and unit_guard_m4.
    * - H11
      - The register outcomes at a runaway commit are not all stated.
      - A clamped step that takes state_p to 96.5 trim LSBs: CLAMP_STAT.CLAMP,
        COUNT0.CLMP, the CLAMP cause, FREEZE_STAT.ADAPT and COUNT1.MOVE are not
        given, nor STOP after a load that collides with the event.
      - low
-     - None yet.
-     - none
+     - The specification gives a table of the registers of a runaway commit,
+       and the interface specification the collisions with a load and CMD.CLR.
+     - regs_stop_commit_m4.
    * - H12
      - IRQ_RAW.ROLL does not tell a runaway from a drift rollback.
      - An acquire entry can clear STOP before the handler reads it, so a
        handler that sees ROLL cannot tell which event it was.
      - low
-     - None yet. A separate cause bit was proposed.
-     - none
+     - IRQ_RAW bit 9 (STOP) is set by a runaway event and ROLL by a drift
+       event only, and STOP_STAT.RUNS counts the events.
+     - regs_stop_irq_m4.
    * - H13
      - Two statements of the specification gave the Δt range without the stop.
      - The End stops and Track sections said Δt keeps the rest up to its
@@ -859,3 +878,66 @@ Findings
      - Both sections now say that with TRIM_EN set the stop acts at ±96 trim
        LSBs.
      - review of the text
+   * - I1
+     - A slow runaway cleared the back-off exponent before it fired, so the
+       stops never grew.
+     - With the clean count raised at every adapting commit, a code that walks
+       one LSB every four commits needs about 360 commits to pass a RUN_LIM of
+       96, and the exponent clears at the 255th, so every stop lasts 64
+       commits and the loop runs away more than 80 % of the time.
+     - high
+     - Only a commit with no code move and every \|w_c\| at or below half of
+       RUN_LIM counts as clean, and any other adapting commit clears the
+       count.
+     - unit_guard_m4, _m8 and _m16 (directed clean-count checks) and
+       regs_stop_length_m4.
+   * - I2
+     - With TRIM_EN clear and codes that software loaded apart, the state
+       saturated before w_c reached RUN_LIM.
+     - code_2 = +40 against code_1 = 0: channel 2's state stops at 2^23 − 1,
+       where w_2 is 88 trim LSBs, below a RUN_LIM of 96, so no event occurs
+       and the wrong correction stays.
+     - high
+     - A proposed state at its saturation is a runaway event too.
+     - unit_guard_m4, _m8 and _m16.
+   * - I3
+     - A right-signed loop could pass the reset RUN_LIM on builds whose taps
+       the table did not list.
+     - The limits were chosen for 15, 23 and 31 taps. For 27 taps (g = 0.268)
+       a relative skew of 0.04 T settles at 76.4 trim LSBs against 80.
+     - medium
+     - RUN_LIM resets by a table of every tap count from 15 to 31, about 1.1
+       times τ/g, and the specification states the 0.04 T range it assumes.
+     - regs_header_check (every tap count), regs_reset_default and
+       guard_stop_right_sign_m8_t15.
+   * - I4
+     - With TRIM_EN clear, the zero relative write can itself saturate.
+     - state_1 near +128 trim LSBs, code_1 = −64 and code_2 = +63: the written
+       state clips and the next adapting commit fires again.
+     - low
+     - The specification states the range that software owning the codes must
+       keep, and that outside it the stops repeat with their back-off.
+     - none, a limit that the specification states
+   * - I5
+     - A stop could last longer than STOP_HOLD·2^STOP_CAP.
+     - STOP_CAP lowered below the exponent, or events under a STOP_HOLD of
+       zero raising the exponent, gave a stop of 1024 commits under a cap of
+       128.
+     - low
+     - The stop takes STOP_HOLD·2^min(exp, STOP_CAP), and the exponent does
+       not advance while STOP_HOLD is zero.
+     - regs_stop_length_m4 and unit_guard_m4.
+   * - I6
+     - It was not stated whether a stopped commit that is also frozen for
+       another reason advances the phase counter.
+     - A quiet block during a stop in the acquire skew phase.
+     - low
+     - A stopped commit advances it whatever its other reasons.
+     - seq_stop_timeout_m4.
+   * - I7
+     - The commit-time rule for STOP_STAT and CMD.CLR disagreed.
+     - CMD.CLR in block cycle 100, and CMD.CLR in cycle 318 of a runaway commit.
+     - low
+     - CMD.CLR clears the counters and RUNS in its own cycle, and at the
+       collision RUNS reads 1 while COUNT and EXP take the commit's values.
+     - regs_stop_commit_m4.

@@ -223,7 +223,9 @@ module mth_guard_stop
   assert property (i_commit && i_event && !i_acq_entry |=> count_r == $past(stop_length));
 
   a_exp_capped :
-  assert property (i_commit && i_event && !i_acq_entry |=> exp_r <= $past(i_stop_cap));
+  assert property (i_commit && i_event && !i_acq_entry && i_stop_hold != '0 |=> exp_r <= $past(
+      i_stop_cap
+  ));
 
   a_walk_not_clean :
   assert property (i_commit && i_adapted && i_moved |=> clean_r == '0);
