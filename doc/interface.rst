@@ -240,10 +240,11 @@ COUNT0       15:0     FRZ     estimation commits with any allowed loop      0
 COUNT0       31:16    CLMP    commits with a clamp                          0
 COUNT1       15:0     ROLL    rollbacks                                     0
 COUNT1       31:16    MOVE    channel moves of the trim codes               0
-RUN_CFG      7:0      LIM     runaway limit RUN_LIM, trim LSBs, 0 off       by taps: 120, 112,
-                                                                            104, 96, 96, 88,
-                                                                            88, 88, 80 for
-                                                                            15 to 31
+RUN_CFG      7:0      LIM     runaway limit RUN_LIM, trim LSBs, 0 off       by taps: 120 for
+                                                                            15 to 19, 112 for
+                                                                            21, 104 for 23
+                                                                            and 25, 96 for 27
+                                                                            and 29, 88 for 31
 RUN_CFG      15:8     HOLD    stop length STOP_HOLD, estimation commits     64
 RUN_CFG      18:16    CAP     largest stop exponent STOP_CAP                4
 RUN_CFG      31:24    CLEAN   adapting commits that clear the exponent,     255

@@ -570,27 +570,35 @@ RUN_CFG.LIM), and zero turns the check off.
 A loop that reads the right sign settles at Δt = τ/g above the band, where
 τ is the channel's skew relative to channel 1, and it reaches that value
 before its first acquire jump, so \|w_c\| can reach τ/g with TRIM_EN set
-or clear. The reset value of RUN_LIM is therefore about 1.1 times the
-largest τ/g at 249 to 252/512 for a relative skew of 0.04 T (20.48 trim
-LSBs), the range of the sweep, and it depends on the build's taps:
+or clear. With estimation noise and trim moves off it goes up to 1.15·τ/g
+in the double model (81.4 trim LSBs with 31 taps on set s06 at 251/512 with
+0.5 LSB of noise, and 93.5 with 23 taps on s12 at 252/512). The reset value
+of RUN_LIM is therefore about 1.24 times the largest τ/g at 249 to 252/512
+for a relative skew of 0.04 T (20.48 trim LSBs), the range of the sweep,
+rounded up to a multiple of 8 and at most 120, and it depends on the
+build's taps:
 
 =====  =============  ======  =======
 Taps   g at 252/512   τ/g     RUN_LIM
 =====  =============  ======  =======
 15     0.193          105.9   120
-17     0.208          98.3    112
-19     0.222          92.4    104
-21     0.235          87.1    96
-23     0.247          82.9    96
-25     0.258          79.3    88
-27     0.268          76.4    88
-29     0.279          73.5    88
-31     0.289          71.0    80
+17     0.208          98.3    120
+19     0.222          92.4    120
+21     0.235          87.1    112
+23     0.247          82.9    104
+25     0.258          79.3    104
+27     0.268          76.4    96
+29     0.279          73.5    96
+31     0.289          71.0    88
 =====  =============  ======  =======
 
 (g from the tap table by ``tone_gain`` of the double model, τ/g in trim
 LSBs.) A larger relative skew above the band needs a larger RUN_LIM, up to
-127. The saturation test catches a loop whose state saturates below
+127. With 15 to 17 taps and TRIM_EN clear, a loop that reads the right sign
+can need nearly the whole state range at 252/512 (126.2 trim LSBs with
+15 taps on set s12 in the double model), so there the stop can act on it
+and leave the output at its bypass quality. With trim moves on the largest
+is 105.0 trim LSBs. The saturation test catches a loop whose state saturates below
 RUN_LIM, which happens when channel 1's state or a code difference that
 software loaded takes up part of the state's range.
 
@@ -866,8 +874,9 @@ These notes explain the rules above and add none. The figures come from
 ``dv/scripts/double_model.py`` on the M = 4 build with 31 taps, at the
 sweep's case parameters (L = 4096, μ = 1/16, 88 skew-phase blocks, TLAT and
 INL as in sweep.py) unless stated. ``--before`` selects the earlier jump at
-every block, ``--grid`` runs single tones on the sweep's skew sets, and
-``--gain-probe`` measures the gains of one block.
+every block, ``--run-rule latch`` the earlier runaway stop, ``--grid`` runs
+single tones on the sweep's skew sets, and ``--gain-probe`` measures the
+gains of one block.
 
 For one tone at θ = 2πf/fs of power P, with ε = π − θ, R'ss ≈ −2P·sin²θ and
 the sensitivity of d to a residual skew goes as P·θ·sinθ, so the skew loop
@@ -984,27 +993,86 @@ Five tones from reset, 214 acquire and     85.58 at the end,      85.34 at the e
 Below the band the figures differ only where a jump lands just before the
 record: on s01 at 97/512 the last jump came three blocks before it, and the
 DAC's INL step had not settled (67.1 dB before, 65.4 dB after). The five-tone
-run has no plant gain or offset error, unlike est_five_tone_m4.
+run has no plant gain or offset error, unlike est_five_tone_m4. It has no
+runaway event under either stop, since its largest \|w_c\| is 28.1 trim
+LSBs, so the runaway stop leaves that row as it is.
 
 What the rules do not give: near fs/2 the estimator itself limits the
 result. At 250 to 252/512 an undithered tone ends below the 3 dB limit on
 most sets (item 4), and sets whose largest adjacent skew difference is above
 about 2ε/θ end at a false equilibrium of d (item 3; 252/512 with noise: 12 of
-20 sets miss). A wrong-signed estimate drives Δt away from the skew, in
-acquire and in track, where it walks a code one LSB every TRIM_COUNT blocks.
-At 252/512 with μ = 1/32, 48 acquire and 120 track blocks, sets s07 and s12
-reach the state's saturation with and without noise, and s09 with 0.5 LSB
-of noise, while every other set keeps \|Δt\| at or below 55 trim LSBs. The
-runaway stop ends such a run at zero skew (the double model then ends s07,
-s09 and s12 at their bypass SNDR of 23.11, 22.41 and 23.11 dB). It acts
-only at RUN_LIM, so a slower run can still end below bypass: after 88
-acquire blocks at μ = 1/16 without noise, s07 and s12 end at 21.2 and
-22.8 dB (bypass 23.1 dB) with \|Δt\| at 48 and 42 trim LSBs and rising. A
-code that walks in track while Δt stays small is not stopped either: at
-251/512 with 0.5 LSB of noise, μ = 1/32 and 120 track blocks, set s11 walks
-channels 3 and 4 to codes 38 and 54 and ends at 12.4 dB, 11.4 dB below
-bypass, while the other 99 points at 233, 241, 245, 249 and 251/512 end
-within 3 dB. These sweep points are listed as misses.
+20 sets miss). A wrong-signed estimate drives the correction away from the
+skew, in acquire through Δt and in track through a code that walks one LSB
+every TRIM_COUNT blocks while Δt stays small. Without a runaway stop, at
+252/512 with μ = 1/32, 48 acquire and 120 track blocks, sets s07 and s12
+reach the state's saturation with and without noise, and s09 does with
+0.5 LSB of noise. The runaway stop reads the whole correction w_c, which
+both paths move alike, so it catches a walking code as well as a growing Δt.
+The earlier stop read the loop state alone, with TRIM_EN set, and held zero
+skew until the next acquire entry. At 251/512 with 0.5 LSB of noise it let
+set s11 walk channels 3 and 4 to codes 38 and 54 and end at 12.4 dB, 11.4 dB
+below bypass. The present stop has its first event there in the 25th track
+block, with codes 22, 14 and 32 and w_4 = −82 trim LSBs. After 64 stopped
+blocks the loop starts again from zero correction and ends at 23.85 dB
+against a bypass of 23.80 dB, with every code at 4.
+
+The table compares the earlier and the present stop on the 20 sets at the
+case parameters of trim_track_noise_k252_s07 (μ = 1/32, 48 acquire and 120
+track blocks, every track block estimating, ``--preset reverse
+--track-blocks 120``). SNDR figures are final and in dB. The zero-skew
+figure is 73.33 to 73.81 dB, and 67.04 to 67.10 dB with 0.5 LSB of noise.
+
+=========================================  =====================  =====================
+Stimulus                                   Earlier stop           Present stop
+=========================================  =====================  =====================
+249/250/251/252, within 3 dB               11/2/7/2               11/2/7/2
+252/512, final SNDR                        23.1 to 72.0           22.6 to 72.0
+Runaway events                             s07 and s12 at 252     s07 (two) and s12 at
+                                                                  252
+0.5 LSB noise, 249/250/251/252, within     20/20/19/16            20/20/19/16
+3 dB
+0.5 LSB noise, final SNDR at 251 and       12.4 to 67.2,          23.9 to 67.2,
+252/512                                    22.4 to 67.1           22.6 to 67.1
+0.5 LSB noise, more than 0.5 dB below      s11 at 251 (−11.4 dB)  s12 at 252 (−0.53 dB)
+bypass
+0.5 LSB noise, runaway events              s07, s09 and s12 at    s11 at 251, s07 (two),
+                                           252                    s09 and s12 at 252
+End stops and DTSAT, with and without      none                   none
+noise
+=========================================  =====================  =====================
+
+The present stop acts sooner, at 80 trim LSBs of w_c rather than 96 of the
+state, and it lets the loop adapt again, so a tone that stays above the band
+runs away again after each stop. On s07 at 252/512 the second run falls to
+17.2 dB before its event in block 159, and s12 ends 0.5 dB below bypass
+while its codes walk again. A stop acts only at RUN_LIM, so a slow run can
+still end below bypass. After 88 acquire blocks at μ = 1/16 without noise,
+s07 and s12 end at 21.2 and 22.8 dB (bypass 23.1 dB) with \|w_c\| at 45 and
+46 trim LSBs, under either stop. These sweep points are listed as misses.
+
+RUN_LIM is set against the largest \|w_c\| of a loop that reads the right
+sign, which is one with no end stop and no saturation whose final SNDR is
+not below bypass. At the reset values (μ = 1/64, L = 8192, 150 acquire and
+100 track blocks, ``--preset reset --run-rule off``) on the 20 sets at 249
+to 252/512, with and without 0.5 LSB of noise, those largest values in trim
+LSBs are:
+
+=====  =======  =======================  =======================
+Taps   RUN_LIM  TRIM_EN set              TRIM_EN clear
+=====  =======  =======================  =======================
+31     80       68.0 (s03 at 252)        81.4 (s06 at 251)
+23     96       76.0 (s03 at 251, 252)   93.5 (s12 at 252)
+15     120      105.0 (s12 at 252)       126.2 (s12 at 252)
+=====  =======  =======================  =======================
+
+With TRIM_EN set every value lies 12 trim LSBs or more below its limit.
+With TRIM_EN clear the digital loop carries the whole τ/g, and the false
+equilibrium of item 3 on top of it. At 31 and 15 taps such a loop passes
+RUN_LIM although it ends above bypass, so the stop returns it to the bypass
+figure: s06 at 251/512 with 31 taps ends at 23.3 dB instead of 32.5 dB, and
+s12 at 252/512 with 15 taps at 23.3 dB instead of 34.3 dB. At 15 taps no
+limit below the state's saturation at 128 trim LSBs clears 126.2 by more
+than one trim LSB.
 
 Three further effects of g < 1 are known and left as they are:
 

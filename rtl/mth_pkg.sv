@@ -108,22 +108,21 @@ package mth_pkg;
     return (spare < 3) ? spare : 3;
   endfunction
 
-  // Runaway limit at reset, about 1.1 times the whole correction that a
-  // loop settles at for a relative skew of 0.04 T at 252/512. The
+  // Runaway limit at reset, about 1.24 times the whole correction that a
+  // loop settles at for a relative skew of 0.04 T at 252/512, and at most
+  // 120 so that it stays below the loop state's saturation. The
   // differentiator's gain there falls with fewer taps.
   function automatic logic [RUN_LIM_W-1:0] run_lim_reset(int unsigned taps);
-    if (taps <= 15) begin
+    if (taps <= 19) begin
       return RUN_LIM_W'(120);
-    end else if (taps <= 17) begin
+    end else if (taps <= 21) begin
       return RUN_LIM_W'(112);
-    end else if (taps <= 19) begin
+    end else if (taps <= 25) begin
       return RUN_LIM_W'(104);
-    end else if (taps <= 23) begin
-      return RUN_LIM_W'(96);
     end else if (taps <= 29) begin
-      return RUN_LIM_W'(88);
+      return RUN_LIM_W'(96);
     end
-    return RUN_LIM_W'(80);
+    return RUN_LIM_W'(88);
   endfunction
 
   typedef logic [BLK_CNT_W-1:0] mth_blk_count_t;

@@ -303,11 +303,10 @@
 #define MTH_WINDOW_CFG_RESET  0x00080810u
 #define MTH_TRIM_CFG_RESET    0x10040200u
 #define MTH_RUN_LIM_RESET(taps)        \
-  (((unsigned)(taps) <= 15u) ? 120u :  \
-   ((unsigned)(taps) <= 17u) ? 112u :  \
-   ((unsigned)(taps) <= 19u) ? 104u :  \
-   ((unsigned)(taps) <= 23u) ? 96u :   \
-   ((unsigned)(taps) <= 29u) ? 88u : 80u)
+  (((unsigned)(taps) <= 19u) ? 120u :  \
+   ((unsigned)(taps) <= 21u) ? 112u :  \
+   ((unsigned)(taps) <= 25u) ? 104u :  \
+   ((unsigned)(taps) <= 29u) ? 96u : 88u)
 #define MTH_RUN_CFG_RESET(taps) (0xFF044000u | MTH_RUN_LIM_RESET(taps))
 #define MTH_SEQ_STATUS_RESET  0x00000003u
 #define MTH_FREEZE_STAT_RESET 0x00000000u

@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstdlib>
 #include <stdexcept>
 
 namespace mth {
@@ -213,6 +214,64 @@ int end_stop_move(int code, int move, bool* limited) {
   const int got = std::min(63, std::max(-64, wanted));
   *limited = got != wanted;
   return got - code;
+}
+
+// RUNAWAY STOP
+
+int run_lim_reset(int taps) {
+  if (taps <= 19) return 120;
+  if (taps <= 21) return 112;
+  if (taps <= 25) return 104;
+  if (taps <= 29) return 96;
+  return 88;
+}
+
+int64_t relative_skew(int64_t state_p, int32_t code, int32_t state_1, int32_t code_1) {
+  return (state_p - int64_t{kTrimStateLsb} * code) -
+         (int64_t{state_1} - int64_t{kTrimStateLsb} * code_1);
+}
+
+bool runaway_event(const std::vector<int64_t>& state_p, const std::vector<int32_t>& code,
+                   int32_t state_1, int run_lim) {
+  if (run_lim == 0) return false;
+  const int64_t limit = int64_t{kTrimStateLsb} * run_lim;
+  const int64_t hi = (int64_t{1} << (kDtStateW - 1)) - 1;
+  const int64_t lo = -(int64_t{1} << (kDtStateW - 1));
+  for (size_t c = 1; c < state_p.size(); ++c) {
+    if (std::llabs(relative_skew(state_p[c], code[c], state_1, code[0])) > limit) return true;
+    if (state_p[c] == hi || state_p[c] == lo) return true;
+  }
+  return false;
+}
+
+bool clean_commit(const std::vector<int64_t>& state_p, const std::vector<int32_t>& code,
+                  int32_t state_1, int run_lim, bool moved) {
+  if (moved) return false;
+  const int64_t half = int64_t{kTrimStateLsb / 2} * run_lim;
+  for (size_t c = 1; c < state_p.size(); ++c) {
+    if (std::llabs(relative_skew(state_p[c], code[c], state_1, code[0])) > half) return false;
+  }
+  return true;
+}
+
+RunawaySet runaway_set(bool trim_en, int32_t state_1, int32_t code_1, int32_t code_c) {
+  if (trim_en) return {state_1, code_1};
+  const int64_t state = int64_t{state_1} + int64_t{kTrimStateLsb} * (code_c - code_1);
+  return {static_cast<int32_t>(sat_signed(state, kDtStateW)), code_c};
+}
+
+void stop_update(StopState* s, const LoopCfg& cfg, bool stopped, bool event, bool adapted,
+                 bool clean, bool clear) {
+  if (stopped) --s->count;
+  if (event) {
+    s->count = cfg.stop_hold << std::min(s->exp, cfg.stop_cap);
+    if (cfg.stop_hold != 0) s->exp = std::min(s->exp + 1, cfg.stop_cap);
+    s->clean = 0;
+  } else if (adapted) {
+    s->clean = clean ? std::min(s->clean + 1, kStopCleanMax) : 0;
+    if (s->clean >= cfg.stop_clean) s->exp = 0;
+  }
+  if (clear) *s = StopState{};
 }
 
 }  // namespace mth

@@ -10,7 +10,8 @@
 namespace mth {
 
 // LOOP CONFIGURATION
-// Software fields of LOOP_CFG to TRIM_CFG, with their reset values.
+// Software fields of LOOP_CFG to TRIM_CFG and RUN_CFG, with their reset
+// values. The reset of run_lim depends on the build, see run_lim_reset.
 struct LoopCfg {
   int k_off = 2;
   int k_gain = 3;
@@ -34,6 +35,10 @@ struct LoopCfg {
   int trim_thr = 512;
   int trim_count = 4;
   int trim_holdoff = 16;
+  int run_lim = 96;  // trim LSBs, 0 off
+  int stop_hold = 64;
+  int stop_cap = 4;
+  int stop_clean = 255;
 };
 
 // Loop indices of settle counters, flags and masks
@@ -114,6 +119,43 @@ int32_t dt_of_state(int64_t state);
 int trim_jump(int32_t dt_p);
 // Applied move after the end stops; *limited when the clamp shortened it
 int end_stop_move(int code, int move, bool* limited);
+
+// RUNAWAY STOP
+constexpr int kTrimStateLsb = 65536;  // loop-state LSBs per trim code
+constexpr int kStopRunsMax = 255;
+constexpr int kStopCleanMax = 255;
+
+int run_lim_reset(int taps);
+// w_c, the static skew of a channel relative to channel 1, with the codes
+// from before the commit
+int64_t relative_skew(int64_t state_p, int32_t code, int32_t state_1, int32_t code_1);
+// Whether the proposed states of channels 2 to M make a runaway event:
+// w_c past the limit or a state at its saturation
+bool runaway_event(const std::vector<int64_t>& state_p, const std::vector<int32_t>& code,
+                   int32_t state_1, int run_lim);
+// Whether an adapting commit without an event counts as clean: no code
+// moves and every w_c within half the limit
+bool clean_commit(const std::vector<int64_t>& state_p, const std::vector<int32_t>& code,
+                  int32_t state_1, int run_lim, bool moved);
+
+// Loop state and code that a runaway event writes to a channel 2 to M
+struct RunawaySet {
+  int32_t state;
+  int32_t code;
+};
+RunawaySet runaway_set(bool trim_en, int32_t state_1, int32_t code_1, int32_t code_c);
+
+struct StopState {
+  int count = 0;  // estimation commits left in the stop
+  int exp = 0;    // doublings of the next stop
+  int clean = 0;  // adapting commits since the last event, saturating
+};
+
+// One commit. stopped: an estimation commit with the counter not zero.
+// adapted: the skew loop adapted and no event replaced the commit.
+// clear: a factory load or the commit of an acquire entry, applied last.
+void stop_update(StopState* s, const LoopCfg& cfg, bool stopped, bool event, bool adapted,
+                 bool clean, bool clear);
 
 }  // namespace mth
 

@@ -65,6 +65,8 @@ constexpr uint32_t kClampStat = 0x064;
 constexpr uint32_t kTrimStat = 0x068;
 constexpr uint32_t kCount0 = 0x06C;
 constexpr uint32_t kCount1 = 0x070;
+constexpr uint32_t kRunCfg = 0x074;
+constexpr uint32_t kStopStat = 0x078;
 constexpr uint32_t kResult = 0x080;
 constexpr uint32_t kResultCnt = 0x100;
 constexpr uint32_t kFact = 0x200;
@@ -80,11 +82,10 @@ constexpr uint32_t kIrqTout = 1u << 5;
 constexpr uint32_t kIrqClamp = 1u << 6;
 constexpr uint32_t kIrqTrack = 1u << 7;
 constexpr uint32_t kIrqDtSat = 1u << 8;
-constexpr uint32_t kIrqMask = 0x1FF;
+constexpr uint32_t kIrqStop = 1u << 9;
+constexpr uint32_t kIrqMask = 0x3FF;
 
-constexpr int64_t kTrimState = 65536;  // loop-state LSBs per trim code
-constexpr int64_t kRunLim = 0x600000;  // runaway limit, 96 trim LSBs of loop state
-constexpr int kDtHistory = 8192;       // aligned cycles of applied_dt history
+constexpr int kDtHistory = 8192;  // aligned cycles of applied_dt history
 
 uint32_t byte_mask(uint32_t strb) { return merge_bytes(0, ~0u, strb); }
 
@@ -107,7 +108,8 @@ int reg_address(const std::string& name, int index) {
       {"OFS_PLAUS", {0x048, 0}},   {"STEP_LIM", {0x04C, 0}},    {"DRIFT_LIM", {0x050, 0}},
       {"WINDOW_CFG", {0x054, 0}},  {"TRIM_CFG", {0x058, 0}},    {"SEQ_STATUS", {0x05C, 0}},
       {"FREEZE_STAT", {0x060, 0}}, {"CLAMP_STAT", {0x064, 0}},  {"TRIM_STAT", {0x068, 0}},
-      {"COUNT0", {0x06C, 0}},      {"COUNT1", {0x070, 0}},
+      {"COUNT0", {0x06C, 0}},      {"COUNT1", {0x070, 0}},      {"RUN_CFG", {0x074, 0}},
+      {"STOP_STAT", {0x078, 0}},
   };
   auto it = table.find(name);
   if (it == table.end()) return -1;
@@ -137,13 +139,19 @@ std::shared_ptr<const TopModel::CoefSet> TopModel::make_set(bool x2en) const {
   return s;
 }
 
+TopModel::Cfg TopModel::reset_cfg() const {
+  Cfg c;
+  c.loop.run_lim = run_lim_reset(b_.taps);
+  return c;
+}
+
 void TopModel::reset() {
   ctrl_mode_ = kBypass;
   modep_ = false;
   cfgp_ = loadp_ = captp_ = false;
-  shadow_ = Cfg{};
+  shadow_ = reset_cfg();
   shadow_.x2en = b_.deriv2 != 0;
-  active_ = Cfg{};
+  active_ = reset_cfg();
   irq_raw_ = irq_en_ = 0;
   block_count_ = 0;
   result_.assign(b_.m, 0);
@@ -151,7 +159,7 @@ void TopModel::reset() {
   fact_.assign(b_.m, Fact{});
   rb_.assign(b_.m, Bank{});
   freeze_stat_ = clamp_flags_ = sat_flags_ = trim_stat_ = 0;
-  count_frz_ = count_clmp_ = count_roll_ = count_move_ = 0;
+  count_frz_ = count_clmp_ = count_roll_ = count_move_ = count_runs_ = 0;
 
   track_index_ = 0;
   clear_settle();
@@ -164,13 +172,13 @@ void TopModel::reset() {
   snapshot_.assign(b_.m, Bank{});
   z_ref_.assign(b_.m, 0);
   hold_count_ = 0;
-  run_stop_ = false;
+  stop_ = StopState{};
   window_count_ = 0;
   window_mark_ = false;
   trim_.assign(b_.m, TrimState{});
 
-  blk_cfg_ = Cfg{};
-  prev_cfg_ = Cfg{};
+  blk_cfg_ = reset_cfg();
+  prev_cfg_ = reset_cfg();
   blk_cycle_ = 0;
 
   bank_.assign(b_.m, Bank{});
@@ -483,7 +491,7 @@ uint32_t TopModel::read_reg(uint32_t addr) const {
              uint32_t(settled_[2]) << 6 | uint32_t(timed_out_[0]) << 8 |
              uint32_t(timed_out_[1]) << 9 | uint32_t(timed_out_[2]) << 10 |
              uint32_t(hold_count_ != 0) << 12 | uint32_t(blk_cfg_.est) << 13 |
-             uint32_t(run_stop_) << 14;
+             uint32_t(stop_.count != 0) << 14;
     case kFreezeStat:
       return freeze_stat_;
     case kClampStat:
@@ -494,10 +502,12 @@ uint32_t TopModel::read_reg(uint32_t addr) const {
       return count_frz_ | count_clmp_ << 16;
     case kCount1:
       return count_roll_ | count_move_ << 16;
+    case kStopStat:
+      return uint32_t(stop_.count) | uint32_t(stop_.exp) << 16 | count_runs_ << 24;
     default:
       break;
   }
-  if (addr >= kLoopCfg && addr <= kTrimCfg) return read_loop_reg(addr);
+  if ((addr >= kLoopCfg && addr <= kTrimCfg) || addr == kRunCfg) return read_loop_reg(addr);
   if (addr >= kResult && addr < kResult + 8u * m) {
     const int i = (addr - kResult) / 8;
     const int64_t v = result_[i];
@@ -578,7 +588,7 @@ void TopModel::write_reg(uint32_t addr, uint32_t data, uint32_t strb, uint32_t* 
     default:
       break;
   }
-  if (addr >= kLoopCfg && addr <= kTrimCfg) {
+  if ((addr >= kLoopCfg && addr <= kTrimCfg) || addr == kRunCfg) {
     write_loop_reg(addr, merge_bytes(read_loop_reg(addr), data, strb));
     return;
   }
@@ -602,7 +612,7 @@ void TopModel::write_reg(uint32_t addr, uint32_t data, uint32_t strb, uint32_t* 
   }
 }
 
-// Shadow loop registers, LOOP_CFG to TRIM_CFG
+// Shadow loop registers, LOOP_CFG to TRIM_CFG and RUN_CFG
 uint32_t TopModel::read_loop_reg(uint32_t addr) const {
   const LoopCfg& l = shadow_.loop;
   switch (addr) {
@@ -629,6 +639,9 @@ uint32_t TopModel::read_loop_reg(uint32_t addr) const {
       return uint32_t(l.window) | uint32_t(l.hold) << 8 | uint32_t(l.acq_wait) << 16;
     case kTrimCfg:
       return uint32_t(l.trim_thr) | uint32_t(l.trim_count) << 16 | uint32_t(l.trim_holdoff) << 24;
+    case kRunCfg:
+      return uint32_t(l.run_lim) | uint32_t(l.stop_hold) << 8 | uint32_t(l.stop_cap) << 16 |
+             uint32_t(l.stop_clean) << 24;
     default:
       return 0;
   }
@@ -680,6 +693,12 @@ void TopModel::write_loop_reg(uint32_t addr, uint32_t v) {
       l.trim_thr = v & 0xFFFF;
       l.trim_count = (v >> 16) & 0xFF;
       l.trim_holdoff = (v >> 24) & 0xFF;
+      break;
+    case kRunCfg:
+      l.run_lim = v & 0xFF;
+      l.stop_hold = (v >> 8) & 0xFF;
+      l.stop_cap = (v >> 16) & 7;
+      l.stop_clean = (v >> 24) & 0xFF;
       break;
     default:
       break;
@@ -739,7 +758,7 @@ TopModel::Cfg TopModel::sequence(uint32_t* hw_set) {
     } else if (phase == kPhaseGain && settled_[kLoopGain]) {
       phase = kPhaseSkew;
     } else if (phase == kPhaseSkew && c.loop.auto_track && settled_[kLoopOffset] &&
-               settled_[kLoopGain] && settled_[kLoopSkew]) {
+               settled_[kLoopGain] && (settled_[kLoopSkew] || stop_.count != 0)) {
       mode = kTrack;
       c.track_entry = true;
       *hw_set |= kIrqTrack;
@@ -762,7 +781,7 @@ TopModel::Cfg TopModel::sequence(uint32_t* hw_set) {
 // COMMIT
 
 int64_t TopModel::static_skew(const Bank& bank) const {
-  return int64_t{bank.state} - kTrimState * bank.code;
+  return int64_t{bank.state} - kTrimStateLsb * bank.code;
 }
 
 void TopModel::restart_window() {
@@ -802,6 +821,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   // Freeze reasons
   Checks checks;
   bool frozen[3] = {false, false, false};
+  const bool stopped = est && stop_.count != 0;
   if (est) {
     checks = freeze_checks(m, stat_->block(), xcorr_->block(), ended.llog, lc);
     checks.why.hold = hold_count_ != 0;
@@ -809,7 +829,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     const bool all = f.quiet || f.det_odd || f.hold;
     frozen[kLoopOffset] = all || f.clipped || (f.det_even && f.ofs_implausible);
     frozen[kLoopGain] = all || f.clipped || f.det_even;
-    frozen[kLoopSkew] = all || f.det_even || f.rss_low || f.frames || run_stop_;
+    frozen[kLoopSkew] = all || f.det_even || f.rss_low || f.frames || stopped;
   }
   bool frozen_any = false;
   bool adapt[3];
@@ -840,19 +860,16 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   bool rollback = false;
   if (adapt[kLoopSkew] && track && lc.drift_lim != 0) {
     for (int c = 0; c < m; ++c) {
-      const int64_t z = state_p[c] - kTrimState * old[c].code;
+      const int64_t z = state_p[c] - kTrimStateLsb * old[c].code;
       if (std::llabs(z - z_ref_[c]) > lc.drift_lim) rollback = true;
     }
   }
 
-  // Runaway stop
-  bool runaway = false;
-  if (adapt[kLoopSkew] && lc.trim_en && (track || skew_phase)) {
-    for (int c = 1; c < m; ++c) {
-      if (std::llabs(state_p[c]) > kRunLim) runaway = true;
-    }
-  }
-  // A runaway event wins over a drift event at the same commit
+  // Runaway check, relative to channel 1 with the codes before the commit
+  std::vector<int32_t> old_code(m);
+  for (int c = 0; c < m; ++c) old_code[c] = old[c].code;
+  const bool runaway =
+      adapt[kLoopSkew] && runaway_event(state_p, old_code, old[0].state, lc.run_lim);
   if (runaway) rollback = false;
   const bool replaced = rollback || runaway;
   if (replaced) {
@@ -991,7 +1008,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
       const int applied = end_stop_move(old[c].code, move[c], &limited);
       if (limited) end_stop |= 1u << c;
       if (applied != 0) moved |= 1u << c;
-      const int64_t shifted = state_p[c] + kTrimState * applied;
+      const int64_t shifted = state_p[c] + kTrimStateLsb * applied;
       next[c].state = static_cast<int32_t>(sat_bits(shifted, kDtStateW));
       if (next[c].state != shifted) clip = true;
       next[c].code = old[c].code + applied;
@@ -1013,8 +1030,9 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   } else if (runaway) {
     bank_ = old;
     for (int c = 1; c < m; ++c) {
-      bank_[c].state = 0;
-      bank_[c].code = 0;
+      const RunawaySet set = runaway_set(lc.trim_en, old[0].state, old[0].code, old[c].code);
+      bank_[c].state = set.state;
+      bank_[c].code = set.code;
     }
   } else {
     bank_ = next;
@@ -1058,7 +1076,9 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
       restart_window();
     }
   }
-  run_stop_ = (run_stop_ || runaway) && !load && !blk_cfg_.acquire_entry;
+  const bool clean = clean_commit(state_p, old_code, old[0].state, lc.run_lim, moved != 0);
+  stop_update(&stop_, lc, stopped, runaway, adapt[kLoopSkew], clean,
+              load || blk_cfg_.acquire_entry);
 
   // Settle windows, on steps scaled by the inverse step size. Only a block of
   // the present mode and phase counts, so not the one before an entry. A
@@ -1098,9 +1118,10 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     settle_mark_[i] = false;
   }
 
-  // Phase counter and timeout
+  // Phase counter and timeout. A stopped skew phase counts, so it can time out.
+  const bool skew_stopped = blk_cfg_.phase == kPhaseSkew && stopped && !load;
   if (present && blk_cfg_.mode == kAcquire && blk_cfg_.phase != kPhaseNone &&
-      adapt[blk_cfg_.phase]) {
+      (adapt[blk_cfg_.phase] || skew_stopped)) {
     const int p = blk_cfg_.phase;
     phase_count_ = std::min(phase_count_ + 1, 0xFFFF);
     if (phase_count_ == lc.timeout && !settled_[p]) {
@@ -1127,9 +1148,11 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     inc->clmp = 1;
     *hw_set |= kIrqClamp;
   }
-  if (replaced) {
-    inc->roll = 1;
-    *hw_set |= kIrqRoll;
+  if (replaced) inc->roll = 1;
+  if (rollback) *hw_set |= kIrqRoll;
+  if (runaway) {
+    inc->runs = 1;
+    *hw_set |= kIrqStop;
   }
   if (end_stop) *hw_set |= kIrqEnd;
   if (clip) *hw_set |= kIrqDtSat;
@@ -1152,6 +1175,8 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     rec.gain.push_back(bk.gain);
   }
   rec.rollback = replaced;
+  rec.runaway = runaway;
+  rec.stopped = stopped;
   rec.frozen = frozen_any;
   blocks_.push_back(std::move(rec));
 
@@ -1231,6 +1256,7 @@ void TopModel::clock(const PortIn& in) {
   count_clmp_ = saturating_add(clear ? 0 : count_clmp_, inc.clmp);
   count_roll_ = saturating_add(clear ? 0 : count_roll_, inc.roll);
   count_move_ = saturating_add(clear ? 0 : count_move_, inc.move);
+  count_runs_ = std::min<uint32_t>(kStopRunsMax, (clear ? 0 : count_runs_) + inc.runs);
 
   // Stream
   InputCycle ic;

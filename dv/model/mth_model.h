@@ -86,8 +86,10 @@ struct BlockRecord {
   std::vector<int32_t> code;
   std::vector<int32_t> offset;
   std::vector<uint32_t> gain;
-  bool rollback;
-  bool frozen;  // an allowed loop was frozen
+  bool rollback;  // drift or runaway event
+  bool runaway;
+  bool stopped;  // skew loop frozen by the stop counter
+  bool frozen;   // an allowed loop was frozen
 };
 
 class TopModel {
@@ -229,9 +231,11 @@ class TopModel {
     uint32_t clmp = 0;
     uint32_t roll = 0;
     uint32_t move = 0;
+    uint32_t runs = 0;
   };
 
   void reset();
+  Cfg reset_cfg() const;
   Cfg sequence(uint32_t* hw_set);
   void commit(uint32_t* hw_set, Counts* inc);
   int64_t static_skew(const Bank& bank) const;
@@ -278,6 +282,7 @@ class TopModel {
   uint32_t count_clmp_ = 0;
   uint32_t count_roll_ = 0;
   uint32_t count_move_ = 0;
+  uint32_t count_runs_ = 0;
 
   // Sequencer
   int track_index_ = 0;
@@ -293,7 +298,7 @@ class TopModel {
   std::vector<Bank> snapshot_;
   std::vector<int64_t> z_ref_;
   int hold_count_ = 0;
-  bool run_stop_ = false;  // skew loop stopped by a runaway event
+  StopState stop_;
   int window_count_ = 0;
   bool window_mark_ = false;
   std::vector<TrimState> trim_;

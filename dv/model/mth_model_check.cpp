@@ -398,6 +398,161 @@ void check_loop_arithmetic() {
   check(mth::end_stop_move(63, -1, &limited) == -1 && !limited, "move away from an end stop");
 }
 
+// RUNAWAY STOP ARITHMETIC
+void check_runaway_arithmetic() {
+  const int lims[9] = {120, 120, 120, 112, 104, 104, 96, 96, 88};
+  for (int i = 0; i < 9; ++i) {
+    const int taps = 15 + 2 * i;
+    check(mth::run_lim_reset(taps) == lims[i], "RUN_LIM reset, " + std::to_string(taps) + " taps");
+  }
+
+  // w = (5 T + 7 + 3 T) - (100 - 2 T) with T = 65536
+  const int64_t t = 65536;
+  check(mth::relative_skew(5 * t + 7, -3, 100, 2) == 10 * t - 93, "relative skew");
+  // A code that walks while the state stays put moves w by one trim LSB a move
+  check(mth::relative_skew(1000, 4, 0, 0) - mth::relative_skew(1000, 5, 0, 0) == t,
+        "relative skew of a code walk");
+  // A trim move with the state shifted by the same amount leaves w
+  check(mth::relative_skew(1000 + 3 * t, 6, -50, 1) == mth::relative_skew(1000, 3, -50, 1),
+        "relative skew across a move");
+
+  // Channel 1 at state 100 and code 2, limit 80 trim LSBs. Channel 1's own
+  // proposal is never judged.
+  const int32_t state_1 = 100;
+  std::vector<int32_t> code = {2, 2, 2, 2};
+  std::vector<int64_t> state_p = {int64_t{1} << 30, 0, 0, 0};
+  check(!mth::runaway_event(state_p, code, state_1, 80), "channel 1 is not judged");
+  state_p[3] = state_1 + 80 * t;
+  check(!mth::runaway_event(state_p, code, state_1, 80), "w at the limit is no event");
+  state_p[3] = state_1 + 80 * t + 1;
+  check(mth::runaway_event(state_p, code, state_1, 80), "w past the limit");
+  check(!mth::runaway_event(state_p, code, state_1, 0), "RUN_LIM 0 turns the check off");
+  check(!mth::runaway_event(state_p, code, state_1, 81), "w below a larger limit");
+  state_p[3] = 0;
+  state_p[2] = state_1 - 80 * t - 1;
+  check(mth::runaway_event(state_p, code, state_1, 80), "w past the negative limit");
+  // The same state is no event when the channel's code carries the skew
+  code[2] = -78;
+  check(!mth::runaway_event(state_p, code, state_1, 80), "w relative to the code");
+  // A code 90 LSBs from channel 1 with a small state is an event
+  state_p = {0, 0, 0, 0};
+  code = {-45, 45, -45, -45};
+  check(mth::runaway_event(state_p, code, 0, 80), "code walk past the limit");
+
+  // A proposed state at its saturation is an event inside the limit, and
+  // only while the check is on
+  code = {0, 0, -120, 0};
+  state_p = {0, 0, -(int64_t{1} << 23), 0};
+  check(mth::relative_skew(state_p[2], code[2], 0, 0) == -8 * t, "w of the saturated channel");
+  check(mth::runaway_event(state_p, code, 0, 80), "state at its low saturation");
+  state_p[2] = -(int64_t{1} << 23) + 1;
+  check(!mth::runaway_event(state_p, code, 0, 80), "state one above its saturation");
+  code = {0, 0, 0, 120};
+  state_p = {0, 0, 0, (int64_t{1} << 23) - 1};
+  check(mth::runaway_event(state_p, code, 0, 80), "state at its high saturation");
+  check(!mth::runaway_event(state_p, code, 0, 0), "no saturation test with RUN_LIM 0");
+
+  // Clean commits: no move and every w_c within half the limit
+  code = {0, 0, 0, 0};
+  state_p = {0, 40 * t, -40 * t, 0};
+  check(mth::clean_commit(state_p, code, 0, 80, false), "w at half the limit is clean");
+  check(!mth::clean_commit(state_p, code, 0, 80, true), "a code move is not clean");
+  state_p[2] = -40 * t - 1;
+  check(!mth::clean_commit(state_p, code, 0, 80, false), "w past half the limit");
+  state_p = {0, 0, 0, 32768 * 81};
+  check(mth::clean_commit(state_p, code, 0, 81, false), "half of an odd limit");
+  state_p[3] += 1;
+  check(!mth::clean_commit(state_p, code, 0, 81, false), "past half of an odd limit");
+
+  // Set of an event, with TRIM_EN set and clear
+  mth::RunawaySet set = mth::runaway_set(true, -1234, 5, -17);
+  check(set.state == -1234 && set.code == 5, "runaway set with TRIM_EN");
+  set = mth::runaway_set(false, -1234, 5, -17);
+  check(set.state == -1234 - 22 * t && set.code == -17, "runaway set without TRIM_EN");
+  set = mth::runaway_set(false, (1 << 23) - 100, -10, 10);
+  check(set.state == (1 << 23) - 1 && set.code == 10, "runaway set saturates high");
+  set = mth::runaway_set(false, -(1 << 23) + 100, 10, -10);
+  check(set.state == -(1 << 23) && set.code == -10, "runaway set saturates low");
+  check(mth::relative_skew(mth::runaway_set(false, 777, 3, -40).state, -40, 777, 3) == 0,
+        "zero relative correction without TRIM_EN");
+
+  // Stop length doubling to the cap: 64, 128, 256, 512, 1024, 1024
+  mth::LoopCfg cfg;
+  mth::StopState s;
+  const int lengths[6] = {64, 128, 256, 512, 1024, 1024};
+  for (int e = 0; e < 6; ++e) {
+    mth::stop_update(&s, cfg, false, true, false, false, false);
+    check(s.count == lengths[e] && s.exp == std::min(e + 1, 4) && s.clean == 0,
+          "stop length of event " + std::to_string(e + 1));
+    for (int i = 0; i < lengths[e]; ++i) {
+      mth::stop_update(&s, cfg, true, false, false, false, false);
+    }
+    check(s.count == 0, "stop counter runs down");
+  }
+
+  // A lowered cap bounds the length before the exponent falls to it
+  cfg.stop_cap = 2;
+  mth::stop_update(&s, cfg, false, true, false, false, false);
+  check(s.count == 256 && s.exp == 2, "stop length at a lowered cap");
+  s.count = 0;
+
+  // The clean count clears the exponent at STOP_CLEAN, and a commit that
+  // is not clean restarts it
+  cfg = mth::LoopCfg{};
+  cfg.stop_clean = 3;
+  s.exp = 4;
+  mth::stop_update(&s, cfg, false, false, true, true, false);
+  mth::stop_update(&s, cfg, false, false, true, true, false);
+  check(s.clean == 2 && s.exp == 4, "exponent kept below STOP_CLEAN");
+  mth::stop_update(&s, cfg, false, false, false, true, false);
+  check(s.clean == 2 && s.exp == 4, "a commit that does not adapt keeps the clean count");
+  mth::stop_update(&s, cfg, false, false, true, false, false);
+  check(s.clean == 0 && s.exp == 4, "an adapting commit that is not clean");
+  for (int i = 0; i < 2; ++i) mth::stop_update(&s, cfg, false, false, true, true, false);
+  check(s.clean == 2 && s.exp == 4, "clean count restarted");
+  mth::stop_update(&s, cfg, false, false, true, true, false);
+  check(s.clean == 3 && s.exp == 0, "exponent cleared at STOP_CLEAN");
+  for (int i = 0; i < 300; ++i) mth::stop_update(&s, cfg, false, false, true, true, false);
+  check(s.clean == 255, "clean count stops at 255");
+  cfg.stop_clean = 255;
+  s.exp = 2;
+  mth::stop_update(&s, cfg, false, false, true, true, false);
+  check(s.exp == 0, "STOP_CLEAN 255 reached by a saturated clean count");
+  cfg.stop_clean = 0;
+  s = mth::StopState{};
+  s.exp = 3;
+  mth::stop_update(&s, cfg, false, false, true, false, false);
+  check(s.exp == 0 && s.clean == 0, "STOP_CLEAN 0 clears at every adapting commit");
+
+  // STOP_HOLD 0 gives no stop and leaves the exponent
+  cfg = mth::LoopCfg{};
+  cfg.stop_hold = 0;
+  s = mth::StopState{};
+  s.exp = 1;
+  s.clean = 7;
+  mth::stop_update(&s, cfg, false, true, false, false, false);
+  check(s.count == 0 && s.exp == 1 && s.clean == 0, "STOP_HOLD 0");
+
+  // Largest stop, 255 at an exponent of 7, fits STOP_STAT.COUNT
+  cfg.stop_hold = 255;
+  cfg.stop_cap = 7;
+  s.exp = 7;
+  mth::stop_update(&s, cfg, false, true, false, false, false);
+  check(s.count == 255 * 128 && s.count < (1 << 15) && s.exp == 7, "largest stop");
+
+  // A clear wins over an event at the same commit
+  s = mth::StopState{};
+  s.exp = 2;
+  s.clean = 9;
+  cfg = mth::LoopCfg{};
+  mth::stop_update(&s, cfg, false, true, false, false, true);
+  check(s.count == 0 && s.exp == 0 && s.clean == 0, "event at an acquire-entry commit");
+  s.count = 17;
+  s.exp = 3;
+  mth::stop_update(&s, cfg, true, false, false, false, true);
+  check(s.count == 0 && s.exp == 0 && s.clean == 0, "factory load during a stop");
+}
+
 // CLOSED LOOPS
 // The model drives the plant's trim DAC model, so the loops close through
 // it. Expected values come from the plant settings.
@@ -453,7 +608,14 @@ class Bench {
       write("FACT_CODE", static_cast<uint32_t>(-c), c);
     }
   }
-  uint32_t read(const std::string& reg) { return access(false, reg, 0); }
+  uint32_t read(const std::string& reg, int index = 0) { return access(false, reg, 0, index); }
+
+  // Runs to the next commit and returns its record
+  const mth::BlockRecord& next_commit() {
+    const size_t n = model_.blocks().size();
+    while (model_.blocks().size() == n) step();
+    return model_.blocks().back();
+  }
 
   // Runs until n boundaries outside off have passed
   void blocks(int n) {
@@ -557,6 +719,251 @@ void check_loops() {
   }
 }
 
+// RUNAWAY STOP
+// Register outcomes of a runaway commit, worked from the specification's
+// table. The build has 31 taps, so RUN_LIM resets to 80.
+constexpr uint32_t kSeqStop = 1u << 14;
+constexpr uint32_t kIrqRoll = 1u << 2;
+constexpr uint32_t kIrqTout = 1u << 5;
+constexpr uint32_t kIrqTrack = 1u << 7;
+constexpr uint32_t kIrqDtSat = 1u << 8;
+constexpr uint32_t kIrqStop = 1u << 9;
+
+uint32_t stop_stat(int count, int exp, int runs) {
+  return uint32_t(count) | uint32_t(exp) << 16 | uint32_t(runs) << 24;
+}
+
+// Runs to the next commit after an estimation block, within a limit
+const mth::BlockRecord* next_estimation(Bench* bench, int limit) {
+  for (int i = 0; i < limit; ++i) {
+    const mth::BlockRecord& r = bench->next_commit();
+    if (!r.d.empty()) return &bench->model().blocks().back();
+  }
+  return nullptr;
+}
+
+// Track with trim moves on. Channel 3 is loaded at the negative end of its
+// loop state, so the first adapting commit is an event.
+void check_runaway_trim() {
+  const mth::Build b{4, 12, 31, 1};
+  Bench bench(b, 21);
+  mth::Plant& p = bench.plant();
+  p.add_tone({301.0 / 4096, 0.45, 0.0});
+  p.add_tone({867.0 / 4096, 0.3, 1.0});
+  p.set_skew(2, 0.004);
+  p.enable_trim(8, 0);
+  bench.reset();
+  check(bench.read("RUN_CFG") == 0xFF044050u, "RUN_CFG reset with 31 taps");
+  check(bench.read("STOP_STAT") == 0, "STOP_STAT reset");
+  bench.write("RUN_CFG", 0xFFFFFFFFu);
+  check(bench.read("RUN_CFG") == 0xFF07FFFFu, "RUN_CFG fields");
+  check(bench.read("STOP_STAT") == 0, "STOP_STAT ignores writes");
+
+  const int32_t fact_code[4] = {5, -2, 0, 3};
+  const int32_t fact_dt[4] = {0, 1000, -131072, 0};
+  bench.write("CONFIG", 0x0801030a);      // L 2^10, mu 2^-3, x'' on, TLAT 8
+  bench.write("LOOP_CFG", 0x2032);        // trim, duty 0
+  bench.write("RUN_CFG", 0xFF020350u);    // limit 80, hold 3, cap 2
+  for (int c = 0; c < 4; ++c) {
+    bench.write("FACT_DT", static_cast<uint32_t>(fact_dt[c]), c);
+    bench.write("FACT_CODE", static_cast<uint32_t>(fact_code[c]), c);
+  }
+  bench.write("CMD", 3);
+  bench.write("CTRL", mth::kTrack);
+
+  // Load, then the event
+  const mth::BlockRecord* r = nullptr;
+  for (int i = 0; i < 6 && (r == nullptr || !r->runaway); ++i) r = &bench.next_commit();
+  check(r != nullptr && r->runaway && r->rollback && !r->stopped, "runaway event after the load");
+  if (r == nullptr || !r->runaway) return;
+  const mth::BlockRecord& prev = bench.model().blocks()[bench.model().blocks().size() - 2];
+  check(prev.state[2] == -(1 << 23) && prev.code[0] == 5, "loaded set before the event");
+  for (int c = 0; c < 4; ++c) {
+    const std::string ch = " of channel " + std::to_string(c + 1);
+    check(r->code[c] == 5 && r->state[c] == 0, "event writes channel 1's code and state" + ch);
+    check(r->offset[c] == prev.offset[c] && r->gain[c] == prev.gain[c],
+          "event keeps offset and gain" + ch);
+  }
+  check(bench.read("STOP_STAT") == stop_stat(3, 1, 1), "STOP_STAT after the event");
+  check((bench.read("SEQ_STATUS") & kSeqStop) != 0, "SEQ_STATUS.STOP after the event");
+  const uint32_t irq = bench.read("IRQ_RAW");
+  check((irq & kIrqStop) != 0, "STOP cause");
+  check((irq & (kIrqRoll | kIrqDtSat)) == 0, "no ROLL or DTSAT cause from the event");
+  check(bench.read("COUNT1") == 1, "COUNT1.ROLL counts the event, MOVE unchanged");
+  check((bench.read("FREEZE_STAT") >> 8 & 7) == 0, "FREEZE_STAT.ADAPT zero");
+  check(bench.read("TRIM_STAT") == 0, "TRIM_STAT cleared");
+  const uint32_t clamp = bench.read("CLAMP_STAT");
+  check((clamp >> 16) == 0, "CLAMP_STAT.SAT follows the new states");
+  check((clamp & 0xFFFF) != 0 && (bench.read("COUNT0") >> 16) == 1 &&
+            (bench.read("IRQ_RAW") & (1u << 6)) != 0,
+        "clamp of channel 3's proposed step reported at the event");
+
+  // Three stopped commits, then the loop adapts again
+  for (int k = 2; k >= 0; --k) {
+    r = next_estimation(&bench, 3);
+    check(r != nullptr && r->stopped && !r->runaway, "stopped commit");
+    if (r == nullptr) return;
+    check(r->code[2] == 5 && r->state[2] == 0, "a stopped commit keeps the set");
+    check(bench.read("STOP_STAT") == stop_stat(k, 1, 1), "stop counter decrements");
+    check(((bench.read("SEQ_STATUS") & kSeqStop) != 0) == (k != 0), "SEQ_STATUS.STOP");
+  }
+  check((bench.read("COUNT0") & 0xFFFF) == 3, "COUNT0.FRZ counts the stopped commits");
+  r = next_estimation(&bench, 3);
+  check(r != nullptr && !r->stopped && !r->runaway, "the loop adapts after the stop");
+  check((bench.read("FREEZE_STAT") >> 10 & 1) == 1, "skew loop adapts after the stop");
+
+  // CMD.CLR clears RUNS and keeps the exponent
+  bench.write("CMD", 8);
+  check(bench.read("STOP_STAT") == stop_stat(0, 1, 0), "CMD.CLR clears STOP_STAT.RUNS");
+
+  // A factory load during a stop clears it, and the next event starts from
+  // an exponent of zero
+  bench.write("CMD", 2);
+  for (int i = 0; i < 4; ++i) {
+    r = &bench.next_commit();
+    if (r->runaway) break;
+  }
+  check(r->runaway, "second event after the second load");
+  check(bench.read("STOP_STAT") == stop_stat(3, 1, 1), "load cleared the exponent");
+
+  // An event at the commit of an acquire entry writes its set and counts,
+  // and leaves the stop clear
+  bench.write("IRQ_RAW", kIrqStop);
+  bench.write("CMD", 2);
+  r = &bench.next_commit();
+  check(!r->runaway && r->state[2] == -(1 << 23) && bench.read("STOP_STAT") == stop_stat(0, 0, 1),
+        "third load clears the stop");
+  bench.write("CTRL", mth::kAcquire);
+  r = &bench.next_commit();
+  check(r->runaway && r->mode == mth::kTrack && r->code[2] == 5 && r->state[2] == 0,
+        "event at the acquire-entry commit");
+  check(bench.read("STOP_STAT") == stop_stat(0, 0, 2), "acquire entry leaves the stop clear");
+  check((bench.read("SEQ_STATUS") & kSeqStop) == 0, "SEQ_STATUS.STOP clear at acquire entry");
+  check((bench.read("IRQ_RAW") & kIrqStop) != 0, "STOP cause at the acquire-entry commit");
+}
+
+// RUN_CFG resets by the build's taps
+void check_run_cfg_reset() {
+  const mth::Build builds[] = {{8, 12, 23, 1}, {8, 14, 15, 0}, {8, 13, 27, 1}, {16, 14, 19, 0}};
+  const uint32_t lim[] = {104, 120, 96, 120};
+  for (int i = 0; i < 4; ++i) {
+    Bench bench(builds[i], 1);
+    bench.reset();
+    check(bench.read("RUN_CFG") == (0xFF044000u | lim[i]),
+          "RUN_CFG reset with " + std::to_string(builds[i].taps) + " taps");
+  }
+}
+
+// Trim moves off and a limit of one trim LSB, so the loop runs into the
+// limit again after every stop and the stop lengths double to the cap.
+void check_runaway_digital() {
+  const mth::Build b{4, 12, 31, 1};
+  Bench bench(b, 23);
+  mth::Plant& p = bench.plant();
+  p.add_tone({301.0 / 4096, 0.45, 0.0});
+  p.add_tone({867.0 / 4096, 0.3, 1.0});
+  p.set_skew(1, 0.02);
+  bench.reset();
+  const int32_t fact_code[4] = {3, -4, 7, 0};
+  bench.write("CONFIG", 0x0801030a);
+  bench.write("LOOP_CFG", 0x0032);        // no trim, duty 0
+  bench.write("RUN_CFG", 0xFF020201u);    // limit 1, hold 2, cap 2
+  for (int c = 0; c < 4; ++c) {
+    bench.write("FACT_CODE", static_cast<uint32_t>(fact_code[c]), c);
+  }
+  bench.write("CMD", 3);
+  bench.write("CTRL", mth::kTrack);
+  bench.blocks(60);
+
+  const std::vector<mth::BlockRecord>& all = bench.model().blocks();
+  int events = 0;
+  int exp = 0;
+  for (size_t i = 0; i < all.size(); ++i) {
+    const mth::BlockRecord& r = all[i];
+    if (!r.runaway) continue;
+    ++events;
+    for (int c = 1; c < 4; ++c) {
+      const std::string ch = " of channel " + std::to_string(c + 1);
+      check(r.code[c] == fact_code[c], "event keeps the code without TRIM_EN" + ch);
+      check(r.state[c] == r.state[0] + 65536 * (fact_code[c] - fact_code[0]),
+            "event state without TRIM_EN" + ch);
+    }
+    size_t stopped = 0;
+    while (i + 1 + stopped < all.size() && all[i + 1 + stopped].stopped) ++stopped;
+    const size_t want = size_t{2} << exp;
+    if (i + 1 + stopped < all.size()) {
+      check(stopped == want, "stop length " + std::to_string(want) + " after event " +
+                                 std::to_string(events) + ", seen " + std::to_string(stopped));
+    }
+    exp = std::min(exp + 1, 2);
+  }
+  std::printf("runaway: %d events without TRIM_EN\n", events);
+  check(events >= 4, "repeated events");
+  const uint32_t stat = bench.read("STOP_STAT");
+  check((stat >> 24) == uint32_t(events) && (stat >> 16 & 7) == 2, "STOP_STAT after the events");
+  check((bench.read("COUNT1") & 0xFFFF) == uint32_t(events), "COUNT1.ROLL counts every event");
+  check((bench.read("IRQ_RAW") & (kIrqStop | kIrqRoll)) == kIrqStop, "STOP cause without ROLL");
+  for (int c = 0; c < 4; ++c) check(bench.model().code(c) == fact_code[c], "codes never move");
+}
+
+// A stop in the acquire skew phase advances the phase counter, so the phase
+// times out, and AUTO enters track once the offset and gain loops settle.
+void check_runaway_acquire() {
+  const mth::Build b{4, 12, 31, 1};
+  Bench bench(b, 29);
+  mth::Plant& p = bench.plant();
+  p.add_tone({301.0 / 4096, 0.45, 0.0});
+  p.add_tone({867.0 / 4096, 0.3, 1.0});
+  p.set_offset(2, 5.0);
+  p.set_gain(1, 1.01);
+  p.enable_trim(8, 0);
+  bench.reset();
+  bench.write("CONFIG", 0x0801030a);
+  bench.write("LOOP_CFG", 0x3032);        // auto, trim, duty 0
+  bench.write("SETTLE_CFG", 0x00020004);  // K 4, timeout 2
+  bench.write("RUN_CFG", 0xFF04C850u);    // limit 80, hold 200
+  bench.write("FACT_DT", static_cast<uint32_t>(-131072), 2);
+  bench.write("CMD", 3);
+  bench.write("CTRL", mth::kAcquire);
+
+  const mth::BlockRecord* r = nullptr;
+  for (int i = 0; i < 120 && (r == nullptr || !r->runaway); ++i) r = &bench.next_commit();
+  check(r != nullptr && r->runaway && r->mode == mth::kAcquire && r->phase == mth::kPhaseSkew,
+        "event in the acquire skew phase");
+  if (r == nullptr || !r->runaway) return;
+  uint32_t seq = bench.read("SEQ_STATUS");
+  check((seq & kSeqStop) != 0 && (seq >> 10 & 1) == 0, "stopped, skew phase not timed out");
+  check((seq >> 4 & 7) == 0, "the event clears every settled flag");
+  for (int i = 0; i < 2; ++i) {
+    r = next_estimation(&bench, 2);
+    check(r != nullptr && r->stopped, "stopped skew-phase commit");
+  }
+  seq = bench.read("SEQ_STATUS");
+  check((seq >> 10 & 1) == 1 && (bench.read("IRQ_RAW") & kIrqTout) != 0,
+        "two stopped commits time the skew phase out");
+
+  int entered = -1;
+  for (int i = 0; i < 100 && entered < 0; ++i) {
+    bench.blocks(1);
+    if (bench.model().block_mode() == mth::kTrack) entered = i;
+  }
+  seq = bench.read("SEQ_STATUS");
+  check(entered >= 0, "AUTO enters track while the skew loop is stopped");
+  check((seq & kSeqStop) != 0 && (seq >> 6 & 1) == 0 && (seq & 0x30) == 0x30,
+        "track entry with the offset and gain loops settled and the skew loop stopped");
+  check((bench.read("IRQ_RAW") & kIrqTrack) != 0, "TRACK cause");
+
+  // A track entry keeps the stop, and an acquire entry clears it
+  const uint32_t before = bench.read("STOP_STAT") & 0x7FFF;
+  check(before > 150, "track entry keeps the stop counter");
+  bench.write("CTRL", mth::kAcquire);
+  bench.blocks(1);
+  bench.next_commit();
+  check(bench.read("STOP_STAT") == stop_stat(0, 0, 1) &&
+            (bench.read("SEQ_STATUS") & kSeqStop) == 0,
+        "acquire entry clears the stop counter and exponent");
+}
+
 // A factory load in hold lands Δt and the DAC code on the commit frame,
 // block frame 2 COMMIT_CYCLE + TRIM_LAT, with an odd TRIM_LAT.
 void check_commit_frame() {
@@ -606,7 +1013,12 @@ void check_commit_frame() {
 
 int main() {
   check_loop_arithmetic();
+  check_runaway_arithmetic();
   check_loops();
+  check_run_cfg_reset();
+  check_runaway_trim();
+  check_runaway_digital();
+  check_runaway_acquire();
   check_commit_frame();
   const mth::Build builds[] = {{4, 12, 31, 1}, {8, 12, 23, 1}, {8, 14, 15, 0}, {16, 12, 31, 1}};
   for (const mth::Build& b : builds) {

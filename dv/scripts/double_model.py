@@ -11,10 +11,19 @@ closed loop samples the plant with its own codes.
 The handoff follows the Trim handoff section of the specification: acquire
 jumps after ACQ_WAIT adapting blocks since any channel's last jump, bounded by
 the bracket that holds the skew once a channel reverses, the track reverse
-latch, the guard's step clamp at its reset value STEP_LIM = 131072 and its
-runaway stop. --before selects the rules before the trim handoff change,
---acq-rule, --track-rule and --step-lim pick them one by one, and
---no-run-stop removes the runaway stop.
+latch, and the guard's step clamp at its reset value STEP_LIM = 131072.
+--before selects the rules before the trim handoff change, and --acq-rule,
+--track-rule and --step-lim pick them one by one.
+
+The guard's runaway stop follows the Runaway stop section: the whole
+correction of each channel relative to channel 1 against RUN_LIM, with trim
+moves on or off, then a stop of STOP_HOLD estimation commits that doubles on
+repeated events. --run-rule latch selects the earlier rule (96 trim LSBs of
+loop state, trim moves on only, zero skew until the next acquire entry), and
+--run-rule off or --no-run-stop removes the stop. The model's blocks are all
+estimation blocks in the skew phase or in track, so the stop counts every
+block. --auto enters track once the skew loop is settled or stopped, and
+--schedule gives several acquire entries.
 
 Study modes:
   --detail      per-block code, Δt, analog skew and residual per channel, in
@@ -46,7 +55,10 @@ CF = 14
 
 TRIM_STATE_LSB = 65536  # loop-state LSBs per trim code
 STEP_LIM_RESET = 131072  # reset value of STEP_LIM, two trim LSBs of loop state per block
-RUN_LIM = 0x600000  # runaway limit of the guard, 96 trim LSBs of loop state
+RUN_LIM_LATCH = 0x600000  # limit of the earlier runaway rule, 96 trim LSBs of loop state
+STOP_HOLD_RESET = 64
+STOP_CAP_RESET = 4
+STOP_CLEAN_RESET = 255
 TRIM_DT_LSB = 1024
 CODE_MIN = -64
 CODE_MAX = 63
@@ -54,6 +66,19 @@ MASK64 = (1 << 64) - 1
 
 FIVE_TONES = [200 / 2048, 373 / 2048, 552 / 2048, 741 / 2048, 937 / 2048]
 FIVE_TONE_SKEW = [0.0, 0.005, -0.055, -0.03]
+
+
+def run_lim_reset(taps):
+    """Reset value of RUN_LIM in trim LSBs for a build of TAPS taps."""
+    if taps <= 19:
+        return 120
+    if taps <= 21:
+        return 112
+    if taps <= 25:
+        return 104
+    if taps <= 29:
+        return 96
+    return 88
 
 
 def sat(value, width):
@@ -232,6 +257,24 @@ class Trim:
     def dt(self, state):
         return dt_from_state(state) if self.exact else state / 64.0
 
+    def clear(self):
+        """A commit that a rollback replaces: every field of every channel clears."""
+        self.start_skew_phase()
+        for c in range(self.m):
+            self.count[c] = self.sign[c] = self.last[c] = self.since[c] = self.rev[c] = 0
+
+    def frozen(self, mode):
+        """Clear events of an estimation commit in which the skew loop does not adapt."""
+        if mode == "acquire":
+            if self.mode != "acquire":
+                self.start_skew_phase()
+            for c in range(self.m):
+                self.count[c] = self.last[c] = self.since[c] = self.rev[c] = 0
+        else:
+            self.start_skew_phase()
+            self.count = [0] * self.m
+        self.mode = mode
+
     def start_skew_phase(self):
         """Acquire skew phase start: every per-channel acquire state clears."""
         self.adapted = 0
@@ -389,32 +432,140 @@ class Trim:
 
 
 class Runaway:
-    """Runaway stop of the guard for one chain.
+    """Runaway stop of the guard for one chain (--run-rule).
 
-    A proposed state past RUN_LIM on any channel sets the loop state and the
-    trim code of channels 2 to M to zero and stops the skew loop for the rest
-    of the run. --no-run-stop turns it off.
+    stop   the specified rule: at every commit in which the skew loop adapts,
+           with trim moves on or off, the whole correction of each channel
+           relative to channel 1,
+               w_c = (state_p,c - 65536*code_c) - (state_1 - 65536*code_1),
+           with the codes before the commit, is checked against RUN_LIM trim
+           LSBs. An event writes zero correction relative to channel 1
+           (with trim moves off the codes stay and the states take the code
+           difference), clears the trim state and starts a stop of
+           STOP_HOLD*2^exp commits, after which the loop adapts again. The
+           exponent doubles the next stop up to STOP_CAP and clears after
+           STOP_CLEAN adapting commits without an event, and an acquire
+           entry clears the counter, the exponent and the clean count.
+    latch  the earlier rule: with trim moves on, a proposed state past 96
+           trim LSBs sets the state and code of channels 2 to M to zero and
+           stops the skew loop until the next acquire entry
+    off    no runaway stop
+    """
+
+    def __init__(self, m, args, exact):
+        self.m = m
+        self.exact = exact
+        self.rule = getattr(args, "run_rule", "stop")
+        if getattr(args, "no_run_stop", False):
+            self.rule = "off"
+        limit = getattr(args, "run_lim", None)
+        self.limit = run_lim_reset(getattr(args, "taps", 31)) if limit is None else limit
+        self.hold = getattr(args, "stop_hold", STOP_HOLD_RESET)
+        self.cap = getattr(args, "stop_cap", STOP_CAP_RESET)
+        self.clean_lim = getattr(args, "stop_clean", STOP_CLEAN_RESET)
+        self.counter = 0
+        self.exponent = 0
+        self.clean = 0
+        self.latched = False
+        self.blocks = []
+        self.stopped_commits = 0
+        # Largest |w_c| of any adapting commit, loop-state LSBs
+        self.largest = 0.0
+
+    def stopped(self):
+        return self.latched if self.rule == "latch" else self.counter > 0
+
+    def freeze(self):
+        """A commit that the stop freezes."""
+        self.stopped_commits += 1
+        if self.rule == "stop":
+            self.counter -= 1
+
+    def relative(self, state_p, codes):
+        base = state_p[0] - TRIM_STATE_LSB * codes[0]
+        return [state_p[c] - TRIM_STATE_LSB * codes[c] - base for c in range(self.m)]
+
+    def check(self, state_p, codes, trim_en):
+        """True when the adapting commit with proposed states state_p is a runaway event."""
+        w = self.relative(state_p, codes)
+        self.largest = max(self.largest, max(abs(v) for v in w[1:]))
+        if self.rule == "latch":
+            return trim_en and any(abs(v) > RUN_LIM_LATCH for v in state_p[1:])
+        if self.rule == "stop":
+            return self.limit != 0 and any(abs(v) > TRIM_STATE_LSB * self.limit for v in w[1:])
+        return False
+
+    def event(self, block, trim, state, trim_en):
+        """New loop states of a runaway commit; the codes change in trim."""
+        self.blocks.append(block)
+        trim.clear()
+        states = list(state)
+        if self.rule == "latch":
+            self.latched = True
+            for c in range(1, self.m):
+                trim.code[c] = 0
+                states[c] = 0
+            return states
+        for c in range(1, self.m):
+            if trim_en:
+                trim.code[c] = trim.code[0]
+                states[c] = state[0]
+            else:
+                value = state[0] + TRIM_STATE_LSB * (trim.code[c] - trim.code[0])
+                states[c] = sat_int(value, STATE_W) if self.exact else value
+        self.counter = self.hold << self.exponent
+        self.exponent = min(self.exponent + 1, self.cap)
+        self.clean = 0
+        return states
+
+    def adapted(self):
+        """An adapting commit without an event."""
+        self.clean = min(self.clean + 1, 255)
+        if self.clean >= self.clean_lim:
+            self.exponent = 0
+
+    def acquire_entry(self):
+        self.counter = self.exponent = self.clean = 0
+        self.latched = False
+
+
+class Settle:
+    """Settle window of the skew loop, judged from the bit-accurate steps.
+
+    Each adapting commit adds every channel's clamped step times 2^k of mu to
+    the window sum and THR to the budget, and marks the window on a scaled
+    step above 16*THR or on a clamp. After SETTLE_K commits the loop is
+    settled when the window is unmarked and every sum is within the budget.
     """
 
     def __init__(self, m, args):
-        self.on = not getattr(args, "no_run_stop", False)
-        self.stop = False
-        self.events = 0
+        self.m = m
+        self.thr = getattr(args, "settle_skew", 65536)
+        self.k = max(getattr(args, "settle_k", 4), 1)
+        self.settled = False
+        self.restart()
 
-    def frozen(self):
-        return self.stop
+    def restart(self):
+        self.count = 0
+        self.budget = 0
+        self.mark = False
+        self.sums = [0] * self.m
 
-    def check(self, state_p):
-        return self.on and not self.stop and any(abs(v) > RUN_LIM for v in state_p[1:])
+    def commit(self, steps, clamped, mu_k):
+        for c in range(self.m):
+            scaled = steps[c] << mu_k
+            self.sums[c] += scaled
+            self.mark = self.mark or abs(scaled) > 16 * self.thr
+        self.mark = self.mark or any(clamped)
+        self.budget += self.thr
+        self.count += 1
+        if self.count >= self.k:
+            self.settled = not self.mark and all(abs(v) <= self.budget for v in self.sums)
+            self.restart()
 
-    def zero_skew(self, trim, state):
-        self.events += 1
-        self.stop = True
-        trim.code = [trim.code[0]] + [0] * (trim.m - 1)
-        trim.start_skew_phase()
-        for c in range(trim.m):
-            trim.count[c] = trim.last[c] = trim.since[c] = trim.rev[c] = 0
-        return [state[0]] + [0] * (trim.m - 1)
+    def clear(self):
+        self.settled = False
+        self.restart()
 
 
 # DIFFERENTIATORS
@@ -661,6 +812,21 @@ def record_figures(args, coef, tones, delays, dt, first, exact=True):
 # BLOCK LOOP
 
 
+def block_modes(args):
+    """Mode of every block: --schedule, or --mode with track from --track-after on."""
+    schedule = getattr(args, "schedule", None)
+    if schedule:
+        plan = []
+        for item in schedule:
+            name, _, count = item.partition(":")
+            if name not in ("acquire", "track"):
+                raise SystemExit(f"--schedule: {item} is not acquire:N or track:N")
+            plan += [name] * int(count)
+        return plan
+    track_after = getattr(args, "track_after", None)
+    return ["track" if track_after is not None and b >= track_after else args.mode for b in range(args.blocks)]
+
+
 def run(args):
     m = args.m
     lanes = 2 * m
@@ -682,8 +848,14 @@ def run(args):
     inl = trim_inl(args.case_seed, args.inl_seed)
     trim_bit = Trim(m, args, exact=True)
     trim_double = Trim(m, args, exact=False)
-    guard_bit = Runaway(m, args)
-    guard_double = Runaway(m, args)
+    guard_bit = Runaway(m, args, exact=True)
+    guard_double = Runaway(m, args, exact=False)
+    settle = Settle(m, args)
+    trim_en = bool(args.trim)
+    plan = block_modes(args)
+    auto = getattr(args, "auto", False)
+    auto_track_from = None
+    mode = None
     state = [0] * m
     state_double = [0.0] * m
     block_start = 0
@@ -701,10 +873,15 @@ def run(args):
         references["zero_skew"] = record_figures(args, coef, tones, zero, [0] * m, 1 << 16)
         references["bypass"] = record_figures(args, coef, tones, plant_delays(skew, [0] * m, inl), [0] * m, 1 << 16)
     worst = dict(d=0.0, r=0.0, step=0.0, d_ratio=0.0, r_ratio=0.0, step_ratio=0.0)
-    for block in range(args.blocks):
-        # Acquire blocks, then track from block track_after on when it is given
-        track_after = getattr(args, "track_after", None)
-        mode = "track" if track_after is not None and block >= track_after else args.mode
+    bit_only = getattr(args, "bit_only", False)
+    sndr_from = getattr(args, "sndr_from", 0)
+    for block in range(len(plan)):
+        last_mode = mode
+        mode = plan[block]
+        if mode == "acquire" and auto_track_from is not None and block >= auto_track_from:
+            mode = "track"
+        if mode != last_mode:
+            settle.restart()
         window_cycles = length if mode == "track" else length // 2
         window_first = block_start + SETTLE * lanes
         window_last = window_first + window_cycles * lanes
@@ -732,38 +909,45 @@ def run(args):
         d_bit, r_bit, counts = correlate(y_win, good_win, acc_mask, m, exact=False)
         step_bit = solve_bit(d_bit, r_bit, counts, args.mu_k, m, n)
 
-        # Same dt, double arithmetic: the quantization difference of one block
-        y_open = correct_double(code, first, m, args.in_w, coef, dt_t, args.deriv2)
-        y_open_win = y_open[offset : offset + frames * m + 1]
-        d_open, r_open, _ = correlate(y_open_win, good_win, acc_mask, m, exact=True)
-        step_open = solve_double(d_open, r_open, counts, args.mu_k, m, n)
+        if bit_only:
+            # Grid runs read the bit-accurate chain alone
+            e = 0.0
+            d_diff, d_bound, r_diff, r_bound, step_diff, step_bound = [0.0], [1.0], 0.0, 1.0, 0.0, 1.0
+            step_closed = [0.0] * m
+        else:
+            # Same dt, double arithmetic: the quantization difference of one block
+            y_open = correct_double(code, first, m, args.in_w, coef, dt_t, args.deriv2)
+            y_open_win = y_open[offset : offset + frames * m + 1]
+            d_open, r_open, _ = correlate(y_open_win, good_win, acc_mask, m, exact=True)
+            step_open = solve_double(d_open, r_open, counts, args.mu_k, m, n)
 
-        e = sample_error_bound(coef, max(abs(v) for v in dt_t), x2_max)
-        d_bound, r_bound = term_bounds(y_open_win, good_win, acc_mask, m, e)
-        d_diff = [abs(a - b) for a, b in zip(d_bit, d_open)]
-        r_diff = abs(r_bit - r_open)
-        step_diff = max(abs(a - b) for a, b in zip(step_bit, step_open))
-        step_bound = step_error_bound(d_open, r_open, d_bound, r_bound, args.mu_k, m, n, step_open)
+            e = sample_error_bound(coef, max(abs(v) for v in dt_t), x2_max)
+            d_bound, r_bound = term_bounds(y_open_win, good_win, acc_mask, m, e)
+            d_diff = [abs(a - b) for a, b in zip(d_bit, d_open)]
+            r_diff = abs(r_bit - r_open)
+            step_diff = max(abs(a - b) for a, b in zip(step_bit, step_open))
+            step_bound = step_error_bound(d_open, r_open, d_bound, r_bound, args.mu_k, m, n, step_open)
 
-        worst["d"] = max(worst["d"], max(d_diff))
-        worst["r"] = max(worst["r"], r_diff)
-        worst["step"] = max(worst["step"], step_diff)
-        worst["d_ratio"] = max(worst["d_ratio"], max(a / b for a, b in zip(d_diff, d_bound)))
-        worst["r_ratio"] = max(worst["r_ratio"], r_diff / r_bound)
-        worst["step_ratio"] = max(worst["step_ratio"], step_diff / step_bound)
+            worst["d"] = max(worst["d"], max(d_diff))
+            worst["r"] = max(worst["r"], r_diff)
+            worst["step"] = max(worst["step"], step_diff)
+            worst["d_ratio"] = max(worst["d_ratio"], max(a / b for a, b in zip(d_diff, d_bound)))
+            worst["r_ratio"] = max(worst["r_ratio"], r_diff / r_bound)
+            worst["step_ratio"] = max(worst["step_ratio"], step_diff / step_bound)
 
-        # Closed loop in double, its own trajectory
-        dt_double_t = [s / float(1 << 25) for s in state_double]
-        code_closed = code
-        if args.trim and trim_double.code != trim_bit.code:
-            delays_double = plant_delays(skew, trim_double.code, inl)
-            code_closed, _ = plant(first, count, m, args.in_w, tones, delays_double, args.noise, args.seed)
-        y_closed = correct_double(code_closed, first, m, args.in_w, coef, dt_double_t, args.deriv2)
-        y_closed_win = y_closed[offset : offset + frames * m + 1]
-        d_closed, r_closed, counts_closed = correlate(y_closed_win, good_win, acc_mask, m, exact=True)
-        step_closed = solve_double(d_closed, r_closed, counts_closed, args.mu_k, m, n)
+            # Closed loop in double, its own trajectory
+            dt_double_t = [s / float(1 << 25) for s in state_double]
+            code_closed = code
+            if args.trim and trim_double.code != trim_bit.code:
+                delays_double = plant_delays(skew, trim_double.code, inl)
+                code_closed, _ = plant(first, count, m, args.in_w, tones, delays_double, args.noise, args.seed)
+            y_closed = correct_double(code_closed, first, m, args.in_w, coef, dt_double_t, args.deriv2)
+            y_closed_win = y_closed[offset : offset + frames * m + 1]
+            d_closed, r_closed, counts_closed = correlate(y_closed_win, good_win, acc_mask, m, exact=True)
+            step_closed = solve_double(d_closed, r_closed, counts_closed, args.mu_k, m, n)
 
         step_lim = getattr(args, "step_lim", STEP_LIM_RESET)
+        clamped = [False] * m
         if step_lim and getattr(args, "step_lim_mode", "clamp") == "scale":
             # Study option: the step vector shifted right as a whole until its largest entry fits
             big = max(abs(v) for v in step_bit)
@@ -777,27 +961,53 @@ def run(args):
         elif step_lim:
             # The guard's step limit, ±STEP_LIM loop-state LSBs per channel
             clamps += sum(abs(v) > step_lim for v in step_bit)
+            clamped = [abs(v) > step_lim for v in step_bit]
             trim_bit.clamped = [abs(v) > step_lim for v in step_bit]
             trim_double.clamped = [abs(v) > step_lim for v in step_closed]
             step_bit = [max(-step_lim, min(step_lim, v)) for v in step_bit]
             step_closed = [max(-step_lim, min(step_lim, v)) for v in step_closed]
         state_p = [sat_int(s + st, STATE_W) for s, st in zip(state, step_bit)]
         state_double_p = [s + st for s, st in zip(state_double, step_closed)]
-        if args.trim and guard_bit.check(state_p):
-            state = guard_bit.zero_skew(trim_bit, state)
-        elif not (args.trim and guard_bit.frozen()):
+
+        # Commit of the bit-accurate chain
+        if guard_bit.stopped():
+            guard_bit.freeze()
+            trim_bit.frozen(mode)
+        elif guard_bit.check(state_p, trim_bit.code, trim_en):
+            state = guard_bit.event(block, trim_bit, state, trim_en)
+            settle.clear()
+        else:
+            guard_bit.adapted()
+            settle.commit(step_bit, clamped, args.mu_k)
             dtsat += sum(v != s + st for v, s, st in zip(state_p, state, step_bit))
-            state = trim_bit.update(state_p, mode) if args.trim else state_p
-        if args.trim and guard_double.check(state_double_p):
-            state_double = guard_double.zero_skew(trim_double, state_double)
-        elif not (args.trim and guard_double.frozen()):
-            state_double = trim_double.update(state_double_p, mode) if args.trim else state_double_p
+            state = trim_bit.update(state_p, mode) if trim_en else state_p
+
+        # Commit of the double chain
+        if guard_double.stopped():
+            guard_double.freeze()
+            trim_double.frozen(mode)
+        elif guard_double.check(state_double_p, trim_double.code, trim_en):
+            state_double = guard_double.event(block, trim_double, state_double, trim_en)
+        else:
+            guard_double.adapted()
+            state_double = trim_double.update(state_double_p, mode) if trim_en else state_double_p
+
+        # The commit in the first block of an acquire entry clears the stop after its own check
+        if block + 1 < len(plan) and plan[block + 1] == "acquire" and plan[block] != "acquire":
+            guard_bit.acquire_entry()
+            guard_double.acquire_entry()
+            settle.clear()
+            auto_track_from = None
+
+        # AUTO: the boundary after the next block reads this commit's settled and stop flags
+        if auto and mode == "acquire" and auto_track_from is None and (settle.settled or guard_bit.stopped()):
+            auto_track_from = block + 2
         fig_bit = fig_double = None
-        if sndr_every and ((block + 1) % sndr_every == 0 or block == args.blocks - 1):
+        if sndr_every and block >= sndr_from and ((block + 1) % sndr_every == 0 or block == len(plan) - 1):
             # The record opens the next block, after this commit has landed
             dt_next = [dt_from_state(v) for v in state]
             fig_bit = record_figures(args, coef, tones, plant_delays(skew, trim_bit.code, inl), dt_next, block_start)
-            if np.all(np.isfinite(state_double)) and max(abs(v) for v in state_double) < 2.0**30:
+            if not bit_only and np.all(np.isfinite(state_double)) and max(abs(v) for v in state_double) < 2.0**30:
                 fig_double = record_figures(
                     args, coef, tones, plant_delays(skew, trim_double.code, inl),
                     [v / float(1 << 25) for v in state_double], block_start, exact=False,
@@ -824,6 +1034,7 @@ def run(args):
                 counts=counts,
                 sample_bound=e,
                 mode=mode,
+                stop=guard_bit.counter if guard_bit.rule == "stop" else int(guard_bit.latched),
                 gain=gain,
                 fig_bit=fig_bit,
                 fig_double=fig_double,
@@ -832,7 +1043,9 @@ def run(args):
     worst["trim"] = dict(
         moves=trim_bit.moves, end_stops=trim_bit.end_stops, reverse_blocks=trim_bit.reverse_blocks,
         reverse_moves=trim_bit.reverse_moves, jumps=trim_bit.jumps, reverse_jumps=trim_bit.reverse_jumps,
-        dtsat=dtsat, clamps=clamps, events=trim_bit.events, run_stops=guard_bit.events,
+        dtsat=dtsat, clamps=clamps, events=trim_bit.events, run_stops=len(guard_bit.blocks),
+        run_blocks=guard_bit.blocks, stopped=guard_bit.stopped_commits,
+        largest_w=guard_bit.largest / TRIM_STATE_LSB, settled=settle.settled, auto_track_from=auto_track_from,
     )
     worst["references"] = references
     return rows, worst, skew
@@ -945,7 +1158,7 @@ def grid_point(job):
     args.five_tone = False
     args.freq = [k / 512]
     args.phase = [0.0]
-    args.trim = True
+    args.trim = not base.trim_off
     if set_name == "zero":
         # Zero plant skew and an ideal trim DAC: the loop's own bias
         args.skew = [0.0] * args.m
@@ -956,10 +1169,13 @@ def grid_point(job):
         args.inl_seed = sweep.SET_SEEDS[set_name]
         args.case_seed = sweep.case_seed(k, set_name)
     args.sndr_every = 1
+    args.bit_only = True
+    # Figures of the last ten blocks, or of every block for --trace
+    args.sndr_from = 0 if base.trace else args.blocks - 10
     with np.errstate(over="ignore", invalid="ignore"):
         rows, worst, _ = run(args)
     refs = worst["references"]
-    sndr = [row["fig_bit"][1] for row in rows]
+    sndr = [row["fig_bit"][1] for row in rows if row["fig_bit"]]
     last = rows[-1]
     codes = last["code_bit"]
     # Effective residual of the digital correction: analog skew minus g·Δt
@@ -970,6 +1186,7 @@ def grid_point(job):
         k=k, set=set_name, final=sndr[-1], tail_min=min(tail), zero=refs["zero_skew"][1],
         bypass=refs["bypass"][1], codes=codes[1:], end_stops=trim["end_stops"], dtsat=trim["dtsat"],
         jumps=trim["jumps"], reverse_jumps=trim["reverse_jumps"], moves=trim["moves"], stops=trim["run_stops"],
+        stop_blocks=trim["run_blocks"], largest_w=trim["largest_w"], stopped=trim["stopped"],
         reverse_moves=trim["reverse_moves"], reverse_blocks=trim["reverse_blocks"], resid=resid,
         gain=last["gain"], sndr=sndr, events=trim["events"],
         max_code=max(max(abs(c) for c in row["code_bit"]) for row in rows),
@@ -984,24 +1201,37 @@ def run_grid(args):
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(grid_point, jobs))
     print(f"{'point':9} {'g':>5} {'final':>6} {'min10':>6} {'zero':>6} {'bypass':>6} {'resid T':>8}"
-          f"  codes        maxc  jumps rev  moves rev blk  end sat  verdict")
+          f"  codes        maxc  jumps rev  moves rev blk  end sat  |w|max stops first  verdict")
     passed = 0
     for r in results:
         within = r["final"] >= r["zero"] - 3.0 and r["final"] >= r["bypass"]
         runaway = r["end_stops"] > 0 or r["dtsat"] > 0
         verdict = ("within" if within else "MISS") + (" RUNAWAY" if runaway else "") + (" STOP" if r["stops"] else "")
         passed += within and not runaway
+        first = r["stop_blocks"][0] if r["stop_blocks"] else "-"
         print(f"k{r['k']:03d}_{r['set']} {r['gain']:5.3f} {r['final']:6.2f} {r['tail_min']:6.2f}"
               f" {r['zero']:6.2f} {r['bypass']:6.2f} {r['resid']:8.1e}"
               f"  {' '.join(f'{c:+3d}' for c in r['codes']):12} {r['max_code']:4d}"
               f"  {r['jumps']:5d} {r['reverse_jumps']:3d}  {r['moves']:5d} {r['reverse_moves']:3d}"
-              f" {r['reverse_blocks']:3d}  {r['end_stops']:3d} {r['dtsat']:3d}  {verdict}")
+              f" {r['reverse_blocks']:3d}  {r['end_stops']:3d} {r['dtsat']:3d}"
+              f"  {r['largest_w']:6.1f} {r['stops']:5d} {first:>5}  {verdict}")
         if args.events:
             print("          moves (block, channel, move): "
                   + " ".join(f"({b},{c + 1},{v:+d})" for b, c, v in r["events"]))
+            if r["stop_blocks"]:
+                print("          runaway events at blocks: " + " ".join(str(b) for b in r["stop_blocks"]))
         if args.trace:
             print("          SNDR by block: " + " ".join(f"{v:.1f}" for v in r["sndr"]))
+    below = [r for r in results if r["final"] < r["bypass"] - 0.5]
+    right = [r for r in results if not r["stops"] and not r["end_stops"] and not r["dtsat"] and r["final"] >= r["bypass"]]
     print(f"METRIC grid_within {passed} of {len(results)}")
+    print(f"METRIC grid_below_bypass_0p5 {len(below)} events {sum(r['stops'] for r in results)}"
+          f" points_with_event {sum(1 for r in results if r['stops'])}"
+          f" end_stops {sum(1 for r in results if r['end_stops'])} dtsat {sum(1 for r in results if r['dtsat'])}")
+    if right:
+        top = max(right, key=lambda r: r["largest_w"])
+        print(f"METRIC grid_largest_w_right_sign {top['largest_w']:.1f} at k{top['k']:03d}_{top['set']}"
+              f" of {len(right)} points")
     if args.json:
         Path(args.json).write_text(json.dumps(results, indent=1))
     return 0 if passed == len(results) else 1
@@ -1011,7 +1241,7 @@ def print_detail(rows, args):
     """Per-block Δt, code, analog skew and effective residual of every channel, in trim LSBs."""
     lsb = 512.0
     print("block mode     " + "  ".join(f"ch{c + 1}: code   Δt(LSB)  skew(LSB)  resid(LSB)"
-                                      for c in range(1, args.m)) + "   SNDR")
+                                      for c in range(1, args.m)) + "  stop   SNDR")
     for row in rows:
         parts = []
         for c in range(1, args.m):
@@ -1019,7 +1249,7 @@ def print_detail(rows, args):
             skew = row["target_bit"][c] * lsb
             parts.append(f"{row['code_bit'][c]:+9d} {dt:+9.3f} {skew:+10.3f} {skew - row['gain'] * dt:+11.4f}")
         fig = f"  {row['fig_bit'][1]:6.2f}" if row["fig_bit"] else ""
-        print(f"{row['block']:5d} {row['mode']:8}" + "  ".join(parts) + fig)
+        print(f"{row['block']:5d} {row['mode']:8}" + "  ".join(parts) + f"  {row['stop']:4d}" + fig)
 
 
 def main():
@@ -1058,8 +1288,21 @@ def main():
                         help="clamp each channel (the guard's rule) or shift the whole step vector (study)")
     parser.add_argument("--wait-clamp", type=int, default=0,
                         help="study: 1 lets a clamped step restart the channel's acquire wait and block its jump")
-    parser.add_argument("--no-run-stop", action="store_true",
-                        help="without the guard's runaway stop (the rules before it)")
+    parser.add_argument("--run-rule", choices=["stop", "latch", "off"], default="stop",
+                        help="runaway stop: stop as specified, latch the earlier rule, off none (see Runaway)")
+    parser.add_argument("--no-run-stop", action="store_true", help="the same as --run-rule off")
+    parser.add_argument("--run-lim", type=int,
+                        help="RUN_LIM in trim LSBs, 0 off (reset 80 for 27 or more taps, 96 for 21 to 26, 120 below)")
+    parser.add_argument("--stop-hold", type=int, default=STOP_HOLD_RESET, help="STOP_HOLD in estimation commits")
+    parser.add_argument("--stop-cap", type=int, default=STOP_CAP_RESET, help="STOP_CAP, largest stop exponent")
+    parser.add_argument("--stop-clean", type=int, default=STOP_CLEAN_RESET,
+                        help="STOP_CLEAN, adapting commits without an event that clear the exponent")
+    parser.add_argument("--auto", action="store_true",
+                        help="LOOP_CFG.AUTO: acquire enters track once the skew loop is settled or stopped")
+    parser.add_argument("--settle-k", type=int, default=4, help="SETTLE_K of the skew settle window")
+    parser.add_argument("--settle-skew", type=int, default=65536, help="skew settle threshold THR, loop-state LSBs")
+    parser.add_argument("--schedule", nargs="*",
+                        help="modes of the run as acquire:N and track:N, in order, instead of --mode and --blocks")
     parser.add_argument("--inl-seed", type=int, default=0, help="INL seed of the trim command, 0 none")
     parser.add_argument("--case-seed", type=int, default=0, help="seed of the case, which the INL draw uses")
     parser.add_argument("--detail", action="store_true",
@@ -1080,6 +1323,7 @@ def main():
     parser.add_argument("--acquire-blocks", type=int, help="grid: acquire skew blocks instead of the preset")
     parser.add_argument("--track-blocks", type=int, help="grid: track blocks instead of the preset")
     parser.add_argument("--events", action="store_true", help="grid: list every trim move")
+    parser.add_argument("--trim-off", action="store_true", help="grid: trim moves off (TRIM_EN clear)")
     parser.add_argument("--trace", action="store_true", help="grid: print the SNDR of every block")
     parser.add_argument("-j", "--jobs", type=int, default=8)
     parser.add_argument("--json", help="write the per-block rows here")
@@ -1121,6 +1365,9 @@ def main():
         print(f"METRIC trim_moves {trim['moves']} end_stops {trim['end_stops']}"
               f" reverse_blocks {trim['reverse_blocks']} reverse_moves {trim['reverse_moves']}"
               f" jumps {trim['jumps']} reverse_jumps {trim['reverse_jumps']} dtsat {trim['dtsat']}")
+    trim = worst["trim"]
+    print(f"METRIC runaway_events {trim['run_stops']} blocks {' '.join(str(b) for b in trim['run_blocks']) or '-'}"
+          f" stopped_commits {trim['stopped']} largest_w {trim['largest_w']:.2f}")
     if worst["references"]:
         refs = worst["references"]
         print(f"METRIC zero_skew_sfdr {refs['zero_skew'][0]:.2f} sndr {refs['zero_skew'][1]:.2f}")

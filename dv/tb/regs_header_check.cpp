@@ -305,20 +305,19 @@ const ResetMacro kResetMacros[] = {
 uint32_t run_lim(int taps) {
   switch (taps) {
     case 15:
-      return 120;
     case 17:
-      return 112;
     case 19:
-      return 104;
+      return 120;
     case 21:
+      return 112;
     case 23:
-      return 96;
     case 25:
+      return 104;
     case 27:
     case 29:
-      return 88;
+      return 96;
     case 31:
-      return 80;
+      return 88;
     default:
       std::printf("FAIL: no runaway limit for %d taps\n", taps);
       ++failures;

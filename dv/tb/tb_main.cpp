@@ -218,6 +218,21 @@ class Harness {
     }
   }
 
+  // Reads a register once a block, from the present cycle on, until its
+  // masked value is the given one
+  void wait_reg(uint32_t addr, uint32_t mask, uint32_t want, int limit) {
+    uint32_t seen = 0;
+    for (int i = 0; i <= limit; ++i) {
+      bool err = false;
+      seen = apb(false, addr, 0, 0, &err) & mask;
+      if (err) throw Failure(fmt("PSLVERR on a read of 0x%03x", addr));
+      if (seen == want) return;
+      wait_boundary(1);
+    }
+    throw Failure(fmt("masked value 0x%08x not read within %d blocks, 0x%08x at the last read", want,
+                      limit, seen));
+  }
+
   // Runs to the first block whose acquire phase (SEQ_STATUS.PHASE) is the
   // given one, reading the register after every boundary
   void wait_phase(int phase, int limit) {
@@ -389,9 +404,10 @@ class Harness {
   }
 
   // With above_bypass the SNDR must also be no lower than the bypass SNDR
-  // measured earlier in the run, and both misses are reported together.
+  // measured earlier in the run, less margin dB, and both misses are
+  // reported together.
   void spectrum(const std::string& figure, int n, double low, double high,
-                const std::string& name, bool above_bypass) {
+                const std::string& name, bool above_bypass, double margin) {
     if (above_bypass && std::isnan(bypass_sndr_)) {
       throw Failure("no bypass SNDR was measured before this check");
     }
@@ -407,10 +423,10 @@ class Harness {
     if (above_bypass) {
       const double over = std::round((value - bypass_sndr_) * 100.0) / 100.0;
       std::printf("METRIC sndr_over_bypass_db %.2f\n", over);
-      if (over < 0.0) {
-        text += fmt("%sSNDR %.2f dB below the bypass SNDR %.2f dB", text.empty() ? "" : ", ",
-                    value, bypass_sndr_);
-        misses.push_back({"bypass", over, 0.0, 200.0});
+      if (over < -margin) {
+        text += fmt("%sSNDR %.2f dB more than %.2f dB below the bypass SNDR %.2f dB",
+                    text.empty() ? "" : ", ", value, margin, bypass_sndr_);
+        misses.push_back({"bypass", over, -margin, 200.0});
       }
     }
     if (!misses.empty()) throw Miss(text, misses);
@@ -883,6 +899,11 @@ int run_case(const std::string& path, const std::string& root, const std::string
       } else if (c == "wait_phase") {
         need(3, 3);
         h.wait_phase(static_cast<int>(parse_int(w[1])), static_cast<int>(parse_int(w[2])));
+      } else if (c == "wait_reg") {
+        need(7, 7);
+        if (w[2] != "&" || w[4] != "=") throw Failure("wait_reg takes REG & MASK = V N");
+        h.wait_reg(parse_reg(w[1]), static_cast<uint32_t>(parse_int(w[3])),
+                   static_cast<uint32_t>(parse_int(w[5])), static_cast<int>(parse_int(w[6])));
       } else if (c == "write") {
         need(3, 5);
         const uint32_t addr = parse_reg(w[1]);
@@ -941,11 +962,14 @@ int run_case(const std::string& path, const std::string& root, const std::string
       } else if (c == "check_latency") {
         h.check_latency();
       } else if (c == "sfdr" || c == "sndr") {
-        need(4, 5);
-        const bool above_bypass = n == 5 && c == "sndr" && w[4] == "above_bypass";
-        if (n == 5 && !above_bypass) throw Failure("unknown option '" + w[4] + "'");
+        need(4, 6);
+        // "sndr N LOW HIGH above_bypass [MARGIN]" allows MARGIN dB below bypass
+        const bool above_bypass = n >= 5 && c == "sndr" && w[4] == "above_bypass";
+        if (n >= 5 && !above_bypass) throw Failure("unknown option '" + w[4] + "'");
+        const double margin = n == 6 ? parse_real(w[5]) : 0.0;
+        if (margin < 0.0) throw Failure("negative bypass margin");
         h.spectrum(c, static_cast<int>(parse_int(w[1])), parse_real(w[2]), parse_real(w[3]),
-                   name, above_bypass);
+                   name, above_bypass, margin);
       } else if (c == "bypass_sndr") {
         need(4, 4);
         h.bypass_spectrum(static_cast<int>(parse_int(w[1])), parse_real(w[2]), parse_real(w[3]),
