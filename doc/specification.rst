@@ -1011,8 +1011,8 @@ both paths move alike, so it catches a walking code as well as a growing Δt.
 The earlier stop read the loop state alone, with TRIM_EN set, and held zero
 skew until the next acquire entry. At 251/512 with 0.5 LSB of noise it let
 set s11 walk channels 3 and 4 to codes 38 and 54 and end at 12.4 dB, 11.4 dB
-below bypass. The present stop has its first event there in the 25th track
-block, with codes 22, 14 and 32 and w_4 = −82 trim LSBs. After 64 stopped
+below bypass. The present stop has its first event there in the 29th track
+block, with codes 23, 15 and 33 and w_4 = −90 trim LSBs. After 64 stopped
 blocks the loop starts again from zero correction and ends at 23.85 dB
 against a bypass of 23.80 dB, with every code at 4.
 
@@ -1026,14 +1026,14 @@ figure is 73.33 to 73.81 dB, and 67.04 to 67.10 dB with 0.5 LSB of noise.
 Stimulus                                   Earlier stop           Present stop
 =========================================  =====================  =====================
 249/250/251/252, within 3 dB               11/2/7/2               11/2/7/2
-252/512, final SNDR                        23.1 to 72.0           22.6 to 72.0
+252/512, final SNDR                        23.1 to 72.0           22.8 to 72.0
 Runaway events                             s07 and s12 at 252     s07 (two) and s12 at
                                                                   252
 0.5 LSB noise, 249/250/251/252, within     20/20/19/16            20/20/19/16
 3 dB
 0.5 LSB noise, final SNDR at 251 and       12.4 to 67.2,          23.9 to 67.2,
-252/512                                    22.4 to 67.1           22.6 to 67.1
-0.5 LSB noise, more than 0.5 dB below      s11 at 251 (−11.4 dB)  s12 at 252 (−0.53 dB)
+252/512                                    22.4 to 67.1           22.8 to 67.1
+0.5 LSB noise, more than 0.5 dB below      s11 at 251 (−11.4 dB)  none
 bypass
 0.5 LSB noise, runaway events              s07, s09 and s12 at    s11 at 251, s07 (two),
                                            252                    s09 and s12 at 252
@@ -1041,14 +1041,17 @@ End stops and DTSAT, with and without      none                   none
 noise
 =========================================  =====================  =====================
 
-The present stop acts sooner, at 80 trim LSBs of w_c rather than 96 of the
-state, and it lets the loop adapt again, so a tone that stays above the band
-runs away again after each stop. On s07 at 252/512 the second run falls to
-17.2 dB before its event in block 159, and s12 ends 0.5 dB below bypass
-while its codes walk again. A stop acts only at RUN_LIM, so a slow run can
-still end below bypass. After 88 acquire blocks at μ = 1/16 without noise,
-s07 and s12 end at 21.2 and 22.8 dB (bypass 23.1 dB) with \|w_c\| at 45 and
-46 trim LSBs, under either stop. These sweep points are listed as misses.
+The present stop acts sooner, at 88 trim LSBs of w_c rather than 96 of the
+state. On s07 and s12 at 252/512 its first events come in blocks 58 and 77,
+against 63 and 90 for the earlier stop. It also lets the loop adapt again,
+so a tone that stays above the band runs away again after each stop. On s07
+at 252/512 the second run falls to 16.5 dB before its event in block 167,
+the last of the run, and s12 ends 0.3 dB below bypass, with and without
+noise, while its codes walk again. A stop acts only at RUN_LIM or at a
+saturated state, so a slow run can still end below bypass. After 88 acquire
+blocks at μ = 1/16 without noise, s07 and s12 end at 21.2 and 22.8 dB
+(bypass 23.1 dB) with \|w_c\| at 45 and 46 trim LSBs, under either stop.
+These sweep points are listed as misses.
 
 RUN_LIM is set against the largest \|w_c\| of a loop that reads the right
 sign, which is one with no end stop and no saturation whose final SNDR is
@@ -1060,19 +1063,19 @@ LSBs are:
 =====  =======  =======================  =======================
 Taps   RUN_LIM  TRIM_EN set              TRIM_EN clear
 =====  =======  =======================  =======================
-31     80       68.0 (s03 at 252)        81.4 (s06 at 251)
-23     96       76.0 (s03 at 251, 252)   93.5 (s12 at 252)
+31     88       68.0 (s03 at 252)        81.4 (s06 at 251)
+23     104      76.0 (s03 at 251, 252)   93.5 (s12 at 252)
 15     120      105.0 (s12 at 252)       126.2 (s12 at 252)
 =====  =======  =======================  =======================
 
-With TRIM_EN set every value lies 12 trim LSBs or more below its limit.
+With TRIM_EN set every value lies 15 trim LSBs or more below its limit.
 With TRIM_EN clear the digital loop carries the whole τ/g, and the false
-equilibrium of item 3 on top of it. At 31 and 15 taps such a loop passes
-RUN_LIM although it ends above bypass, so the stop returns it to the bypass
-figure: s06 at 251/512 with 31 taps ends at 23.3 dB instead of 32.5 dB, and
-s12 at 252/512 with 15 taps at 23.3 dB instead of 34.3 dB. At 15 taps no
-limit below the state's saturation at 128 trim LSBs clears 126.2 by more
-than one trim LSB.
+equilibrium of item 3 on top of it. With 31 and 23 taps these values are
+still below the limit. At 15 taps such a loop passes RUN_LIM although it
+ends above bypass, so the stop returns it to the bypass figure. On s12 at
+252/512 it ends at 23.3 dB instead of 34.0 dB without noise and 34.3 dB
+with 0.5 LSB of noise. At 15 taps no limit below the state's saturation at 128 trim LSBs
+clears 126.2 by more than one trim LSB.
 
 Three further effects of g < 1 are known and left as they are:
 

@@ -16,11 +16,12 @@ latch, and the guard's step clamp at its reset value STEP_LIM = 131072.
 --track-rule and --step-lim pick them one by one.
 
 The guard's runaway stop follows the Runaway stop section: the whole
-correction of each channel relative to channel 1 against RUN_LIM, with trim
-moves on or off, then a stop of STOP_HOLD estimation commits that doubles on
-repeated events. --run-rule latch selects the earlier rule (96 trim LSBs of
-loop state, trim moves on only, zero skew until the next acquire entry), and
---run-rule off or --no-run-stop removes the stop. The model's blocks are all
+correction of each channel relative to channel 1 against RUN_LIM, and its
+proposed loop state against the saturation, with trim moves on or off, then
+a stop of STOP_HOLD·2^exp estimation commits whose exponent grows on
+repeated events up to STOP_CAP. --run-rule latch selects the earlier rule
+(96 trim LSBs of loop state, trim moves on only, zero skew until the next
+acquire entry), and --run-rule off or --no-run-stop removes the stop. The model's blocks are all
 estimation blocks in the skew phase or in track, so the stop counts every
 block. --auto enters track once the skew loop is settled or stopped, and
 --schedule gives several acquire entries.
@@ -56,6 +57,8 @@ CF = 14
 TRIM_STATE_LSB = 65536  # loop-state LSBs per trim code
 STEP_LIM_RESET = 131072  # reset value of STEP_LIM, two trim LSBs of loop state per block
 RUN_LIM_LATCH = 0x600000  # limit of the earlier runaway rule, 96 trim LSBs of loop state
+STATE_MIN = -(1 << (STATE_W - 1))
+STATE_MAX = (1 << (STATE_W - 1)) - 1
 STOP_HOLD_RESET = 64
 STOP_CAP_RESET = 4
 STOP_CLEAN_RESET = 255
@@ -439,13 +442,18 @@ class Runaway:
            relative to channel 1,
                w_c = (state_p,c - 65536*code_c) - (state_1 - 65536*code_1),
            with the codes before the commit, is checked against RUN_LIM trim
-           LSBs. An event writes zero correction relative to channel 1
-           (with trim moves off the codes stay and the states take the code
-           difference), clears the trim state and starts a stop of
-           STOP_HOLD*2^exp commits, after which the loop adapts again. The
-           exponent doubles the next stop up to STOP_CAP and clears after
-           STOP_CLEAN adapting commits without an event, and an acquire
-           entry clears the counter, the exponent and the clean count.
+           LSBs, and the proposed state of channels 2 to M against its
+           saturation (the double chain uses the same bound). An event
+           writes zero correction relative to channel 1 (with trim moves off
+           the codes stay and the states take the code difference), clears
+           the trim state and starts a stop of STOP_HOLD*2^min(exp, STOP_CAP)
+           commits, after which the loop adapts again. A nonzero STOP_HOLD
+           advances the exponent to min(exp + 1, STOP_CAP). An adapting
+           commit without an event counts as clean when no code moves and
+           every |w_c| is within RUN_LIM/2, and clears the clean count
+           otherwise. The exponent clears once the count reaches STOP_CLEAN.
+           An acquire entry clears the counter, the exponent and the clean
+           count.
     latch  the earlier rule: with trim moves on, a proposed state past 96
            trim LSBs sets the state and code of channels 2 to M to zero and
            stops the skew loop until the next acquire entry
@@ -471,6 +479,7 @@ class Runaway:
         self.stopped_commits = 0
         # Largest |w_c| of any adapting commit, loop-state LSBs
         self.largest = 0.0
+        self.w = [0] * m
 
     def stopped(self):
         return self.latched if self.rule == "latch" else self.counter > 0
@@ -488,12 +497,15 @@ class Runaway:
     def check(self, state_p, codes, trim_en):
         """True when the adapting commit with proposed states state_p is a runaway event."""
         w = self.relative(state_p, codes)
+        self.w = w
         self.largest = max(self.largest, max(abs(v) for v in w[1:]))
         if self.rule == "latch":
             return trim_en and any(abs(v) > RUN_LIM_LATCH for v in state_p[1:])
-        if self.rule == "stop":
-            return self.limit != 0 and any(abs(v) > TRIM_STATE_LSB * self.limit for v in w[1:])
-        return False
+        if self.rule != "stop" or self.limit == 0:
+            return False
+        past = any(abs(v) > TRIM_STATE_LSB * self.limit for v in w[1:])
+        saturated = any(v <= STATE_MIN or v >= STATE_MAX for v in state_p[1:])
+        return past or saturated
 
     def event(self, block, trim, state, trim_en):
         """New loop states of a runaway commit; the codes change in trim."""
@@ -513,14 +525,19 @@ class Runaway:
             else:
                 value = state[0] + TRIM_STATE_LSB * (trim.code[c] - trim.code[0])
                 states[c] = sat_int(value, STATE_W) if self.exact else value
-        self.counter = self.hold << self.exponent
-        self.exponent = min(self.exponent + 1, self.cap)
+        self.counter = self.hold << min(self.exponent, self.cap)
+        if self.hold:
+            self.exponent = min(self.exponent + 1, self.cap)
         self.clean = 0
         return states
 
-    def adapted(self):
-        """An adapting commit without an event."""
-        self.clean = min(self.clean + 1, 255)
+    def adapted(self, moved):
+        """An adapting commit without an event; MOVED when any trim code moved at it."""
+        inside = all(2 * abs(v) <= TRIM_STATE_LSB * self.limit for v in self.w[1:])
+        if moved or not inside:
+            self.clean = 0
+        else:
+            self.clean = min(self.clean + 1, 255)
         if self.clean >= self.clean_lim:
             self.exponent = 0
 
@@ -977,10 +994,11 @@ def run(args):
             state = guard_bit.event(block, trim_bit, state, trim_en)
             settle.clear()
         else:
-            guard_bit.adapted()
             settle.commit(step_bit, clamped, args.mu_k)
             dtsat += sum(v != s + st for v, s, st in zip(state_p, state, step_bit))
+            codes_before = list(trim_bit.code)
             state = trim_bit.update(state_p, mode) if trim_en else state_p
+            guard_bit.adapted(trim_bit.code != codes_before)
 
         # Commit of the double chain
         if guard_double.stopped():
@@ -989,8 +1007,9 @@ def run(args):
         elif guard_double.check(state_double_p, trim_double.code, trim_en):
             state_double = guard_double.event(block, trim_double, state_double, trim_en)
         else:
-            guard_double.adapted()
+            codes_before = list(trim_double.code)
             state_double = trim_double.update(state_double_p, mode) if trim_en else state_double_p
+            guard_double.adapted(trim_double.code != codes_before)
 
         # The commit in the first block of an acquire entry clears the stop after its own check
         if block + 1 < len(plan) and plan[block + 1] == "acquire" and plan[block] != "acquire":
@@ -1292,11 +1311,12 @@ def main():
                         help="runaway stop: stop as specified, latch the earlier rule, off none (see Runaway)")
     parser.add_argument("--no-run-stop", action="store_true", help="the same as --run-rule off")
     parser.add_argument("--run-lim", type=int,
-                        help="RUN_LIM in trim LSBs, 0 off (reset 80 for 27 or more taps, 96 for 21 to 26, 120 below)")
+                        help="RUN_LIM in trim LSBs, 0 off (reset 120 up to 19 taps, 112 for 21, 104 for 23 and 25,"
+                             " 96 for 27 and 29, 88 for 31)")
     parser.add_argument("--stop-hold", type=int, default=STOP_HOLD_RESET, help="STOP_HOLD in estimation commits")
     parser.add_argument("--stop-cap", type=int, default=STOP_CAP_RESET, help="STOP_CAP, largest stop exponent")
     parser.add_argument("--stop-clean", type=int, default=STOP_CLEAN_RESET,
-                        help="STOP_CLEAN, adapting commits without an event that clear the exponent")
+                        help="STOP_CLEAN, clean adapting commits in a row that clear the exponent")
     parser.add_argument("--auto", action="store_true",
                         help="LOOP_CFG.AUTO: acquire enters track once the skew loop is settled or stopped")
     parser.add_argument("--settle-k", type=int, default=4, help="SETTLE_K of the skew settle window")
