@@ -137,7 +137,7 @@ power:
 # MUTANT_UNITS=ci runs the units listed in dv/mutants/ci_units.txt.
 MUTANT_UNITS ?= all
 mutants:
-	@$(call need,$(PYTHON) verilator)
+	@$(call need,$(PYTHON) verilator yosys sby yices-smt2 eqy mcy)
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS)
 
 # FORMAL

@@ -28,8 +28,9 @@ test       the test that is meant to catch the fault
 
 The test column names a runner and a test. ``unit:<configuration>`` runs one
 configuration of the unit testbenches, ``tests:<name>`` one test of the
-block-level suite, ``proof:<sby file>`` a SymbiYosys run that compares the
-mutated module with the unchanged one, renamed with the suffix ``_gold``, and
+block-level suite, ``proof:<sby file>`` an mcy run whose equivalence test
+proves that SymbiYosys miter between the mutated module and the unchanged
+one, renamed with the suffix ``_gold``, and
 ``eqy:<eqy file>`` an eqy equivalence run between the unchanged unit and the
 mutated one.
 ``waived`` marks an equivalent mutant that could not be proved, and its
@@ -216,7 +217,7 @@ accumulators of mth_gainoff it mutated were removed.
 
 Four rows are proved equivalent. These are deliberate test bugs like the
 others, and the proofs show that no test can catch them. m37, m39 and m63 are
-proved with eqy, and m44 with a SymbiYosys miter.
+proved with eqy, and m44 with mcy.
 
 Equivalence runs
 ~~~~~~~~~~~~~~~~
@@ -278,22 +279,68 @@ mth_eqy_trim_last.eqy    direction of a track move inverted          11 of 105 (
 Snapshot miter
 ~~~~~~~~~~~~~~
 
-m44 (reset value of the snapshot state of mth_guard_bank) is proved by the
-proof runner with dv/mutants/proofs/mth_proof_guard_bank.sby, abc pdr. The
-miter runs one mth_guard with free inputs and the mutated bank, with the
-unchanged bank beside it in lockstep, and compares every bank output from
-the second cycle on, with reset low in the first cycle. SymbiYosys leaves
-every register without reset free in the first cycle, independently in the
-two banks. The miter assumes that no commit follows a track block before a
-commit with a track entry or a factory load. Without the assumption it
-differs at step 10. The formal target now proves this order for the
-sequencer and the block timer as mth_top connects them (Formal proofs,
-Track order).
+m44 (reset value of the snapshot state of mth_guard_bank) is proved with
+mcy. The runner copies ``dv/mutants/proofs/mth_proof_guard_bank.mcy`` to
+``build/mcy/config.mcy`` in the mutated copy and runs ``mcy init`` and
+``mcy run``. The design of the project is the miter
+``mth_proof_guard_bank``, read from the files of ``rtl/mth.f``, the unchanged
+bank in ``build/gold`` and the miter source, so it follows the guard and its
+submodules as they change. The fault of the row is already in ``rtl/``, and
+the mutation list of the project holds only the ``none`` mutation.
 
-We tried to move m44 to eqy with the guard and the order built into a
-wrapper, in two arrangements of cut points. In both, the partition that
-holds the snapshot, the rollback flag and the loop state did not finish
-within the pdr limit (170 s), so m44 is not proved with eqy or mcy.
+The equivalence test of the project (``mth_mcy_equiv.sh``) writes the
+mutated design with mcy's ``create_mutated.sh`` and proves
+``mth_proof_guard_bank.sby`` on it by k-induction (smtbmc with yices, depth
+3) with a limit of 900 s. A pass is tagged EQ, a failure NEQ, and a timeout
+or an undecided proof UNDECIDED. The row is proved only when its mutation is
+tagged EQ. The whole mcy run is stopped after 30 minutes, and the row is
+then a timeout.
+
+The miter runs one mth_guard with free inputs and the mutated bank, with the
+unchanged bank beside it in lockstep, and compares every bank output from the
+second cycle on. Reset is low in the first cycle, so every register of both
+banks is reset. The registers of the guard that have no reset start at any
+value, and since the two banks share the guard, both designs start from the
+same state.
+
+The miter sets a flag at the first commit with a track entry or a factory
+load, and it assumes a_track_after_entry, which says that no block in track
+ends while the flag is clear. The flag and the property are those of
+mth_formal_entry, which proves the property for the sequencer and the block
+timer as mth_top connects them (Formal proofs, Track order).
+
+Four invariants make the comparison inductive, and they are proved with it:
+
+* the guard's track decision (``track_r``) is set only after the flag,
+* a drift rollback (``rollback_r`` without ``runaway_r``) is pending only
+  after the flag,
+* once the flag is set, the snapshot states of the two banks are equal,
+* every other register of the two banks is equal.
+
+abc pdr also proved the comparison without these invariants, in 110 s of
+processor time before the runaway stop was added to the guard and in 655 s
+after it. A repeat of the later run had not finished after 15 minutes, so
+the row uses induction.
+
+We ran the row alone on this RTL::
+
+  python3 scripts/mutants.py run --only m44 -j 2
+
+It was proved in 56 s of wall-clock time, 39 s of them in the proof. The
+same flow was run three times with a change, and none of these passed:
+
+=====================================  ====================================
+Change                                 Result
+=====================================  ====================================
+m51's fault in place of m44's          differs (induction fails)
+m44 without a_track_after_entry        differs (induction fails)
+m44 with a proof limit of 10 s         timeout
+=====================================  ====================================
+
+Since a depth of 3 leaves the base case short of both differences, we also
+ran a bounded check of 14 steps on each. With m51's fault, a_same_outputs
+fails at step 3. Without a_track_after_entry, and with the four invariants
+taken out, a_same_outputs fails at step 8.
 
 m28 changes the rounding add of the x'' stage input (IN_SHIFT = 3) into a
 subtraction. floor((x − 4)/8) is exactly floor((x + 4)/8) − 1, so every
@@ -384,5 +431,4 @@ split into its m39 and m63 files also proved all four (797 s).
 
 Not run: mutants of the top level, the packages and the generated tables,
 the unit-test configurations other than the ones named in the table, a
-full run of every row after these changes, and a proof of m44 by eqy or
-mcy.
+full run of every row after these changes.

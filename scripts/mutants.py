@@ -6,6 +6,8 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
+import sqlite3
 import subprocess
 import sys
 import time
@@ -297,8 +299,6 @@ def test_command(test, copy):
     if runner == "tests":
         return [sys.executable, str(copy / "dv" / "run_tests.py"), name, "-j", "2", "--fast-build",
                 "--wall-limit", str(TIMEOUT_S), "--build", str(copy / "build" / "dv")]
-    if runner == "proof":
-        return ["sby", "-f", "-d", str(copy / "build" / "proof"), str(copy / name)]
     if runner == "eqy":
         return ["eqy", "-f", "-j", "2", "-d", str(copy / "build" / "eqy"), str(copy / name)]
     return None
@@ -326,10 +326,12 @@ def make_copy(name):
 
 def run_test(test, copy):
     """Outcome of one test on a copy: pass, fail, no-build, timeout or no-test."""
+    log = copy / ("test_" + re.sub(r"\W", "_", test) + ".log")
+    if test.startswith("proof:"):
+        return run_mcy(test, copy, log)
     command = test_command(test, copy)
     if command is None:
         return "no-test", f"no runner for '{test}'"
-    log = copy / ("test_" + re.sub(r"\W", "_", test) + ".log")
     try:
         # Yosys abc hangs on a long TMPDIR, which the proof rows run into.
         env = dict(os.environ, TMPDIR="/tmp")
@@ -351,6 +353,56 @@ def run_test(test, copy):
         failed = [line for line in output.splitlines() if line.startswith(("FAIL", "fail"))]
         return "fail", (failed or output.strip().splitlines() or [""])[-1][:160]
     return "pass", ""
+
+
+def run_mcy(test, copy, log):
+    """Outcome of a proof row, whose miter runs as the equivalence test of an mcy project.
+
+    The project is the .mcy file beside the row's sby file. Its design already
+    holds the row's fault, so its only mutation is none. The row passes only
+    when every mutation of the project is tagged EQ.
+    """
+    config = (copy / test.partition(":")[2]).with_suffix(".mcy")
+    if shutil.which("mcy") is None or not config.exists():
+        return "no-test", "mcy or " + config.name + " is missing"
+    project = copy / "build" / "mcy"
+    shutil.rmtree(project, ignore_errors=True)
+    project.mkdir(parents=True)
+    shutil.copy(config, project / "config.mcy")
+
+    # A timeout kills mcy's whole process group, so no sby or abc run is
+    # left behind.
+    env = dict(os.environ, TMPDIR="/tmp")
+    deadline = time.time() + TIMEOUT_S
+    output = ""
+    for command in (["mcy", "init"], ["mcy", "run", "-j", "1"]):
+        process = subprocess.Popen(command, cwd=project, env=env, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, start_new_session=True)
+        try:
+            stdout, _ = process.communicate(timeout=max(deadline - time.time(), 1))
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            stdout, _ = process.communicate()
+            log.write_text(output + " ".join(command) + "\n" + stdout)
+            return "timeout", f"over {TIMEOUT_S} s"
+        output += " ".join(command) + "\n" + stdout
+        if process.returncode != 0:
+            log.write_text(output)
+            return "fail", f"{' '.join(command)} failed"
+    log.write_text(output)
+
+    database = sqlite3.connect(project / "database" / "db.sqlite3")
+    try:
+        mutations = database.execute("SELECT COUNT(*) FROM mutations").fetchone()[0]
+        results = [r for r, in database.execute("SELECT result FROM results")]
+        tags = [t for t, in database.execute("SELECT tag FROM tags")]
+    finally:
+        database.close()
+    if mutations and len(results) == mutations and tags == ["EQ"] * mutations:
+        return "pass", ""
+    if "TIMEOUT" in results:
+        return "timeout", "the proof ran past its limit"
+    return "fail", f"mcy results {' '.join(results) or 'none'}, tags {' '.join(tags) or 'none'}"
 
 
 def compiler_cache():

@@ -1,16 +1,16 @@
+# mcy's equivalence test runs this in its task folder, beside the mutated
+# miter that create_mutated.sh writes from the design of the mcy project.
 [options]
 mode prove
+depth 3
+timeout 900
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS mth_pkg.sv mth_guard_bank.sv mth_guard_bank_gold.sv mth_guard.sv mth_proof_guard_bank.sv --top mth_proof_guard_bank
+read_rtlil mutated.il
 prep -top mth_proof_guard_bank
 
 [files]
-rtl/mth_pkg.sv
-rtl/mth_guard_bank.sv
-mth_guard_bank_gold.sv build/gold/mth_guard_bank.sv
-rtl/mth_guard.sv
-dv/mutants/proofs/mth_proof_guard_bank.sv
+mutated.il

@@ -141,8 +141,9 @@ module mth_proof_guard_bank
 
   // BLOCK ORDER
   // No block in track ends before a commit has started a track entry or a
-  // factory load. mth_formal_entry proves this order for the sequencer and
-  // the block timer as wired in mth_top.
+  // factory load. The flag and the property are those of mth_formal_entry,
+  // which proves a_track_after_entry for the sequencer and the block timer
+  // as mth_top connects them to the guard.
   logic started_r;
 
   always_ff @(posedge i_clk) begin
@@ -154,7 +155,7 @@ module mth_proof_guard_bank
   end
 
   a_track_after_entry :
-  assume property (@(posedge i_clk) started_r || i_prev_cfg.mode != MODE_TRACK);
+  assume property (@(posedge i_clk) init_r || started_r || (i_prev_cfg.mode != MODE_TRACK));
 
   // BANK OUTPUTS EQUAL
   // The first cycle shows the power-up state of both banks, which is not
@@ -167,5 +168,32 @@ module mth_proof_guard_bank
           u_guard.u_bank.o_gain,
           u_guard.u_bank.o_dt, u_guard.u_bank.o_dt_state, u_guard.u_bank.o_code,
           u_guard.u_bank.o_trim_code, u_guard.u_bank.o_z_ref, u_guard.u_bank.o_sat});
+
+  // INDUCTION INVARIANTS
+  // The two banks hold the same registers except the snapshot state, which
+  // may differ only until the commit that sets the flag. Before that commit
+  // the guard has made no track decision, so it has no drift rollback, and
+  // the commit itself takes the snapshot.
+  a_track_started :
+  assert property (@(posedge i_clk) init_r || started_r || !u_guard.track_r);
+
+  a_rollback_started :
+  assert property (@(posedge i_clk) init_r || started_r
+      || !(u_guard.rollback_r && !u_guard.runaway_r));
+
+  a_snapshot_same :
+  assert property (@(posedge i_clk) init_r || !started_r
+      || (u_gold.snap_state_r == u_guard.u_bank.snap_state_r));
+
+  a_registers_same :
+  assert property (@(posedge i_clk) init_r ||
+      {u_gold.live_ofs_state_r, u_gold.live_offset_r, u_gold.live_gain_r, u_gold.live_state_r,
+       u_gold.live_dt_r, u_gold.live_code_r, u_gold.snap_ofs_state_r, u_gold.snap_gain_r,
+       u_gold.snap_code_r, u_gold.z_ref_r, u_gold.set_valid_r, u_gold.trim_code_r}
+      == {u_guard.u_bank.live_ofs_state_r, u_guard.u_bank.live_offset_r,
+          u_guard.u_bank.live_gain_r, u_guard.u_bank.live_state_r, u_guard.u_bank.live_dt_r,
+          u_guard.u_bank.live_code_r, u_guard.u_bank.snap_ofs_state_r,
+          u_guard.u_bank.snap_gain_r, u_guard.u_bank.snap_code_r, u_guard.u_bank.z_ref_r,
+          u_guard.u_bank.set_valid_r, u_guard.u_bank.trim_code_r});
 
 endmodule
