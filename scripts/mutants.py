@@ -249,12 +249,32 @@ def write_table(rows):
             out.write("\t".join(row[c] for c in COLUMNS) + "\n")
 
 
+def lines_added_since(revision):
+    """(file, line) of every rtl/ line that the change since REVISION added or changed."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl/"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    added = set()
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if match and path:
+            first = int(match.group(1))
+            count = int(match.group(2) or 1)
+            added.update((path, n) for n in range(first, first + count))
+    return added
+
+
 def draw(args):
     rows = read_table()
     taken = {(r["file"], r["old"]) for r in rows}
     pool = [c for c in candidates() if (c["file"], c["old"]) not in taken]
     if args.units:
         pool = [c for c in pool if c["unit"] in args.units.split(",")]
+    if args.since:
+        added_lines = lines_added_since(args.since)
+        pool = [c for c in pool if (c["file"], int(c["line"])) in added_lines]
     units = sorted({c["unit"] for c in pool})
     print(f"drawing from units: {' '.join(units)}")
     next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
@@ -544,6 +564,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=SEED)
     draw_parser.add_argument("--per-class", type=int, default=ROWS_PER_CLASS)
     draw_parser.add_argument("--units", help="comma-separated units to draw from, all when absent")
+    draw_parser.add_argument("--since", help="draw only from rtl/ lines added since this git revision")
     run_parser = sub.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--units", default="all", help="all, ci or a comma-separated list")
     run_parser.add_argument("--only", nargs="*", help="row ids")
