@@ -2,8 +2,8 @@ Formal proofs
 =============
 
 We prove the block timing, the trim handoff, the commit rules of the guard
-and its state bank, the duty cycle of the sequencer, the order of track
-entries and commits, and the arrival of the
+with its runaway stop and its state bank, the duty cycle of the sequencer,
+the order of track entries and commits, and the arrival of the
 block-end results before the decision for the M = 4 target
 build (IN_W = 12, TAPS = 31, DERIV2 = 1) with SymbiYosys. Each proof runs on
 a small wrapper in dv/formal that instantiates the RTL units unchanged and
@@ -41,10 +41,11 @@ Wrappers
 Wrapper             Units                                           Induction depth
 ==================  ==============================================  ===============
 mth_formal_timer    mth_ingress                                     3
-mth_formal_handoff  mth_ingress, mth_guard with mth_guard_bank,     4
-                    mth_trim
+mth_formal_handoff  mth_ingress, mth_guard with mth_guard_bank      4
+                    and mth_guard_stop, mth_trim
 mth_formal_bank     mth_guard_bank                                  2
-mth_formal_guard    mth_guard with mth_guard_bank                   2
+mth_formal_guard    mth_guard with mth_guard_bank and               2
+                    mth_guard_stop
 mth_formal_commit   mth_ingress, mth_correct with its coefficient,  20
                     level and skew submodules
 mth_formal_duty     mth_pwrseq                                      8
@@ -139,8 +140,8 @@ rollbacks and trim moves alike:
   channel's loop state becomes sat_24(state_p + 65536·s'), where state_p is
   the guard's proposed state and s' is the code change of that commit. The
   Δt change by 1024·s' is therefore written together with the code change.
-* A commit that a factory load or a drift event replaces leaves every
-  per-channel field of the trim unit at zero.
+* A commit that a factory load, a drift event or a runaway event replaces
+  leaves every per-channel field of the trim unit at zero.
 
 The commit proof below shows that the skew stage takes the set of that
 set-valid pulse exactly on the commit frame. The aligned frame that leaves
@@ -157,11 +158,32 @@ after each commit with a factory load or a snapshot take of the guard.
 * At a commit with ``o_report.rollback``, no runaway event and no factory
   load, the current set becomes exactly the copy held before that commit.
 * At a commit with a runaway event and no factory load, the current set
-  becomes the set before the commit with the loop state and code of
-  channels 2 to M at zero, and the copy takes it.
+  becomes the one given under Runaway stop below, and the copy takes it.
 
 The bank wrapper proves the same rule for the bank alone, with the copy
 taken at every commit with ``i_load`` or ``i_snap_take``.
+
+Runaway stop
+~~~~~~~~~~~~
+
+The guard wrapper also copies the current set and the ended block's
+TRIM_EN in the first proposal stage, where mth_guard_stop forms the set
+that an event writes. In the block-end order the copy is the set before
+the event's commit.
+
+* At a commit with a runaway event and no factory load, channel 1 and the
+  offset and gain of every channel keep their values. Channels 2 to M take
+  zero correction relative to channel 1 of the copy, that is channel 1's
+  code and loop state with TRIM_EN set, and with TRIM_EN clear their own
+  code and sat_24(state_1 + 65536·(code_c − code_1))
+  (``a_runaway_relative``).
+* The stop counter and the exponent change only at a commit
+  (``a_stop_at_commit``).
+* An estimation commit during a stop, with no event, no factory load and
+  no acquire entry, lowers the counter by exactly one
+  (``a_stop_counts_down``).
+* After a commit with a factory load or an acquire entry, the counter and
+  the exponent are zero (``a_stop_cleared``).
 
 No adaptation while frozen
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -309,8 +331,9 @@ The handoff proof adds:
   meet, that is the pending state is sat_24(state_p + 65536·s') with s' the
   pending code change.
 * in block cycles 305 to 318 the trim unit's replacement flag equals the
-  block's load flag or the guard's drift flag, and with it set the acquire
-  clear and the forget flags are high and the counting and idle flags low,
+  block's load flag or the guard's rollback flag (drift or runaway), and
+  with it set the acquire clear and the forget flags are high and the
+  counting and idle flags low,
 * in block cycles 307 to 318, with the replacement flag set, the trim unit's
   pending track fields are zero.
 
@@ -328,7 +351,13 @@ of the handoff proof, and pdr finds the rest.
 
 The guard and bank proofs add that the wrapper's snapshot copy equals the
 bank's snapshot registers. The guard proof also shows that a decision with
-no loop left to adapt leaves every run flag of the guard low. The duty
+no loop left to adapt leaves every run flag of the guard low, that a
+runaway flag is always a rollback flag, that the copy of the first
+proposal stage has been taken whenever a later stage or the runaway flag
+is busy (``a_base_taken``), and that the set held for an event equals the
+relative set formed from that copy (``a_event_set_matches``). The wrapper
+drops the copy in the first cycle, so that the induction cannot start from
+a copy the design never took. The duty
 proof shows that the low DUTY bits of the sequencer's track index are at
 least the length of the current run. The commit proof needs no invariant on
 the sideband delay line or the squarer control, because an induction depth
@@ -337,32 +366,35 @@ of 20 covers the 15 cycles of the delay line and the set loading.
 Results
 -------
 
-The proofs were run with Yosys 0.69, SBY 0.68 and Yices 2.7.0 by
-dv/formal/run_formal.sh with its default settings. The whole run,
-simulation included, took 303 s of wall-clock time. The times are the SBY
-elapsed times.
+The proofs were run with Yosys 0.69, SBY 0.68 and Yices 2.7.0. The first
+whole run of dv/formal/run_formal.sh with its default settings took 303 s
+of wall-clock time, simulation included. After the runaway stop and the
+sequencer's stop rules were added, every proof but the bank proof was run
+again, each on its own. The guard and handoff proofs passed by
+k-induction, and the duty, entry, order, commit and timer proofs passed
+after the sequencer change. mth_guard_bank did not change, so the
+bank row is that of the earlier run. The times are the SBY elapsed times.
 
 =============================  ==================  ===================  ==========
 Property                       Wrapper             Result               Time
 =============================  ==================  ===================  ==========
-handoff alignment              mth_formal_handoff  proved, unbounded    2 s
-exact rollback                 mth_formal_guard    proved, unbounded    2 s
-no adaptation while frozen     mth_formal_guard    proved, unbounded    2 s
-commit only on commit frame    mth_formal_commit   proved, unbounded    26 s
+handoff alignment              mth_formal_handoff  proved, unbounded    4 s
+exact rollback                 mth_formal_guard    proved, unbounded    144 s
+runaway stop                   mth_formal_guard    proved, unbounded    144 s
+no adaptation while frozen     mth_formal_guard    proved, unbounded    144 s
+commit only on commit frame    mth_formal_commit   proved, unbounded    35 s
 duty-cycle progress            mth_formal_duty     proved, unbounded    1 s
 state bank                     mth_formal_bank     proved, unbounded    4 s
-block timer progress           mth_formal_timer    proved, unbounded    below 1 s
-block-end results by decision  mth_formal_order    proved, unbounded    1 264 s
-track order                    mth_formal_entry    proved, unbounded    4 s
+block timer progress           mth_formal_timer    proved, unbounded    1 s
+block-end results by decision  mth_formal_order    proved, unbounded    803 s
+track order                    mth_formal_entry    proved, unbounded    1 s
 =============================  ==================  ===================  ==========
 
-The track order proof was added later and run alone
-(``MTH_FORMAL_PROOFS=entry``), with the same tools. The order proof then
-gained the sequencer and the estimator clock property and lost the
-assumption that no block is in off. It was run on its own with SBY, on a
-machine shared with other jobs, where it took 1 264 s of wall-clock time
-and 334 s of process time. The script allows 30 minutes of wall-clock time
-per proof, so the margin on a loaded machine is small.
+The three guard rows are one SBY run.
+
+The order proof took 1 264 s of wall-clock time in an earlier run on its
+own and 803 s in the run above. The script allows 30 minutes of wall-clock
+time per proof, so the margin on a loaded machine is small.
 
 To check that the new properties are not vacuous, we ran the proofs once
 against changed copies of the RTL in the build folder. None of the changes
@@ -427,9 +459,9 @@ we added it, the commits after a track block stayed too rare to count and
 the stimulus of the other wrappers changed, so that the timer's longest gap
 no longer occurred, and we left it out.
 
-The run of 2 000 000 cycles with seed 1 passed with no assertion failure.
-It saw 264 level markers, 134 group 1 skew markers, 49 trim code changes,
-19 committed trim moves, 1 861 guard rollbacks, 27 580 commits with no loop
+The run of 2 000 000 cycles with seed 1, made before the runaway stop
+changed, passed with no assertion failure. It saw 264 level markers,
+134 group 1 skew markers, 49 trim code changes, 19 committed trim moves, 1 861 guard rollbacks, 27 580 commits with no loop
 left to adapt, 18 200 adapting commits, 114 decisions after an estimation
 block and 47 estimation blocks followed by off in the order wrapper.
 
@@ -462,6 +494,15 @@ Not proved
   loop state, offset and gain, the drift check and its limit, and the trim
   decisions (jumps, counts, hold-off, reverse moves and end stops). The
   handoff proof shows only how a move, once made, lands in state and code.
+* When a runaway event occurs and how long a stop lasts: the check of w_c
+  against RUN_LIM, the saturation test, the stop length, the exponent and
+  its cap, and the clean count. The guard proof shows what an event writes
+  and how the counter steps and clears, and the unit guard testbench checks
+  the rest against its reference.
+* The sequencer's stop rules (a stopped commit advancing the skew phase
+  counter, and track entry with the skew loop stopped). The duty and entry
+  proofs hold for any value of the stop input, which the order wrapper
+  ties low, but no property names these rules.
 * The c2 values and the rotation of the pending Δt set. The commit proof
   shows that the set is complete at the skew marker, not that its values
   are right.

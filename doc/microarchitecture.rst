@@ -378,15 +378,16 @@ o_done          out  1                 both halves are decided, until the next
 o_busy          out  1                 a stage or a multiplier holds work
 ==============  ===  ================  ==========================================
 
-mth_guard and mth_guard_bank
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+mth_guard, mth_guard_bank and mth_guard_stop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 mth_guard decides each commit. At ``i_decide`` (block cycle DECIDE_CYCLE)
-it combines the freeze reasons with the hold counter and the mode and phase
-of the block that ended, clamps the skew steps, forms state_p and the drift
-check, and hands the proposals to mth_trim. In the commit cycle it applies
-the priority order through mth_guard_bank, which holds the current set, the
-snapshot and z_ref, and reports the outcome. Only mth_guard_bank writes the
+it combines the freeze reasons with the hold counter, the stop counter and
+the mode and phase of the block that ended, clamps the skew steps, forms
+state_p and the drift and runaway checks, and hands the proposals to
+mth_trim. In the commit cycle it applies the priority order through
+mth_guard_bank, which holds the current set, the snapshot and z_ref, and
+reports the outcome. Only mth_guard_bank writes the
 coefficient state, and only in the commit cycle.
 
 The offset loop state (OFS_STATE_W = 26, six bits below the offset) is what
@@ -420,7 +421,8 @@ o_prop_valid    out  1                   proposals valid, at most 4 cycles after
 o_prop_state    out  M×DT_STATE_W        state_p
 o_skew_adapt    out  1                   the skew loop adapts at this commit (no
                                          load, no rollback)
-o_rollback      out  1                   a drift event restores the snapshot
+o_rollback      out  1                   a drift or runaway event replaces the
+                                         commit
 o_set_valid     out  1                   pulses in block cycle COMMIT_CYCLE − 1
 o_offset        out  M×OFS_W             applied offset, rounded from the state
 o_gain          out  M×GAIN_W            current set
@@ -429,12 +431,76 @@ o_dt_state      out  M×DT_STATE_W        loop state
 o_code          out  M×TRIM_W            current codes
 o_trim_code     out  M×TRIM_W            o_code one cycle later, zero in reset
 o_report        out  mth_report_t        valid in the commit cycle
-o_status        out  mth_guard_status_t  valid in the commit cycle; hold is live
+o_status        out  mth_guard_status_t  valid in the commit cycle; hold and stop
+                                         are live
 ==============  ===  ==================  ==========================================
 
 The report carries the largest applied offset step as an exact
 OFS_STEP_W-bit magnitude, and the largest gain step as a 16-bit magnitude
-that saturates at 65535.
+that saturates at 65535. Its ``runaway`` flag marks an event that no
+factory load replaced, and ``stopped`` an estimation commit that the stop
+counter froze. ``o_status`` adds the stop counter and exponent for
+STOP_STAT.
+
+The runaway check and the stop sit in mth_guard_stop. The check runs in
+the proposal stages beside the drift check, so its flag is registered with
+the drift flag and both are ready with the proposals:
+
+========================  ============================  ==========================================
+Cycle after ``i_decide``  mth_guard                     mth_guard_stop
+========================  ============================  ==========================================
+1                         state_p and the step sizes    rel_c = state_1 + 65536·(code_c − code_1)
+                                                        and the set an event would write
+2                         distance from z_ref           w_c = state_p,c − rel_c, and whether
+                                                        state_p,c is at its saturation
+3                         drift compare                 w_c against ±65536·RUN_LIM and half of it,
+                                                        the runaway flag
+========================  ============================  ==========================================
+
+Channel 1's state is read from the bank and its proposal is never used,
+because channel 1 takes no skew step. The code difference changes only the
+state bits from 2^16 up, so rel_c needs a 9-bit add of those bits and the
+two codes, and the low 16 bits pass through. Each limit test is one add
+(RUN_LIM·2^16 − w_c and w_c + RUN_LIM·2^16, 27 bits) whose sign is the
+answer, so no magnitude sits on the path.
+
+The set an event writes is formed in the first stage from the live set:
+channel 1's code and state with TRIM_EN set, and with TRIM_EN clear the
+channel's own code and sat_24(rel_c). The bank changes only at a commit,
+so that set is still the live one when the event commits. The event writes
+it through the bank's update path with the skew bit set, and the snapshot
+and z_ref take it. The bank's rollback input carries drift events only.
+
+=============  ==============  ================================================
+Register       Bits            Contents
+=============  ==============  ================================================
+rel_r          (M−1) × 25      rel_c, not saturated
+event_state_r  (M−1) × 24      loop state that an event writes
+event_code_r   (M−1) × 7       code that an event writes
+wide_r         (M−1) × 26      w_c
+sat_r          M−1             state_p,c at −2^23 or 2^23 − 1
+count_r        15              stop counter (STOP_STAT.COUNT)
+exp_r          3               exponent (STOP_STAT.EXP)
+clean_r        8               clean count, saturating at 255
+=============  ==============  ================================================
+
+The counter, exponent and clean count change only in the commit cycle, in
+this order:
+
+#. An estimation commit decrements a counter that is not zero.
+#. An event loads the counter with STOP_HOLD shifted left by
+   min(exp, STOP_CAP) and raises the exponent when STOP_HOLD is not zero.
+   Otherwise, at a commit in which the skew loop adapts, the clean count
+   steps when no code moves and the half-limit test of stage 3 passed, and
+   clears when not. A step that brings it to STOP_CLEAN or more clears the
+   exponent.
+#. A factory load or an acquire entry clears all three.
+
+The exponent is capped where it is used, so a STOP_CAP written below it
+takes effect at the next stop. A 15-bit counter holds 255·2^7, and an
+elaboration check ties STOP_CNT_W to BLOCKS_W and STOP_CAP_W. A count that
+is not zero is a freeze reason of the skew loop at ``i_decide``, so an event
+never meets a running stop, which an assertion checks.
 
 The solver, gain and offset and detector results must all be valid at
 ``i_decide``, and ``i_move_valid`` must have pulsed before the commit.
@@ -469,8 +535,8 @@ The work runs on the guard clock in four stages after the first cycle of
 
 #. Round. dt_p is rounded from state_p, and the block's class is latched as
    flags: jumps allowed, the waits count, the acquire state clears, the
-   commit is replaced (load or drift event), track counting allowed, an
-   idle track block, and a track entry.
+   commit is replaced (load, drift or runaway event), track counting
+   allowed, an idle track block, and a track entry.
 #. Threshold. j = −trunc(dt_p/1024) and the compare of \|dt_p\| with
    TRIM_THR, as two parallel signed compares so that no negation sits on
    the path.
@@ -553,6 +619,7 @@ i_ofs_step      in   M×OFS_STEP_W      offset proposals (from mth_gainoff)
 i_gain_step     in   M×GAIN_STEP_W     gain proposals (from mth_gainoff)
 i_skew_step     in   M×DT_STATE_W      skew steps before the clamp (from
                                        mth_solve)
+i_stop          in   1                 the guard's stop counter is not zero
 o_cfg_next      out  mth_cfg_t         configuration of the next block
 o_seq_status    out  mth_seq_status_t  status fields
 o_timeout_set   out  1                 a phase timed out at this commit
@@ -565,12 +632,12 @@ o_ctl_en        out  1                 clock enable of guard, trim and the
 
 The settle decision of a commit must be ready in the commit cycle, because
 the phase timeout reads the settled flag that the commit leaves. We do not
-know in advance whether a loop adapts (the drift check can still cancel the
-commit), so each loop's sums and budget are computed into candidates between
-``i_decide`` and the commit and kept only when the loop adapts. The steps
-are read from the proposal registers of mth_gainoff and mth_solve, which
-hold from ``i_decide`` until after the commit. These are the proposed steps,
-before the state saturates and before any trim move. The skew step is read
+know in advance whether a loop adapts (a drift or runaway event can still
+replace the commit), so each loop's sums and budget are computed into
+candidates between ``i_decide`` and the commit and kept only when the loop
+adapts. The steps are read from the proposal registers of mth_gainoff and
+mth_solve, which hold from ``i_decide`` until after the commit. These are
+the proposed steps, before the state saturates and before any trim move. The skew step is read
 before the clamp rather than after it. A clamped step marks its window as
 failed and the sums clear at the window end, so its value never decides
 anything.
@@ -611,6 +678,14 @@ Three events restart every loop's window:
   ``i_report.rollback``), which also clears the settled flags, and which
   counts in no window and advances no phase counter,
 * a boundary that changes the block mode, which keeps the flags.
+
+Two rules serve the runaway stop. In the acquire skew phase a counted
+commit that the stop froze (``i_report.stopped``) advances the phase
+counter as an adapting one does, so a loop that stays stopped times out.
+The automatic track entry accepts ``i_stop`` as well as the skew loop's
+settled flag, because a stopped loop never settles. With AUTO set, the
+skew phase therefore enters track once the offset and gain loops are
+settled again after the event.
 
 The sums and the budget are neither reset nor cleared. A zero count makes
 the sweep read them as zero, which is how a restart and a window end clear
@@ -688,6 +763,7 @@ i_dly0_write,
 i_dly1_write
 i_loop_write      in   1                  write to LOOP_CFG to TRIM_CFG
 i_loop_index      in   log2 LOOP_WORDS    word index, 0 for LOOP_CFG
+i_run_write       in   1                  write to RUN_CFG
 i_fact_write      in   1                  write to a FACT register of a built
                                           channel
 i_channel         in   log2 MAX_M         channel index of the address
@@ -701,6 +777,7 @@ i_capture         in   1                  capture served, ``i_set_valid`` with
 o_ctrl_word ..    out  32 each            CTRL, STATUS, BLOCK_COUNT, CONFIG,
 o_dly1_word                               ALIGN, LANE_DLY0 and LANE_DLY1
 o_loop_word       out  LOOP_WORDS×32      LOOP_CFG to TRIM_CFG
+o_run_word        out  32                 RUN_CFG
 o_fact_word,      out  M×4×32             FACT and RB read words by channel
 o_rb_word                                 and field
 ================  ===  =================  ======================================
@@ -711,6 +788,21 @@ configuration registers, passes through the mux and the byte merge in
 mth_regs and returns as next-state logic in the same cycle. The path ends at
 registers, so it is not a combinational loop. LOOP_WORDS (11), COEF_FIELDS
 (4) and the release numbers of ID are constants of mth_pkg.
+
+RUN_CFG at 0x074 is decoded apart from the loop block, but mth_regs_config
+packs it as one more word after TRIM_CFG, so it is shadowed, written and
+committed with the loop registers and reaches the guard in the block's
+loop configuration. LOOP_CFG_RESET of mth_pkg holds a placeholder RUN_LIM,
+and mth_regs_config replaces it at reset with ``run_lim_reset(TAPS)``, so
+the reset value follows the build's taps as the interface specification
+lists.
+
+mth_regs_status forms STOP_STAT from the guard's stop counter and exponent
+and its own RUNS counter, which counts the report's ``runaway`` flag,
+stops at 255 and clears with CMD.CLR as COUNT0 and COUNT1 do. The STOP
+cause (IRQ_RAW bit 9) is set by the same flag, and ROLL by a rollback
+without it, that is by a drift event only. 0x07C stays reserved and reads
+zero.
 
 mth_clk_gate
 ~~~~~~~~~~~~

@@ -154,6 +154,9 @@ read REG [= V | ~ V TOL | err]   APB read with an optional expected value, a
 read REG & MASK = V              APB read that compares only the masked bits
 wait_phase P N                   read SEQ_STATUS once a block until its PHASE
                                  is P, failing after N blocks
+wait_reg REG & MASK = V N        read REG at once and then after every
+                                 boundary until its masked value is V, failing
+                                 after N blocks
 apb_random N                     N random accesses over the whole map and the
                                  reserved range, with random strobes, idle
                                  cycles and every mode value, bypass and the
@@ -183,8 +186,9 @@ check_ideal TOL on|off       every valid output sample must be within TOL
 sfdr N LOW HIGH              record N aggregate output samples, run
                              spectrum.py, require LOW <= SFDR <= HIGH
 sndr N LOW HIGH              the same for the SNDR
-sndr ... above_bypass        also require that the SNDR is not below the
-                             bypass SNDR measured earlier in the run
+sndr ... above_bypass [M]    also require that the SNDR is at most M dB
+                             (0 when not given) below the bypass SNDR
+                             measured earlier in the run
 bypass_sndr N LOW HIGH       in bypass, record N aggregate output samples once
                              the trim codes seen during reset have left the
                              DAC model, with every sample checked as under
@@ -493,7 +497,7 @@ reset_strict_default             default                    ``o_pready`` and ``o
 reset_x2_gated_m4                m4                         reset with x'' disabled, then x'' in use
 reset_m16                        m16                        reset in mid-traffic with gaps
 regs_reset_default               default                    every reset value, read-only and write-only
-                                                            registers, the reserved range, ROT modulo
+                                                            registers, the reserved word, ROT modulo
                                                             LANES, PSLVERR on unmapped, out-of-build and
                                                             reserved-mode accesses
 regs_pstrb_default               default                    PSTRB on every register kind, sign extension,
@@ -533,9 +537,9 @@ and ``o_trim_code`` are compared with them bit for bit. A load in track
 also sets z_ref, so while no drift window closes every committed loop
 state lies within DRIFT_LIM of the loaded one. Bounds on converged values
 are set from the plant and from ``dv/scripts/double_model.py`` runs of the
-same stimulus. Every case of this list runs in the ci suite, each in under
-half a minute, except guard_fs8_acquire_reset_m4 and
-guard_fs16_reset_default, which run in the full suite.
+same stimulus. Every case of this list runs in the ci suite except
+guard_fs8_acquire_reset_m4, guard_fs16_reset_default and
+guard_stop_release_s07, which run in the full suite.
 guard_quiet_dc_m4, guard_quiet_gap_m4 and guard_config_mid_block, like
 seq_timeout_m4 and seq_settle_restart_m4, write DET_CFG 0, because their
 channel means differ on a DC input and read as an even-k tone at the reset
@@ -668,17 +672,19 @@ seq_duty_track_m4                DUTY 2 and then 3: SEQ_STATUS.EST and the BLK
                                  cause in every block, the index counted from the
                                  track entry, a repeated track request not an entry
 regs_reset_default               reset values of the loop and status registers,
-                                 read-only writes ignored, reserved range 0x074 to
-                                 0x07C
+                                 RUN_CFG with RUN_LIM 104 on 23 taps, STOP_STAT
+                                 read-only, read-only writes ignored, reserved
+                                 word 0x07C
 regs_loop_pstrb_default          PSTRB on every loop register, field widths, the
-                                 KGAIN floor of 2, nine IRQ_EN bits
+                                 KGAIN floor of 2, ten IRQ_EN bits
 regs_count_clear_m4              CMD.CLR away from a commit, in the commit cycle
                                  (the field keeps only the increment) and after it
 regs_irq_guard_m4                DET, CLAMP and ROLL causes with IRQ_EN and
                                  ``o_irq``, CLAMP_STAT, COUNT0 and COUNT1, the hold
                                  and its end, a second rollback
 regs_irq_trim_m4                 DTSAT at the loop-state end (RB −2^23,
-                                 CLAMP_STAT.SAT) and END at code 63 (TRIM_STAT)
+                                 CLAMP_STAT.SAT) with RUN_LIM 0 and no STOP
+                                 cause, and END at code 63 (TRIM_STAT)
 regs_reset_loops_m4              reset alone in the window and in the settle
                                  interval of running acquire blocks, with an access
                                  in the first cycle after each
@@ -708,8 +714,45 @@ regs_fact_edge_default           a FACT write in block cycle 317 is taken by the
                                  load, with the RB readback checked
 guard_runaway_load_m4            channel 3 loaded at the negative end of its loop
                                  state with trim moves on: the first adapting
-                                 track commit is a runaway event, zero skew and
-                                 STOP, and the next commits stay frozen
+                                 track commit is a runaway event with channel 1's
+                                 zero code and state on channels 2 to 4, STOP but
+                                 not ROLL or DTSAT, STOP_STAT with COUNT 64, and
+                                 the counter stepping down over frozen commits
+guard_stop_relative_m4           every code loaded at −30 and channel 1 off zero:
+                                 the event gives channels 2 to 4 channel 1's code
+                                 and state, the codes stay at −30
+guard_stop_code_walk_m4          a code walking one LSB per commit with the loop
+                                 state near zero and RUN_LIM 40: an event before
+                                 the end stop, every code back at channel 1's
+guard_stop_trim_off_k252_s01,    252/512 with TRIM_EN clear and no step limit, a
+_s03                             loop that would saturate: STOP before any DTSAT,
+                                 no code moved
+guard_stop_right_sign_m8_t15     RUN_LIM 120 at reset on 15 taps, a right-signed
+                                 loop at τ/g (about 104 trim LSBs) with TRIM_EN
+                                 clear runs in track without an event, and
+                                 RUN_LIM 96 stops it
+guard_stop_release_s07           the stimulus of trim_track_noise_k252_s07, then
+                                 the tone moves to 97/512 with no register write:
+                                 the stop ends, the loop adapts again and the
+                                 SNDR ends within 3 dB of zero skew (full suite)
+regs_stop_commit_m4              the register table of a runaway commit with a
+                                 clamped step, a factory load that meets an event
+                                 and one that meets a running stop
+regs_stop_irq_m4                 STOP cause and enable on ``o_irq``, ROLL clear at
+                                 a runaway event, and a drift event setting ROLL
+                                 but not STOP
+regs_stop_length_m4              RUN_LIM 88 at reset on 31 taps, stops of 2, 4,
+                                 8 and 8 with STOP_CAP 2, the exponent cleared by
+                                 STOP_CLEAN clean commits, no stop with STOP_HOLD
+                                 0, and CMD.CLR clearing RUNS
+seq_stop_acquire_entry_m4        an event at the commit of an acquire entry: its
+                                 set, STOP and RUNS, the counter clear and the
+                                 skew phase adapting at once
+seq_stop_auto_track_m4           AUTO with the skew loop stopped: track entry with
+                                 the TRACK cause once offset and gain settle
+                                 again, the stop held through it
+seq_stop_timeout_m4              stopped skew-phase commits advancing the phase
+                                 counter to TSKEW and TOUT with TIMEOUT 8
 guard_fs8_acquire_m4             fs/8 on M = 4 from reset in acquire with DET_THR
                                  4096 and the skews of set s01: det_odd freezes
                                  every commit, the offset phase holds, RB stays at
@@ -796,6 +839,42 @@ No runaway above the band   trim_runaway_k252_s00 to _s03
 
 plan_quiet_start writes STEP_LIM 0, because its counts were derived without
 a step clamp.
+
+The runaway stop is covered by the cases below. guard_stop_release_s07,
+trim_track_noise_k252_s07 and trim_track_noise_k251_s11 run in the full
+suite and the others in the ci suite. The two trim_track_noise cases are
+described in the estimator verification note.
+
+==========================  ===============================================
+Rule                        Cases
+==========================  ===============================================
+Check with trim moves on    guard_runaway_load_m4, guard_stop_relative_m4,
+                            trim_track_noise_k252_s07
+Check with trim moves off   guard_stop_trim_off_k252_s01, _s03,
+                            guard_stop_right_sign_m8_t15
+Code walk in track          guard_stop_code_walk_m4, trim_track_noise_k251_s11
+Zero relative write         guard_stop_relative_m4 (channel 1 off zero),
+                            guard_runaway_load_m4,
+                            guard_stop_trim_off_k252_s01, _s03 (codes kept)
+Stop length and back-off    regs_stop_length_m4, guard_runaway_load_m4,
+                            guard_stop_release_s07
+Clean count                 regs_stop_length_m4
+Acquire-entry order         seq_stop_acquire_entry_m4
+AUTO and timeout            seq_stop_auto_track_m4, seq_stop_timeout_m4
+Register outcomes           regs_stop_commit_m4, regs_stop_length_m4 (RUNS
+                            and CMD.CLR), regs_reset_default (STOP_STAT
+                            read-only)
+STOP cause                  regs_stop_irq_m4, regs_irq_trim_m4 (none with
+                            RUN_LIM 0)
+RUN_LIM reset per taps      regs_reset_default (23 taps),
+                            regs_stop_length_m4 (31 taps),
+                            guard_stop_right_sign_m8_t15 (15 taps)
+==========================  ===============================================
+
+unit_guard_m4, _m8 and _m16 check the same rules at the unit against the
+testbench's reference, with directed blocks for the limit in both signs,
+the saturation test, both event sets, a code walk, the stop length, the
+clean count, an event at an acquire entry and a load during a stop.
 
 Requirements map
 ----------------
@@ -956,6 +1035,11 @@ Loops, guard, trim and sequencing
    * - End stop holds and flags
      - trim_end_stop_m4, trim_acquire_endstop_wait_m4, regs_irq_trim_m4
      - TRIM_STAT.END, END cause, ``o_irq``, code held at −64 or 63
+   * - Runaway stop above the differentiator band
+     - the cases of the runaway stop table in Test plan, unit_guard_m4,
+       _m8, _m16, mth_formal_guard
+     - STOP cause, STOP_STAT, SEQ_STATUS.STOP, RB and ``o_trim_code`` after
+       an event, the zero relative write and the stop counter proved
    * - Modes off, bypass, acquire, track and hold
      - seq_off_acquire_m4, bypass_hold_boundary_default,
        regs_collisions_default, seq_request_collision_m4
@@ -975,7 +1059,7 @@ Loops, guard, trim and sequencing
      - RB and ``o_trim_code`` equal to the FACT registers
    * - Status and interrupts
      - regs_irq_guard_m4, regs_irq_trim_m4, regs_count_clear_m4,
-       seq_timeout_m4
+       seq_timeout_m4, regs_stop_irq_m4, regs_stop_commit_m4
      - IRQ_RAW, IRQ_EN, expect_irq
 
 Targets
@@ -1004,8 +1088,11 @@ Targets
        zero-skew reference less 3 dB with ``above_bypass``
    * - The same near fs/2
      - trim_runaway_k252_*, plan_reverse_move_k249_*, _k252_*,
-       trim_track_noise_k252_s07 (0.5 LSB of noise, full suite)
-     - the same lines, with four cases listed as known failures
+       trim_track_noise_k252_s07 and trim_track_noise_k251_s11 (0.5 LSB of
+       noise, full suite)
+     - the same lines, with a bypass margin of 0.5 dB at 251 and 252/512.
+       trim_track_noise_k251_s11 has the bypass check only. Four cases are
+       listed as known failures
    * - Full grid, 252 frequencies with 20 sets
      - ``make sweep``, ``make sweep-summary``
      - the set tables in dv/sweep (see Full sweep). Set s00 was run on an
@@ -1056,6 +1143,10 @@ Correctness and proofs
      - mth_formal_guard, mth_formal_bank
      - unbounded proofs at M = 4
    * - No adaptation while frozen
+     - mth_formal_guard
+     - unbounded proof at M = 4
+   * - Runaway event writes zero relative correction, stop counter steps
+       and clears
      - mth_formal_guard
      - unbounded proof at M = 4
    * - Duty-cycle progress within its bound
@@ -1142,6 +1233,15 @@ Rules of the specification
    * - Factory load and drift event at one commit
      - guard_load_jump_m4, guard_load_drift_m4
      - no ROLL cause or count, no hold, ADAPT zero, RB equal to FACT
+   * - Factory load and runaway event, or a running stop, at one commit
+     - regs_stop_commit_m4
+     - no STOP cause or RUNS count, STOP_STAT COUNT and EXP cleared
+   * - Runaway event at the commit of an acquire entry
+     - seq_stop_acquire_entry_m4
+     - STOP and RUNS set, SEQ_STATUS.STOP clear, the skew loop adapting
+   * - RUN_LIM of 0 turns the check off, STOP_HOLD of 0 gives no stop
+     - regs_irq_trim_m4, regs_stop_length_m4
+     - DTSAT with no STOP cause, events with STOP_STAT.COUNT at zero
    * - Other collisions of the interface specification
      - regs_collisions_default, seq_request_collision_m4, regs_count_clear_m4
      - the outcome of each row
@@ -1467,7 +1567,7 @@ u_trim                             mth_trim            trim
 u_pwrseq                           mth_pwrseq          sequencer
 u_regs                             mth_regs            rest of the block
 u_ingress                          mth_ingress         rest of the block
-u_correct.u_coef, u_level         mth_correct_coef,   rest of the block
+u_correct.u_coef, u_level          mth_correct_coef,   rest of the block
                                    _level
 u_correct.u_skew.g_lane[0..7]      mth_correct_skew    rest of the block
                                    _lane

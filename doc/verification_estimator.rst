@@ -174,13 +174,19 @@ trim_track_latch_k249_m4        m4       249/512 fs, track at the reset TRIM_CFG
                                          later one blocked by REVL (TRIM_STAT.REV)
 trim_runaway_k252_*             m4       252/512 fs on the four CI sets with every
                                          threshold, bound and count at reset: no
-                                         end stop, no DTSAT, SNDR not below bypass
+                                         end stop, no DTSAT, SNDR at most 0.5 dB
+                                         below bypass
 trim_track_noise_k252_s07       m4       252/512 fs with 0.5 LSB of noise on set
                                          s07, acquire then 120 track blocks at the
-                                         reset TRIM_CFG: runaway stop (STOP set,
-                                         no DTSAT), SNDR within 3 dB of the
-                                         zero-skew figure with noise and not below
+                                         reset TRIM_CFG and RUN_CFG: runaway
+                                         events (STOP cause, no ROLL or DTSAT),
+                                         SNDR within 3 dB of the zero-skew figure
+                                         with noise and at most 0.5 dB below
                                          bypass (full suite)
+trim_track_noise_k251_s11       m4       the same at 251/512 fs on set s11, whose
+                                         codes walk in track with a small Δt:
+                                         SNDR at most 0.5 dB below bypass (full
+                                         suite)
 sweep_ci_*                      m4       single-tone sweep subset
 ==============================  =======  ===========================================
 
@@ -267,7 +273,8 @@ starts once the codes that ``o_trim_code`` showed during reset have left the
 DAC model. The figure must be within 0.05 dB of the SNDR that sweep.py
 computes from the plant formula with the set's skews, its INL table and
 every code at zero. The final ``sndr`` line carries ``above_bypass``, so the
-calibrated SNDR must also be no lower than the measured bypass SNDR.
+calibrated SNDR must also be no lower than the measured bypass SNDR. The
+cases at 251 and 252/512 allow 0.5 dB below it (see Runaway stop).
 
 ``python3 dv/scripts/sweep.py --write-ci`` regenerates the subset.
 ``python3 dv/scripts/sweep.py --chain`` runs the bit-accurate chain of
@@ -367,15 +374,12 @@ release. None of them is a mismatch between the RTL and the model.
   code −14 and jumps on to −32. The bracket set by its reversal excludes its
   skew near code −9 and closes at −15, and the digital Δt carries the rest
   at a differentiator gain of 0.29.
-* trim_track_noise_k252_s07 (23.11 dB, 0.01 dB below bypass, full suite).
-  With 0.5 LSB of noise set s07 reads the wrong sign in the acquire skew
-  phase, as the double model's grid predicts for it. Channels 2 and 3 jump
-  one way until channel 3 reaches code −64, and the loop state of channel 4
-  then passes RUN_LIM, so the runaway stop writes zero skew and stops the
-  skew loop for the rest of the case. No state saturates and no code moves
-  in track, and the output is the bypass output with the offset and gain
-  loops running. Before the runaway stop the case ended at 7.53 dB, 15.59 dB
-  below bypass. This case ran against the RTL without a mismatch.
+* trim_track_noise_k252_s07 (full suite). With 0.5 LSB of noise set s07
+  reads the wrong sign at 252/512, as the double model's grid predicts for
+  it. The runaway stop returns the loop to zero relative correction at each
+  event and lets it adapt again after the stop, so the case is expected to
+  end near its bypass SNDR and far below its 3 dB figure. Its listed
+  figures were measured before the present stop.
 
 The s01 and s03 cases passed under the rule with halving and a reverse margin
 (s03 at 53.97 dB in plan_reverse_move_k252_s03, s01 within 3 dB), so the
@@ -418,40 +422,32 @@ shared wait holds back, and trim_acquire_endstop_wait_m4 where the END cause
 is set again at the commit after a jump cut to zero. This is expected until
 the RTL follows the revised rule.
 
-Runaway stop runs
------------------
+Runaway stop
+------------
 
-The runaway stop of the specification was run against the RTL with
-``python3 dv/run_tests.py -j 3`` on the cases it can change and on those
-that must not change. Every case kept its earlier figure except
-trim_track_noise_k252_s07, which the stop ends at the bypass output.
+The runaway stop judges each channel's whole correction w_c relative to
+channel 1, with trim moves on or off, and lets the loop adapt again after
+a stop whose length doubles on repeated events. The double model's figures
+for it, at the case parameters below, are those of the specification (Loop
+gain above the differentiator band). The cases above the band are:
 
-===========================================  ==========================================
-Cases                                        Result
-===========================================  ==========================================
-sweep_ci_* (112)                             112 passed, 71.50 to 73.98 dB, at least
-                                             11.44 dB above bypass
-guard_* (21)                                 19 passed, guard_fs8_acquire_reset_m4 and
-                                             guard_fs16_reset_default listed as before
-est_five_tone_m4                             89.03 dB SFDR at block 510
-est_track_fs16_m4, model_check,              passed
-regs_header_check
-trim_runaway_k252_s00 to s03                 73.17, 62.07, 73.40 and 24.91 dB, as before
-plan_reverse_move_k252_s00 to s03            73.29, 74.88, 73.41 and 25.05 dB, as before
-trim_track_noise_k252_s07 (full suite)       23.11 dB, 0.01 dB below bypass, STOP set,
-                                             no DTSAT (7.53 dB before)
-unit_guard_m4, _m8 and _m16                  passed, with runaway events and stop clears
-                                             among the cover goals
-===========================================  ==========================================
+* trim_track_noise_k252_s07, where s07 runs away again after its first
+  stop, so the case sees more than one event
+* trim_track_noise_k251_s11, a code walk in track with a small Δt, which a
+  check of the loop state alone does not see and the check of w_c stops
+  within the track phase
+* guard_stop_release_s07, the s07 stimulus followed by a tone inside the
+  band, after which the stop must end and the loop reach the 3 dB figure
+* guard_stop_trim_off_k252_s01 and _s03, with trim moves off and no step
+  limit, where the check must act before the state saturates
+* guard_stop_right_sign_m8_t15, a loop on 15 taps that reads the right
+  sign and stays at τ/g with trim moves off, below the reset RUN_LIM of
+  that build
 
-The guard, handoff and bank proofs of ``make formal`` passed with the
-2,000,000-cycle twin. The timer, commit, duty, order and entry proofs do not
-read the guard and were not run again. The table was measured before the
-change was rebased onto the split register file. After the rebase, lint and
-elaboration of the m4 and default builds, the guard and handoff proofs with
-the twin, unit_guard_m4, _m8 and _m16 and 26 of the cases above (every
-252/512 case, sweep_ci_k249_*, the register, end-stop and drift cases) were
-run again with the same figures.
+The bypass margin of the 251 and 252/512 cases allows for a loop that a
+stop returns to zero relative correction and that then ends just under its
+bypass figure (s12 by 0.3 dB in the double model). The other stop cases
+are in the verification note.
 
 CI cost
 -------
@@ -464,8 +460,11 @@ Not run
 -------
 
 The full sweep (``make sweep``, 252 frequencies with 20 sets) was not run;
-at about 20 s per point it needs several hours. The chain of sweep.py ran on
-56 points of the subset (k = 9 to 233) with the final settings.
+at about 20 s per point it needs several hours. The chain of sweep.py ran
+on 56 points of the subset (k = 9 to 233) with the final settings. The
+cases of the present runaway stop were not run against the RTL for this
+note, and the figures under Results and Known failures were measured
+before it.
 
 The bypass check was added after the ci run above. With it, sweep_ci_k009_s00,
 sweep_ci_k121_s00, sweep_ci_k249_s00 to s03 and the eight plan_reverse_move

@@ -166,6 +166,9 @@ module mth_guard_stop
         clean_nxt = '0;
       end else if (i_adapted && !clean_commit) begin
         clean_nxt = '0;
+        if (i_stop_clean == '0) begin
+          exp_nxt = '0;
+        end
       end else if (i_adapted) begin
         clean_nxt = clean_inc;
         if (clean_inc >= i_stop_clean) begin

@@ -443,6 +443,7 @@ class Model {
       stop_clean_ = 0;
     } else if ((adapted & LOOP_SKEW) && (moved || d.outside_half)) {
       stop_clean_ = 0;
+      if (p.stop_clean == 0) stop_exp_ = 0;
     } else if (adapted & LOOP_SKEW) {
       stop_clean_ = std::min(stop_clean_ + 1, CLEAN_MAX);
       if (stop_clean_ >= p.stop_clean) {
