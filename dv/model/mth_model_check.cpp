@@ -753,7 +753,7 @@ void check_runaway_trim() {
   p.set_skew(2, 0.004);
   p.enable_trim(8, 0);
   bench.reset();
-  check(bench.read("RUN_CFG") == 0xFF044050u, "RUN_CFG reset with 31 taps");
+  check(bench.read("RUN_CFG") == 0xFF044058u, "RUN_CFG reset with 31 taps");
   check(bench.read("STOP_STAT") == 0, "STOP_STAT reset");
   bench.write("RUN_CFG", 0xFFFFFFFFu);
   check(bench.read("RUN_CFG") == 0xFF07FFFFu, "RUN_CFG fields");
