@@ -774,9 +774,10 @@ Findings
        The case now ends at 23.11 dB, 0.01 dB below bypass, and stays listed.
        A code can still reach an end stop before the stop acts, and a code
        that walks in track with a small Δt is not stopped (double model,
-       251/512, set s11 with noise, 11.4 dB below bypass).
+       251/512, set s11 with noise, 11.4 dB below bypass). The stop was later
+       specified again to fix H4 to H12.
      - trim_track_noise_k252_s07 (full suite) and unit_guard_m4, _m8 and
-       _m16 (runaway events, the stop flag and its clear).
+       _m16 (runaway events, the stop and its clears).
    * - H4
      - The runaway stop latches, so skew calibration stays off after the tone
        leaves the band.
