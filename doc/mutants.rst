@@ -142,6 +142,25 @@ no longer found by its text alone. Its recorded line was moved to the
 occurrence in the saturation flags, which is the one it was drawn from, and
 the other rows of the changed units got their present line numbers.
 
+A sixth draw took its rows from the lines that the runaway stop change
+added or changed (``--seed 19 --per-class 3 --since 1be8e59``, where
+``--since`` keeps only the rtl/ lines that ``git diff`` shows as added since
+that revision). It added m67 to m72:
+
+=====  ==============  ==========================  ==============================
+Row    Unit            File                        Test
+=====  ==============  ==========================  ==============================
+m67    mth_guard       mth_guard_stop.sv           unit:guard_m4
+m68    mth_pwrseq      mth_pwrseq.sv               tests:seq_stop_timeout_m4
+m69    mth_regs        mth_regs_status.sv          tests:regs_stop_irq_m4
+m70    mth_guard       mth_guard.sv                unit:guard_m4
+m71    mth_regs        mth_regs_status.sv          tests:regs_stop_commit_m4
+m72    mth_guard       mth_guard_stop.sv           unit:guard_m4
+=====  ==============  ==========================  ==============================
+
+The same change moved the lines of fifteen older rows, which got their
+present line numbers. mth_guard_stop belongs to the mth_guard unit.
+
 When the configuration registers of mth_regs moved into mth_regs_config, the
 lines of m02, m23, m25 and m32 stayed in mth_regs.sv with the same text, and
 those rows got their new line numbers. The unit column stays mth_regs, which
@@ -359,8 +378,11 @@ disabled, so the assertion fires in that test.
 Status
 ------
 
-The table has 59 rows (m01 to m66 without m07, m09, m14, m15, m19, m36 and
-m46). Every unit is listed in ``dv/mutants/ci_units.txt``. On release 1.0,
+The table has 65 rows (m01 to m72 without m07, m09, m14, m15, m19, m36 and
+m46). The six rows of the runaway stop change were run on their own first
+(``--only m67 m68 m69 m70 m71 m72 -j 2``): all six killed, m67, m70 and m72
+by the guard unit testbench, m68, m69 and m71 by the assertions of
+mth_pwrseq and mth_regs_status in their top-level cases. Every unit is listed in ``dv/mutants/ci_units.txt``. On release 1.0,
 ``make mutants MUTANT_UNITS=ci`` ran every row in a fresh clone, on 8 cores
 shared with layout and power jobs: 55 killed and 4 proved (m37, m39 and m63
 with eqy, m44 with its SymbiYosys miter), none waived, in 495 s. The
