@@ -126,10 +126,10 @@ for release 1.0 unless a row names an earlier revision.
 | Tone at a critical frequency from reset (fs/8 on M = 4, fs/16 on M = 8) | guard holds the last-good set | held, 46.09 and 72.23 dB, equal to bypass | `python3 dv/run_tests.py --suite full guard_fs8_acquire_reset_m4 guard_fs16_reset_default` |
 | Gain settle at coherent tones 96, 112 and 224/512, reset thresholds | skew phase reached, within 3 dB | all three (94.34, 77.65 and 93.44 dB) | `make test` (plan_gain_settle_*) |
 | Trim handoff, total applied skew | change within the DAC nonlinearity | within the bound at every handoff of every test that moves a code | `make test` (handoff check) |
-| Cells, M = 4 target build, before and after the width review of the correction path | none stated | 309,682 → 346,863 in all (mth_correct 80,201 → 81,653, x' 55,462 → 61,614, x'' 58,010 → 58,504). The width review removed a few per cent from the correction units; the 20-bit offset with its dither, the exact quiet check and the settle windows added more | `make synth MTH_BUILD=m4` |
-| Worst setup slack before placement, M = 4 | ≥ 0 | +385.3 ps (APB read path) | `make synth MTH_BUILD=m4` |
+| Cells, M = 4 target build | none stated | 354,399 on this revision (mth_correct 81,804, x' 60,646, x'' 63,304, mth_guard_det 39,382, mth_gainoff 28,180, mth_xcorr 23,616, mth_guard 18,175, mth_regs 13,968, mth_pwrseq 8,548); 346,863 on the first cut of release 1.0 and 309,682 before the width review of the correction path | `make synth MTH_BUILD=m4` |
+| Worst setup slack before placement, M = 4 | ≥ 0 | +435.3 ps at WC, no failing endpoint | `make synth MTH_BUILD=m4` |
 | Cells and setup slack, default build, revision before the register split, the detector reset and the runaway stop | ≥ 0 | 548,778 cells (507,063 before the width review and the loop closure), +352.8 ps | `make synth` |
-| Gate level, M = 4 netlist from X | control outputs known after reset, one test | pass: reset from X, 48 bypass cycles at LAT 22, ID, BUILD and CTRL reads | `make gls` |
+| Gate level, M = 4 netlist of this revision from X | control outputs known after reset, one test | pass: reset from X, 47 valid bypass output cycles at LAT 22, ID, BUILD and CTRL reads | `make gls` |
 | Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | every unit below. The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). mth_guard, mth_pwrseq and mth_regs changed with the runaway stop after their layouts below, which are of the earlier RTL | `make pnr MTH_UNIT=<unit>` |
 | mth_ingress (7,353 cells) | | 0 unrouted, 0 DRC; setup +1298.8 ps WC, +1590.3 ps BC; hold +69.3 ps WC, +7.6 ps BC | `make pnr MTH_UNIT=mth_ingress` |
 | mth_correct_level (30,468 cells) | | 0 unrouted, 0 DRC; setup +669.2 ps WC, +1290.9 ps BC; hold +66.2 ps WC, +7.8 ps BC | `make pnr MTH_UNIT=mth_correct_level` |
@@ -214,7 +214,7 @@ the CI time keep release 1.0 from tape-out.
   at any critical frequency reads as quiet there and freezes every loop.
 - The 23-tap M = 4 build reaches 81.84 dB on the five-tone set, below 85 dB,
   as the design review predicts for 23 taps. The target build has 31 taps.
-- The block is 346,863 cells at M = 4, far above the architecture's
+- The block is 354,399 cells at M = 4, far above the architecture's
   estimate of 70,000 to 90,000. The width review of the correction path
   found that the formats need nearly every bit.
 - The default-build synthesis (548,778 cells, +352.8 ps) is from the
