@@ -327,6 +327,34 @@ well.
 When a block's result registers are updated, IRQ_RAW.BLK is set.
 ``o_irq`` is high while any bit of IRQ_RAW & IRQ_EN is set.
 
+Runaway commit
+~~~~~~~~~~~~~~
+
+A commit with a runaway event (see Runaway stop in the specification) sets
+the registers as follows.
+
+=========================  ====================================================
+Register                   Outcome
+=========================  ====================================================
+FREEZE_STAT.WHY, HITS      the block's reasons and hits, as at any estimation
+                           commit
+FREEZE_STAT.ADAPT          zero
+CLAMP_STAT.CLAMP           the channels whose proposed step was clamped
+COUNT0.CLMP, CLAMP cause   counted and set when any step was clamped
+COUNT0.FRZ                 counted when an allowed offset or gain loop was
+                           frozen
+COUNT1.MOVE                unchanged, the codes that the event writes are not
+                           moves
+COUNT1.ROLL, STOP_STAT     ROLL and RUNS count the event, COUNT and EXP take
+                           the new stop
+IRQ_RAW                    STOP set, ROLL and DTSAT not set by the event
+TRIM_STAT                  cleared
+CLAMP_STAT.SAT             follows the new loop states
+SEQ_STATUS.STOP            set when the stop length STOP_HOLD·2^min(exp,
+                           STOP_CAP) is not zero, clear at an acquire-entry
+                           commit
+=========================  ====================================================
+
 Collisions
 ~~~~~~~~~~
 

@@ -664,28 +664,7 @@ With AUTO set the skew phase enters track when the offset and gain loops
 are settled and the skew loop is settled or stopped, because a stopped loop
 cannot settle and staying in acquire would only repeat its jumps.
 
-The registers of a runaway commit:
-
-=========================  ====================================================
-Register                   Outcome
-=========================  ====================================================
-FREEZE_STAT.WHY, HITS      the block's reasons and hits, as at any estimation
-                           commit
-FREEZE_STAT.ADAPT          zero
-CLAMP_STAT.CLAMP           the channels whose proposed step was clamped
-COUNT0.CLMP, CLAMP cause   counted and set when any step was clamped
-COUNT0.FRZ                 counted when an allowed offset or gain loop was
-                           frozen
-COUNT1.MOVE                unchanged, the codes that the event writes are not
-                           moves
-COUNT1.ROLL, STOP_STAT     ROLL and RUNS count the event, COUNT and EXP as
-                           above
-IRQ_RAW                    STOP set, ROLL and DTSAT not set by the event
-TRIM_STAT                  cleared
-CLAMP_STAT.SAT             follows the new loop states
-SEQ_STATUS.STOP            set when STOP_HOLD·2^exp is not zero, clear at an
-                           acquire-entry commit
-=========================  ====================================================
+The interface specification lists the registers of a runaway commit.
 
 A factory load at the same commit wins over the event, which then does not
 occur, and clears the stop.
