@@ -274,8 +274,8 @@ and the second in pass 1. The pipeline then runs as follows:
 
 * The half sums are formed (the snapshot, or the block sum minus the
   snapshot). The 48-bit difference resolves its upper 24 bits a cycle after
-  the lower ones, in the cycle that takes |S_c,h|.
-* |S_c,h| is below 2^32, because a half holds at most 2^15 frames. Its upper
+  the lower ones, in the cycle that takes \|S_c,h\|.
+* \|S_c,h\| is below 2^32, because a half holds at most 2^15 frames. Its upper
   and lower 16 bits give three 16×16 products, hi², hi·lo and lo², so
   S² = hi²·2^32 + hi·lo·2^17 + lo².
 * Each half has its own accumulators for the three products
@@ -819,10 +819,10 @@ input range and the coefficient tables rather than from the port widths. The
 ranges are:
 
 * lvl is saturated to 18 bits and every value can occur.
-* Σ|C_i| is at most 44,686 (31 taps), so |x'| ≤ 714,973 < 2^20 for every
+* Σ\|C_i\| is at most 44,686 (31 taps), so \|x'\| ≤ 714,973 < 2^20 for every
   table, and 21 bits are needed.
 * The x'' stage reads u = floor((x' + 4)/8), which lies within ±89,372 and
-  fits 18 bits. Its pair differences reach 178,744, so |x''| ≤ 487,509 <
+  fits 18 bits. Its pair differences reach 178,744, so \|x''\| ≤ 487,509 <
   2^19 and 20 bits suffice.
 * dt covers the whole 18-bit range. At dt = −2^17, c2 is exactly 2^19, so c2
   keeps 20 unsigned bits.
@@ -842,22 +842,22 @@ x' input and history           18                      18                      f
 x' pair difference             19                      19                      difference of two 18-bit samples
 x' sum and carry registers     2 × 35                  2 × 21 + 1              fraction reduced to its carry
 x' final add                   35                      21                      the fraction carry enters as carry-in
-x' output register             21                      21                      |x'| < 2^20
+x' output register             21                      21                      \|x'\| < 2^20
 x'' input register             21                      21                      x' range
-x'' rounded history            19                      18                      |u| ≤ 89,372
-x'' pair difference            20                      19                      |Δu| ≤ 178,744
-x'' sum and carry registers    2 × 35                  2 × 20 + 1              |x''| < 2^19, fraction to its carry
+x'' rounded history            19                      18                      \|u\| ≤ 89,372
+x'' pair difference            20                      19                      \|Δu\| ≤ 178,744
+x'' sum and carry registers    2 × 35                  2 × 20 + 1              \|x''\| < 2^19, fraction to its carry
 x'' final add                  35                      20                      as in the x' stage
-x'' output register            21                      20                      |x''| < 2^19
-skew x'' operand               21                      20                      |x''| < 2^19
+x'' output register            21                      20                      \|x''\| < 2^19
+skew x'' operand               21                      20                      \|x''\| < 2^19
 skew dt·x' product             18×11 and 18×11         one 18×21               one multiplier, no second sign row
-skew dt·x' registers           28 + 29                 38                      |dt·x'| < 2^37
+skew dt·x' registers           28 + 29                 38                      \|dt·x'\| < 2^37
 skew c2·x'' product            20×10 and 21×11         one 21×20               c2 takes a zero sign bit once
-skew c2·x'' registers          28 + 30                 37                      |c2·x''| < 2^38, two LSBs floored
-skew sum registers             31 + 29                 20                      rounded sum, |y before saturation| < 2^19
+skew c2·x'' registers          28 + 30                 37                      \|c2·x''\| < 2^38, two LSBs floored
+skew sum registers             31 + 29                 20                      rounded sum, \|y before saturation\| < 2^19
 skew last stage                32-bit add of three     saturation only         the level joins the sum stage
 skew level pipeline            3 × 18                  2 × 18                  the level joins one stage earlier
-c2 squarer                     35×35 signed multiply   17-bit folded squarer   each bit pair of |dt| enters once
+c2 squarer                     35×35 signed multiply   17-bit folded squarer   each bit pair of \|dt\| enters once
 c2 square register             35                      21                      no carry leaves the bits below 2^14
 c2 rounding add                35                      21                      as the square register
 =============================  ======================  ======================  ==========================================
@@ -867,7 +867,7 @@ rounding half and keeps the bits from 2^19 up, which is the specification's
 y before saturation, so no bit is dropped before the rounding. The x'' term is formed from −x'' (negated as x'' enters
 the stage), so floor(c2·(−x'')/4) gives −ceil(c2·x''/4) by dropping two bits.
 
-The squarer works on a = |dt| − 1 for negative dt (the bitwise complement)
+The squarer works on a = \|dt\| − 1 for negative dt (the bitwise complement)
 and a = dt otherwise, so a has 17 bits. It sums a_i·2^(2i) and
 a_i·a_j·2^(i+j+1) for i < j, about half the partial products of a
 multiplier, and adds 2a + 1 when dt is negative. Because c2 adds 2^14 before

@@ -106,9 +106,9 @@ aligned cycle that leaves ingress in a cycle with LFSR state s takes::
     r_l = 2·u_l + 1
 
 Offset resolution. Let e_c be the residual offset error of channel c against
-channel 1, so e_1 = 0 and |e_c| ≤ e for a largest residual e. The errors
-repeat every M samples and put a spur at k·fs/M of amplitude 2·|E_k|, or
-|E_k| at fs/2, where E_k = (1/M)·Σ_c e_c·e^(−j2πk(c−1)/M). For M = 4 this
+channel 1, so e_1 = 0 and \|e_c\| ≤ e for a largest residual e. The errors
+repeat every M samples and put a spur at k·fs/M of amplitude 2·\|E_k\|, or
+\|E_k\| at fs/2, where E_k = (1/M)·Σ_c e_c·e^(−j2πk(c−1)/M). For M = 4 this
 gives::
 
     fs/4:  2·|E_1| = ½ · sqrt( (e_1 − e_3)² + (e_2 − e_4)² )  ≤ (√5/2) · e = 1.118 e
