@@ -177,9 +177,15 @@ the CI time keep release 1.0 from tape-out.
   revision.
 - The full sweep grid (`make sweep`, 252 frequencies with 20 sets) has
   tables on this RTL for the sets in `dv/sweep` only; `make sweep-summary`
-  lists the sets present and missing. At about 25 s per point a set needs
-  about half an hour on eight cores, so the grid is run set by set, and a
-  set whose table is on the current RTL is skipped.
+  lists the sets present and missing. A set takes about 15 minutes on five
+  cores, so the grid is run set by set, and a set whose table is on the
+  current RTL is skipped. Of the sets run, 56/512 on s02 misses by 2.0 dB
+  (68.40 dB against 70.40 dB) for a reason other than fs/2 or a critical
+  frequency: the loop is still settling after its six trim handoffs when the
+  record is taken 100 blocks after the skew phase starts, and the same case
+  recorded 30 blocks later reaches 73.55 dB (run by hand from the generated
+  case). 252/512 on s01 misses in the estimator's capture range
+  (59.70 dB).
 - Near fs/2 the estimator itself fails for large skew differences. At
   252/512 with the sweep's skews, trim_runaway_k252_s01 ends at 62.07 dB
   (limit 70.33 dB), and set s03, whose channels 2 and 3 differ by
