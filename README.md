@@ -122,7 +122,7 @@ for release 1.0 unless a row names an earlier revision.
 | Double model, 20 sets at 249 to 252/512, with and without 0.5 LSB of noise, acquire then 120 track blocks | none more than 0.5 dB below bypass | none (worst s12 at 252/512, 0.30 dB below); no end stop and no saturation | `python3 dv/scripts/double_model.py --grid --k 249 250 251 252 --sets s00 … s19 --preset reverse --track-blocks 120 --noise 0` (and `--noise 0.5`) |
 | Right-signed loops against the reset RUN_LIM (double model, 20 sets, 249 to 252/512, reset values) | no event on any shipped build | none with trim moves on (largest \|w\| 68.0, 76.0 and 105.0 trim LSBs against 88, 104 and 120 for 31, 23 and 15 taps); with trim moves off none on 31 and 23 taps (81.4 and 93.5), one set on 15 taps (126.2 against 120) | `python3 dv/scripts/double_model.py --grid --preset reset --run-rule off [--trim-off] --taps 31` (23, 15) |
 | Acquire then track at 249 and 252/512 | within 3 dB, no code moved back | 7 of 8 within (72.60 to 74.88 dB), 252/512 s03 25.05 dB | `make test` (plan_reverse_move_*) |
-| Single-tone sweep, full grid, set s00 (252 frequencies), on the revision before the detector reset and the runaway stop | within 3 dB of zero skew, never below bypass | 235 of 235 points within (71.30 to 95.53 dB), 17 excluded as within two bins of a critical frequency; sets s01 to s19 not run | `make sweep MTH_SETS=s00` |
+| Single-tone sweep, full grid (252 frequencies), sets s00 to s03 on this revision | within 3 dB of zero skew, never below bypass | 937 of 940 judged points within, none below bypass; misses 252/512 on s01 (59.70 dB) and s03 (24.98 dB, 0.03 dB above bypass) and 56/512 on s02 (68.40 dB), see Known issues; 17 points of each set excluded as within two bins of a critical frequency; sets s04 to s19 not run | `make sweep MTH_SETS="s00 s01 s02 s03"`, `make sweep-summary` |
 | Tone at a critical frequency from reset (fs/8 on M = 4, fs/16 on M = 8) | guard holds the last-good set | held, 46.09 and 72.23 dB, equal to bypass | `python3 dv/run_tests.py --suite full guard_fs8_acquire_reset_m4 guard_fs16_reset_default` |
 | Gain settle at coherent tones 96, 112 and 224/512, reset thresholds | skew phase reached, within 3 dB | all three (94.34, 77.65 and 93.44 dB) | `make test` (plan_gain_settle_*) |
 | Trim handoff, total applied skew | change within the DAC nonlinearity | within the bound at every handoff of every test that moves a code | `make test` (handoff check) |
@@ -184,8 +184,8 @@ the CI time keep release 1.0 from tape-out.
   frequency: the loop is still settling after its six trim handoffs when the
   record is taken 100 blocks after the skew phase starts, and the same case
   recorded 30 blocks later reaches 73.55 dB (run by hand from the generated
-  case). 252/512 on s01 misses in the estimator's capture range
-  (59.70 dB).
+  case). 252/512 on s01 and s03 misses in the estimator's capture range
+  (59.70 and 24.98 dB).
 - Near fs/2 the estimator itself fails for large skew differences. At
   252/512 with the sweep's skews, trim_runaway_k252_s01 ends at 62.07 dB
   (limit 70.33 dB), and set s03, whose channels 2 and 3 differ by
