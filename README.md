@@ -128,9 +128,9 @@ for release 1.0 unless a row names an earlier revision.
 | Trim handoff, total applied skew | change within the DAC nonlinearity | within the bound at every handoff of every test that moves a code | `make test` (handoff check) |
 | Cells, M = 4 target build | none stated | 354,399 on this revision (mth_correct 81,804, x' 60,646, x'' 63,304, mth_guard_det 39,382, mth_gainoff 28,180, mth_xcorr 23,616, mth_guard 18,175, mth_regs 13,968, mth_pwrseq 8,548); 346,863 on the first cut of release 1.0 and 309,682 before the width review of the correction path | `make synth MTH_BUILD=m4` |
 | Worst setup slack before placement, M = 4 | ≥ 0 | +435.3 ps at WC, no failing endpoint | `make synth MTH_BUILD=m4` |
-| Cells and setup slack, default build, revision before the register split, the detector reset and the runaway stop | ≥ 0 | 548,778 cells (507,063 before the width review and the loop closure), +352.8 ps | `make synth` |
+| Cells and setup slack before placement, default build, this revision | ≥ 0 | 568,629 cells, +380.0 ps at WC, no failing endpoint (548,778 cells on the first cut of release 1.0) | `make synth` |
 | Gate level, M = 4 netlist of this revision from X | control outputs known after reset, one test | pass: reset from X, 47 valid bypass output cycles at LAT 22, ID, BUILD and CTRL reads | `make gls` |
-| Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | every unit below. The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). mth_pwrseq and mth_regs changed with the runaway stop after their layouts below, which are of the earlier RTL, and mth_guard is laid out again on this revision | `make pnr MTH_UNIT=<unit>` |
+| Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | every unit below. The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). mth_regs changed with the runaway stop after its layout below, which is of the earlier RTL, and mth_guard and mth_pwrseq are laid out again on this revision | `make pnr MTH_UNIT=<unit>` |
 | mth_ingress (7,353 cells) | | 0 unrouted, 0 DRC; setup +1298.8 ps WC, +1590.3 ps BC; hold +69.3 ps WC, +7.6 ps BC | `make pnr MTH_UNIT=mth_ingress` |
 | mth_correct_level (30,468 cells) | | 0 unrouted, 0 DRC; setup +669.2 ps WC, +1290.9 ps BC; hold +66.2 ps WC, +7.8 ps BC | `make pnr MTH_UNIT=mth_correct_level` |
 | mth_correct_coef (3,694 cells) | | 0 unrouted, 0 DRC; setup +1411.0 ps WC, +1624.2 ps BC; hold +76.4 ps WC, +10.0 ps BC | `make pnr MTH_UNIT=mth_correct_coef` |
@@ -143,7 +143,7 @@ for release 1.0 unless a row names an earlier revision.
 | mth_guard_det (39,273 cells), on the RTL of release 1.0 (its own files are unchanged since) | | 0 unrouted, 0 DRC; setup +1188.8 ps WC, +1562.0 ps BC; hold +66.5 ps WC, +5.9 ps BC; 73 min alone on the machine | `make pnr MTH_UNIT=mth_guard_det` |
 | mth_guard with its bank and stop (18,718 cells), this revision | | 0 unrouted, 0 DRC; setup +251.9 ps WC, +577.2 ps BC; hold +69.8 ps WC, +8.4 ps BC | `make pnr MTH_UNIT=mth_guard` |
 | mth_trim (3,408 cells) | | 0 unrouted, 0 DRC; setup +1240.6 ps WC, +1563.5 ps BC; hold +69.2 ps WC, +8.3 ps BC | `make pnr MTH_UNIT=mth_trim` |
-| mth_pwrseq with its settle windows (8,080 cells), earlier RTL | | 0 unrouted, 0 DRC; setup +329.3 ps WC, +632.3 ps BC; hold +72.9 ps WC, +9.4 ps BC | `make pnr MTH_UNIT=mth_pwrseq` |
+| mth_pwrseq with its settle windows (8,499 cells), this revision | | 0 unrouted, 0 DRC; setup +228.2 ps WC, +575.1 ps BC; hold +73.3 ps WC, +9.2 ps BC | `make pnr MTH_UNIT=mth_pwrseq` |
 | mth_regs (13,185 cells), earlier RTL | | 0 unrouted, 0 DRC; setup +97.5 ps WC, +469.6 ps BC; hold +70.7 ps WC, +9.0 ps BC | `make pnr MTH_UNIT=mth_regs` |
 | Formal, M = 4 | proofs complete | 8 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback and frozen blocks, duty cycle, block-end order for every L with off blocks, track order) and the 2,000,000-cycle twin simulation clean | `make formal` |
 | Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.1 % of lines, 98.0 % of branches, 17 of 17 cover points | `make coverage` |
@@ -172,8 +172,8 @@ the CI time keep release 1.0 from tape-out.
   28,351 cells) to reach 10 % (not measured). `make power` fails while a
   unit is missing, so these figures come from runs that named subsets of
   the layouts in POWER_PNR_DIR.
-- mth_pwrseq and mth_regs changed with the runaway stop and their layouts
-  in the table are of the earlier RTL. mth_guard is laid out again on this
+- mth_regs changed with the runaway stop and its layout in the table is of
+  the earlier RTL. mth_guard and mth_pwrseq are laid out again on this
   revision.
 - The full sweep grid (`make sweep`, 252 frequencies with 20 sets) has
   tables on this RTL for the sets in `dv/sweep` only; `make sweep-summary`
@@ -224,9 +224,6 @@ the CI time keep release 1.0 from tape-out.
 - The block is 354,399 cells at M = 4, far above the architecture's
   estimate of 70,000 to 90,000. The width review of the correction path
   found that the formats need nearly every bit.
-- The default-build synthesis (548,778 cells, +352.8 ps) is from the
-  revision before the register split, the detector reset and the runaway
-  stop; it was not run again.
 - The CI stages take 51 minutes against a target of about 30, on a machine
   shared with layout and power jobs. The test suite uses 5,776 CPU seconds,
   and the proofs run after it, because beside it a loaded machine starved
