@@ -1329,6 +1329,17 @@ Open points
 Status
 ------
 
+After the runaway stop was specified again, ``bash .ci/run`` in a fresh
+clone with an empty HOME ran the ci suite with the new cases: 260 passed,
+0 failed and 3 known failures (trim_runaway_k252_s01 and _s03 and
+plan_reverse_move_k252_s03, each on its SNDR line only). The full-suite
+cases of the stop were run on their own with ``python3 dv/run_tests.py
+--suite full guard_stop_release_s07 trim_track_noise_k251_s11
+trim_track_noise_k252_s07``: two passed and trim_track_noise_k252_s07 was a
+known failure on its SNDR line, 0.01 dB below bypass. The rest of the full
+suite was not run on this revision. The paragraphs below record earlier
+runs.
+
 The ci suite was run with ``python3 dv/run_tests.py --suite ci -j 6`` on the
 RTL, model and cases of this release, on 8 cores shared with synthesis and
 layout runs: 197 passed, 0 failed and 8 known failures, in about 15 min of

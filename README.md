@@ -145,10 +145,10 @@ for release 1.0 unless a row names an earlier revision.
 | mth_trim (3,408 cells) | | 0 unrouted, 0 DRC; setup +1240.6 ps WC, +1563.5 ps BC; hold +69.2 ps WC, +8.3 ps BC | `make pnr MTH_UNIT=mth_trim` |
 | mth_pwrseq with its settle windows (8,499 cells), this revision | | 0 unrouted, 0 DRC; setup +228.2 ps WC, +575.1 ps BC; hold +73.3 ps WC, +9.2 ps BC | `make pnr MTH_UNIT=mth_pwrseq` |
 | mth_regs (13,185 cells), earlier RTL | | 0 unrouted, 0 DRC; setup +97.5 ps WC, +469.6 ps BC; hold +70.7 ps WC, +9.0 ps BC | `make pnr MTH_UNIT=mth_regs` |
-| Formal, M = 4 | proofs complete | 8 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback and frozen blocks, duty cycle, block-end order for every L with off blocks, track order) and the 2,000,000-cycle twin simulation clean | `make formal` |
-| Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.1 % of lines, 98.0 % of branches, 17 of 17 cover points | `make coverage` |
-| Mutants | every one killed, at most two waived | 59 rows: 55 killed, 4 proved equivalent (m37, m39 and m63 with eqy from any power-up state, m44 with a SymbiYosys miter), none waived, 495 s | `make mutants MUTANT_UNITS=ci` |
-| CI (`.ci/run`) | about 30 minutes | 51 min 10 s over its stages in a fresh clone with an empty HOME, on 8 cores shared with layout and power jobs: lint and elab 80 s, test 1520 s (248 passed, 0 failed, 3 known failures), formal 968 s, coverage 7 s, mutants 495 s. The first run failed when the order proof, run beside the tests, passed its 30-minute limit; the second failed at coverage on the runaway cover point, which guard_runaway_load_m4 now hits, and its coverage and mutant stages were then run in the same clone | `bash .ci/run` |
+| Formal, M = 4 | proofs complete | 8 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback, frozen blocks and the runaway stop's write and counter, duty cycle, block-end order for every L with off blocks, track order) and the 2,000,000-cycle twin simulation clean, 446 s | `make formal` |
+| Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.2 % of lines, 98.1 % of branches, 21 of 21 cover points | `make coverage` |
+| Mutants | every one killed, at most two waived | 65 rows: 61 killed, 4 proved equivalent (m37, m39 and m63 with eqy, m44 with mcy, each from any power-up state), none waived, 533 s | `make mutants MUTANT_UNITS=ci` |
+| CI (`.ci/run`) | about 30 minutes | passed in one piece in 38 min 58 s in a fresh clone with an empty HOME, on 8 cores shared with one unit layout: lint and elab 57 s, test 1281 s (260 passed, 0 failed, 3 known failures), formal 446 s, coverage 9 s, mutants 533 s, the rest package installs. The commit it ran on differs from this one in the README only | `bash .ci/run` |
 | Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | not measured, see Known issues. Replayed units, earlier RTL: mth_xcorr 0.202 mW, mth_gainoff 0.254, mth_solve 0.047, mth_guard 0.116, mth_trim 0.022, mth_pwrseq 0.077; mth_guard_det routed but not replayed | `make power` |
 
 ## Known issues
@@ -224,13 +224,11 @@ the CI time keep release 1.0 from tape-out.
 - The block is 354,399 cells at M = 4, far above the architecture's
   estimate of 70,000 to 90,000. The width review of the correction path
   found that the formats need nearly every bit.
-- The CI stages take 51 minutes against a target of about 30, on a machine
-  shared with layout and power jobs. The test suite uses 5,776 CPU seconds,
-  and the proofs run after it, because beside it a loaded machine starved
-  the order proof past its 30-minute limit. No whole `.ci/run` passed on the
-  final commit in one piece: the coverage and mutant stages of the second
-  run were run on their own in the same clone after the runaway case was
-  added.
+- `.ci/run` takes 39 minutes against a target of about 30, on a machine
+  shared with one unit layout. The test suite uses about 6,000 CPU seconds
+  and the mutants about 3,650, and the proofs run after the tests, because
+  beside them a loaded machine once starved the order proof past its
+  30-minute limit. It has not been measured on an idle machine.
 - Above the differentiator band the settled Δt is τ/g, so the static skew
   moves by s·(1/g − 1) after a track move settles. A DRIFT_LIM below
   65536·(1/g − 1) rolls back such moves, a channel can make one needless
