@@ -130,7 +130,7 @@ for release 1.0 unless a row names an earlier revision.
 | Worst setup slack before placement, M = 4 | ≥ 0 | +435.3 ps at WC, no failing endpoint | `make synth MTH_BUILD=m4` |
 | Cells and setup slack before placement, default build, this revision | ≥ 0 | 568,629 cells, +380.0 ps at WC, no failing endpoint (548,778 cells on the first cut of release 1.0) | `make synth` |
 | Gate level, M = 4 netlist of this revision from X | control outputs known after reset, one test | pass: reset from X, 47 valid bypass output cycles at LAT 22, ID, BUILD and CTRL reads | `make gls` |
-| Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | every unit below. The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). mth_regs changed with the runaway stop after its layout below, which is of the earlier RTL, and mth_guard and mth_pwrseq are laid out again on this revision | `make pnr MTH_UNIT=<unit>` |
+| Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | every unit below. The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). mth_guard, mth_pwrseq and mth_regs, which changed with the runaway stop, are laid out again on this revision, and mth_guard_det for the first time | `make pnr MTH_UNIT=<unit>` |
 | mth_ingress (7,353 cells) | | 0 unrouted, 0 DRC; setup +1298.8 ps WC, +1590.3 ps BC; hold +69.3 ps WC, +7.6 ps BC | `make pnr MTH_UNIT=mth_ingress` |
 | mth_correct_level (30,468 cells) | | 0 unrouted, 0 DRC; setup +669.2 ps WC, +1290.9 ps BC; hold +66.2 ps WC, +7.8 ps BC | `make pnr MTH_UNIT=mth_correct_level` |
 | mth_correct_coef (3,694 cells) | | 0 unrouted, 0 DRC; setup +1411.0 ps WC, +1624.2 ps BC; hold +76.4 ps WC, +10.0 ps BC | `make pnr MTH_UNIT=mth_correct_coef` |
@@ -144,7 +144,7 @@ for release 1.0 unless a row names an earlier revision.
 | mth_guard with its bank and stop (18,718 cells), this revision | | 0 unrouted, 0 DRC; setup +251.9 ps WC, +577.2 ps BC; hold +69.8 ps WC, +8.4 ps BC | `make pnr MTH_UNIT=mth_guard` |
 | mth_trim (3,408 cells) | | 0 unrouted, 0 DRC; setup +1240.6 ps WC, +1563.5 ps BC; hold +69.2 ps WC, +8.3 ps BC | `make pnr MTH_UNIT=mth_trim` |
 | mth_pwrseq with its settle windows (8,499 cells), this revision | | 0 unrouted, 0 DRC; setup +228.2 ps WC, +575.1 ps BC; hold +73.3 ps WC, +9.2 ps BC | `make pnr MTH_UNIT=mth_pwrseq` |
-| mth_regs (13,185 cells), earlier RTL | | 0 unrouted, 0 DRC; setup +97.5 ps WC, +469.6 ps BC; hold +70.7 ps WC, +9.0 ps BC | `make pnr MTH_UNIT=mth_regs` |
+| mth_regs with its configuration and status parts (13,946 cells), this revision | | 0 unrouted, 0 DRC; setup +111.8 ps WC, +493.8 ps BC; hold +68.6 ps WC, +4.9 ps BC | `make pnr MTH_UNIT=mth_regs` |
 | Formal, M = 4 | proofs complete | 8 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback, frozen blocks and the runaway stop's write and counter, duty cycle, block-end order for every L with off blocks, track order) and the 2,000,000-cycle twin simulation clean, 446 s | `make formal` |
 | Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.2 % of lines, 98.1 % of branches, 21 of 21 cover points | `make coverage` |
 | Mutants | every one killed, at most two waived | 65 rows: 61 killed, 4 proved equivalent (m37, m39 and m63 with eqy, m44 with mcy, each from any power-up state), none waived, 533 s | `make mutants MUTANT_UNITS=ci` |
@@ -156,9 +156,8 @@ for release 1.0 unless a row names an earlier revision.
 Each line is a missed target, a failing test, a weakness or a check that is
 not met. The tests that miss a figure run in every suite and are listed with
 that figure in `dv/tests/known_failures.txt`, which excuses them for that
-check only. The sign-off items come first: the power share, the layouts of
-the three units that changed with the runaway stop, the full sweep grid and
-the CI time keep release 1.0 from tape-out.
+check only. The sign-off items come first: the power share, the full sweep grid and the
+CI time keep release 1.0 from tape-out.
 
 - The power share is not measured. mth_guard_det is now routed, but it and
   the level stage and 14 of the 16 differentiator lanes have not been
@@ -172,9 +171,6 @@ the CI time keep release 1.0 from tape-out.
   28,351 cells) to reach 10 % (not measured). `make power` fails while a
   unit is missing, so these figures come from runs that named subsets of
   the layouts in POWER_PNR_DIR.
-- mth_regs changed with the runaway stop and its layout in the table is of
-  the earlier RTL. mth_guard and mth_pwrseq are laid out again on this
-  revision.
 - The full sweep grid (`make sweep`, 252 frequencies with 20 sets) has
   tables on this RTL for the sets in `dv/sweep` only; `make sweep-summary`
   lists the sets present and missing. A set takes about 15 minutes on five
