@@ -173,7 +173,8 @@ STATUS       6:4      BMODE   mode of the current block                     1
 CONFIG       4:0      LLOG    log2 L, 10 to 16                              13
 CONFIG       11:8     MUK     k of μ = 2^−k                                 6
 CONFIG       16       X2EN    x'' stage enabled (zero when not built)       DERIV2
-CONFIG       30:24    TLAT    trim latency in frames                        0
+CONFIG       30:24    TLAT    trim latency in frames; the block uses at     0
+                              least 2·(2 + largest DLY)
 ALIGN        4:0      ROT     lane rotation, stored modulo LANES            0
 LANE_DLY0    2l+1:2l  DLY     delay of lane l, cycles                       0
 LANE_DLY1    2l+1:2l  DLY     delay of lane 16+l, cycles                    0
@@ -221,7 +222,8 @@ SEQ_STATUS   9        TGAIN   gain phase timed out                          0
 SEQ_STATUS   10       TSKEW   skew phase timed out                          0
 SEQ_STATUS   12       HOLD    post-rollback hold counter not zero           0
 SEQ_STATUS   13       EST     the current block estimates                   0
-SEQ_STATUS   14       STOP    stop counter not zero                         0
+SEQ_STATUS   14       STOP    skew loop stopped: stop counter not zero or   0
+                              STOP_STAT.WAIT set
 FREEZE_STAT  7:0      WHY     reasons of the last estimation commit:        0
                               quiet, det_odd, det_even,
                               ofs_implausible, rss_low, frames, hold,
@@ -247,9 +249,12 @@ RUN_CFG      7:0      LIM     runaway limit RUN_LIM, trim LSBs, 0 off       by t
                                                                             and 29, 88 for 31
 RUN_CFG      15:8     HOLD    stop length STOP_HOLD, estimation commits     64
 RUN_CFG      18:16    CAP     largest stop exponent STOP_CAP                4
+RUN_CFG      23:19    SIG     input change that ends a stop, STOP_SIG,      8
+                              1/64 octave of |R'ss|/Q_1, 0 off
 RUN_CFG      31:24    CLEAN   adapting commits that clear the exponent,     255
                               STOP_CLEAN
 STOP_STAT    14:0     COUNT   stop counter, estimation commits left         0
+STOP_STAT    15       WAIT    the stop waits for a change of the input      0
 STOP_STAT    18:16    EXP     exponent of the next stop                     0
 STOP_STAT    31:24    RUNS    runaway events, saturating at 255             0
 FACT_OFFSET  19:0             signed offset, LSB 2^−4 output LSB            0
@@ -353,6 +358,8 @@ CLAMP_STAT.SAT             follows the new loop states
 SEQ_STATUS.STOP            set when the stop length STOP_HOLD·2^min(exp,
                            STOP_CAP) is not zero, clear at an acquire-entry
                            commit
+STOP_STAT.WAIT             set when STOP_SIG and the stop length are not
+                           zero, clear at an acquire-entry commit
 =========================  ====================================================
 
 Collisions
@@ -377,11 +384,11 @@ factory load and a drift or runaway event at one commit  the load wins; no ROLL 
                                                          zero while WHY keeps the block's reasons
 mode request and automatic track entry at one boundary   the request wins
 runaway event at the commit of an acquire entry          the event writes its set, sets STOP and
-                                                         counts; the stop counter, exponent and
-                                                         clean count clear, so SEQ_STATUS.STOP
-                                                         reads zero
-factory load and a running stop at one commit            the load clears the stop counter, exponent
-                                                         and clean count
+                                                         counts; the stop counter, exponent,
+                                                         clean count, wait flag and reference
+                                                         clear, so SEQ_STATUS.STOP reads zero
+factory load and a running stop at one commit            the load clears the stop counter, exponent,
+                                                         clean count, wait flag and reference
 hardware increment and CMD.CLR in one cycle              the counter takes the increment (RUNS reads
                                                          1 after a runaway event), the other
                                                          counters read zero, and STOP_STAT.COUNT

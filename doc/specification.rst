@@ -263,7 +263,11 @@ TRIM_LAT frames after the aligned frame that leaves ingress in the cycle the
 code first appears therefore lands its change on the commit frame. Because
 TRIM_LAT counts from the ingress output, it must cover the DAC and sub-ADC
 latency plus the path through ingress, which is at least 2·(2 + max DLY)
-frames.
+frames. A latency below that can match no DAC, so the block uses
+TRIM_LAT = max(CONFIG.TLAT, 2·(2 + max DLY)), with the largest lane delay
+of the block's configuration; CONFIG.TLAT reads back as written. At reset
+(every DLY zero) TRIM_LAT is 4 frames, and software programs CONFIG.TLAT to
+the DAC's latency plus that of the path through ingress.
 
 Coefficients change only on the commit frame, which lies in the settle
 interval, so every accumulation window is measured with one coefficient set.
@@ -624,14 +628,59 @@ this specification a rollback is either event. The event sets the STOP
 cause (not ROLL), counts in COUNT1.ROLL and STOP_STAT.RUNS, and starts a
 stop.
 
-**Stop.** The guard keeps a stop counter, an exponent and a clean count.
-At an event the counter takes STOP_HOLD·2^min(exp, STOP_CAP), and then,
-when STOP_HOLD is not zero, the exponent becomes min(exp + 1, STOP_CAP).
-The clean count clears. While the counter is not zero, every commit after
-an estimation block freezes the skew loop with reason stop and decrements
-the counter, so no trim code moves and the offset and gain loops go on.
-When it reaches zero the skew loop adapts again from the zero relative
-correction.
+**Stop.** The guard keeps a stop counter, an exponent, a clean count, a
+wait flag and a reference signature. At an event the counter takes
+STOP_HOLD·2^min(exp, STOP_CAP), and then, when STOP_HOLD is not zero, the
+exponent becomes min(exp + 1, STOP_CAP). The clean count clears, the wait
+flag sets when STOP_SIG and the new counter are both not zero, and the
+reference is cleared. The skew loop is stopped while the counter is not
+zero or the wait flag is set. Every commit after an estimation block
+while it is stopped freezes the skew loop with reason stop, so no trim
+code moves and the offset and gain loops go on, and decrements the counter
+when the counter is not zero. When the stop ends the skew loop adapts
+again, from the next commit on, from the zero relative correction.
+
+**Release.** A loop that ran away on a stationary input runs away again
+when it adapts again on the same input, so with STOP_SIG not zero the stop
+ends only when the input has changed. For a block with |R'ss| and Q_1
+(the power sum of channel 1) both not zero, the guard forms the signature::
+
+    λ(x) = 64·e + f      e the position of the leading one of x, f the six
+                         bits of x below it (zero-filled), as in the solver
+    σ    = λ(|R'ss|) − λ(Q_1)
+
+σ is log2(|R'ss|/Q_1) in 1/64 octave, and for one tone
+\|R'ss\|/Q_1 ≈ 2·sin²θ, so σ follows the frequency of the input and not its
+level. A stopped commit is a signature commit when its block has no freeze
+reason other than ofs_implausible (no quiet, det_odd, det_even, rss_low,
+frames, clipped or hold) and |R'ss| and Q_1 are not zero. At a signature
+commit, in this order:
+
+1. When the reference is clear, σ becomes the reference, unless this is the
+   first stopped commit after the event and the block it reports on had
+   already started when the event was committed (in acquire, and in track
+   with DUTY zero, that block was measured mostly with the runaway's set).
+   Nothing else happens at that commit.
+2. Otherwise, when the counter is zero and \|σ − σ_ref\| > STOP_SIG, the
+   wait flag clears and the stop ends.
+
+The counter is decremented before this check, so the commit that takes it
+to zero can also clear the wait flag. A commit that is not a signature
+commit changes neither the reference nor the wait flag, except that when
+the counter reaches zero and the reference is still clear (no signature
+commit was seen during the back-off length), the wait flag clears, so a stop
+that never saw its input ends at its counter as when STOP_SIG is zero.
+The commit that ends the stop is itself frozen. With STOP_SIG zero the wait
+flag never sets, and the stop ends when the counter reaches zero.
+STOP_SIG (field RUN_CFG.SIG, 1/64 octave) resets to 8, which a move of the
+tone by a quarter of a bin at 252/512 exceeds (log2 of the ratio changes
+by about 12/64 there, which λ's linear mantissa reads as 8.2 to 16.5) and
+the spread of σ over blocks of a stationary input does not (a tone reads the same σ to within the six-bit
+mantissa, and white noise at L = 1024 varies σ by about 3 %, about 3 units,
+from block to block). σ is symmetric about fs/4 as R'ss is, so a tone that
+moves from 252/512 to within a quarter bin of 4/512 does not end the stop,
+and the output there stays at its bypass quality until the input changes
+again.
 
 The exponent clears only after the loop has stayed well inside the limit
 for a while. At a commit in which the skew loop adapts and no event occurs,
@@ -640,26 +689,29 @@ the clean count increments (it stops at 255) when no code moves and every
 then at or above STOP_CLEAN, the exponent clears. A code that walks moves
 at least once every TRIM_COUNT adapting commits, so a walk never counts as
 clean, and neither does a slow digital run past half the limit. A tone
-that leaves the band is calibrated again after at most
-STOP_HOLD·2^STOP_CAP estimation blocks. A tone that stays above it and
-runs away in R adapting commits spends at most R/(R + STOP_HOLD·2^STOP_CAP)
-of the time running away once the exponent has reached its cap, that is
-below 1/5 for a run of 256 commits at the reset values. At reset STOP_HOLD
-is 64, STOP_CAP 4 and STOP_CLEAN 255. A STOP_HOLD of zero gives no stop,
-so the loop adapts again at the next commit.
+that leaves the band changes σ and is calibrated again at the first
+signature commit after STOP_HOLD·2^STOP_CAP estimation blocks at most. A
+tone that stays above it keeps its σ, so the loop stays stopped at zero
+relative correction, which is the bypass quality of the skew with the level
+errors corrected, and does not run away a second time. A slow change of the
+analog skew moves R'ss near fs/2 and can end the stop, and a loop that then
+runs away again stops again with a longer back-off. At reset STOP_HOLD is
+64, STOP_CAP 4, STOP_CLEAN 255 and STOP_SIG 8. A STOP_HOLD of zero gives no
+stop, so the loop adapts again at the next commit.
 
-Reset and a factory load clear the counter, the exponent and the clean
-count, and so does the commit in the first block of every acquire entry,
-after its own check: an event at that commit writes its set, sets STOP and
-counts, and leaves the counter clear, so the new acquire starts adapting at
-once. A track entry keeps them. The stop reason has no bit in
-FREEZE_STAT.WHY. SEQ_STATUS.STOP shows a counter that is not zero, STOP_STAT
-shows the counter and the exponent, and COUNT0.FRZ counts the commits that
-the stop freezes.
+Reset and a factory load clear the counter, the exponent, the clean
+count, the wait flag and the reference, and so does the commit in the first
+block of every acquire entry, after its own check: an event at that commit
+writes its set, sets STOP and counts, and leaves the stop clear, so the new
+acquire starts adapting at once. A track entry keeps them. The stop reason
+has no bit in FREEZE_STAT.WHY. SEQ_STATUS.STOP shows a stopped loop (a
+counter that is not zero or the wait flag), STOP_STAT shows the counter, the
+wait flag and the exponent, and COUNT0.FRZ counts the commits that the stop
+freezes.
 
 In the acquire skew phase a stopped commit advances the phase counter,
-whatever other freeze reasons the block has, so the phase times out (TSKEW
-and the TOUT cause) when the loop stays stopped.
+as every frozen commit does, so the phase times out (TSKEW and the TOUT
+cause) when the loop stays stopped.
 With AUTO set the skew phase enters track when the offset and gain loops
 are settled and the skew loop is settled or stopped, because a stopped loop
 cannot settle and staying in acquire would only repeat its jumps.
@@ -1137,13 +1189,15 @@ swings widely from reading as settled. The
 scaled step also carries the estimation noise divided by the step size, so
 the skew threshold resets to 65536 loop-state LSBs (one trim LSB): a 0.5 FS
 tone with half an LSB of noise moves the loop state by about 1,700 LSBs per
-block at μ = 1/64, which a threshold of 4096 never lets settle. In acquire, a commit in which
-the present phase's loop adapted, or in the skew phase a commit that the
-runaway stop froze (whatever its other reasons), advances the phase
-counter, and when it
-reaches TIMEOUT in a phase that has not settled, the phase's timeout flag
-and the TIMEOUT cause are set (a TIMEOUT of zero never times out, and the
-counter stops at 0xFFFF). The phase continues. Frozen blocks and idle
+block at μ = 1/64, which a threshold of 4096 never lets settle. In acquire, every
+commit after an estimation block advances the phase counter, whether the
+present phase's loop adapted or was frozen (for any reason, the runaway stop
+included), and when it reaches TIMEOUT in a phase that has not settled, the
+phase's timeout flag and the TIMEOUT cause are set (a TIMEOUT of zero never
+times out, and the counter stops at 0xFFFF). The phase continues. A loop
+that its input keeps frozen does not settle either, so a phase under
+persistent clipping, a quiet input or a critical-frequency tone times out
+and tells software so. Frozen commits count in no settle window, and idle
 blocks count towards neither. Only commits of blocks in the present mode and
 phase count, so the commit in the first block after an acquire entry, which
 reports on the block before the entry, leaves the cleared counters as they

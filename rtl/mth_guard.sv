@@ -720,6 +720,7 @@ module mth_guard
     o_status.hold = (hold_r != '0);
     o_status.stop = stop;
     o_status.stop_count = stop_count;
+    o_status.stop_wait = 1'b0;
     o_status.stop_exp = stop_exp;
   end
 

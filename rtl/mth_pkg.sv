@@ -72,6 +72,7 @@ package mth_pkg;
   localparam int unsigned TRIM_THR_W = 16;  // Δt LSBs
   localparam int unsigned RUN_LIM_W = 8;  // runaway limit, trim LSBs
   localparam int unsigned STOP_CAP_W = 3;  // doublings of the stop length, 0..7
+  localparam int unsigned STOP_SIG_W = 5;  // input change that ends a stop, 1/64 octave
   localparam int unsigned STOP_CNT_W = BLOCKS_W + (1 << STOP_CAP_W) - 1;  // STOP_HOLD << 7
   localparam int unsigned RUNS_W = 8;  // runaway events, saturating
 
@@ -180,6 +181,7 @@ package mth_pkg;
     logic [BLOCKS_W-1:0] stop_hold;  // estimation commits
     logic [STOP_CAP_W-1:0] stop_cap;
     logic [BLOCKS_W-1:0] stop_clean;  // adapting commits
+    logic [STOP_SIG_W-1:0] stop_sig;  // 1/64 octave of |R'ss|/Q_1, 0 off
   } mth_loop_cfg_t;
 
   localparam mth_loop_cfg_t LOOP_CFG_RESET = '{
@@ -208,7 +210,8 @@ package mth_pkg;
       run_lim: RUN_LIM_W'(96),  // mth_regs_config applies run_lim_reset(TAPS)
       stop_hold: BLOCKS_W'(64),
       stop_cap: STOP_CAP_W'(4),
-      stop_clean: BLOCKS_W'(255)
+      stop_clean: BLOCKS_W'(255),
+      stop_sig: STOP_SIG_W'(8)
   };
 
   // BLOCK CONFIGURATION
@@ -297,7 +300,7 @@ package mth_pkg;
     logic load;
     logic rollback;  // drift or runaway event
     logic runaway;  // runaway event
-    logic stopped;  // skew loop frozen by the stop counter
+    logic stopped;  // skew loop frozen by the stop (counter or wait)
     logic clamp;  // a skew step was clamped
     logic [OFS_STEP_W-1:0] max_ofs_step;  // largest |offset step| applied
     logic [STEP_MAG_W-1:0] max_gain_step;  // largest |gain step| applied, saturated
@@ -313,7 +316,8 @@ package mth_pkg;
     logic [MAX_M-1:0] moved;  // trim code changed by a move
     logic [MAX_M-1:0] hits;  // detector hit, bit k-1 for k
     logic hold;  // post-rollback hold counter not zero
-    logic stop;  // stop counter not zero
+    logic stop;  // skew loop stopped: stop counter not zero or waiting
+    logic stop_wait;  // the stop waits for a change of the input signature
     logic [STOP_CNT_W-1:0] stop_count;  // estimation commits left in the stop
     logic [STOP_CAP_W-1:0] stop_exp;  // doublings of the next stop
   } mth_guard_status_t;

@@ -122,6 +122,7 @@ module mth_regs_config
   localparam int unsigned RUN_LIM_LSB = 0;
   localparam int unsigned RUN_HOLD_LSB = 8;
   localparam int unsigned RUN_CAP_LSB = 16;
+  localparam int unsigned RUN_SIG_LSB = 19;
   localparam int unsigned RUN_CLEAN_LSB = 24;
 
   // RESET VALUES
@@ -183,6 +184,7 @@ module mth_regs_config
     loop_pack[RUN_CFG_WORD][RUN_LIM_LSB+:RUN_LIM_W] = cfg.run_lim;
     loop_pack[RUN_CFG_WORD][RUN_HOLD_LSB+:BLOCKS_W] = cfg.stop_hold;
     loop_pack[RUN_CFG_WORD][RUN_CAP_LSB+:STOP_CAP_W] = cfg.stop_cap;
+    loop_pack[RUN_CFG_WORD][RUN_SIG_LSB+:STOP_SIG_W] = cfg.stop_sig;
     loop_pack[RUN_CFG_WORD][RUN_CLEAN_LSB+:BLOCKS_W] = cfg.stop_clean;
   endfunction
 
@@ -212,6 +214,7 @@ module mth_regs_config
     loop_unpack.run_lim = words[RUN_CFG_WORD][RUN_LIM_LSB+:RUN_LIM_W];
     loop_unpack.stop_hold = words[RUN_CFG_WORD][RUN_HOLD_LSB+:BLOCKS_W];
     loop_unpack.stop_cap = words[RUN_CFG_WORD][RUN_CAP_LSB+:STOP_CAP_W];
+    loop_unpack.stop_sig = words[RUN_CFG_WORD][RUN_SIG_LSB+:STOP_SIG_W];
     loop_unpack.stop_clean = words[RUN_CFG_WORD][RUN_CLEAN_LSB+:BLOCKS_W];
   endfunction
 

@@ -73,6 +73,7 @@ module mth_regs_status
   localparam int unsigned COUNT_W = 16;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam int unsigned STOP_COUNT_LSB = 0;
+  localparam int unsigned STOP_WAIT_BIT = 15;
   localparam int unsigned STOP_EXP_LSB = 16;
   localparam int unsigned STOP_RUNS_LSB = 24;
   localparam logic [RUNS_W-1:0] RUNS_MAX = '1;
@@ -286,6 +287,7 @@ module mth_regs_status
 
     o_stop_stat_word = '0;
     o_stop_stat_word[STOP_COUNT_LSB+:STOP_CNT_W] = i_status.stop_count;
+    o_stop_stat_word[STOP_WAIT_BIT] = i_status.stop_wait;
     o_stop_stat_word[STOP_EXP_LSB+:STOP_CAP_W] = i_status.stop_exp;
     o_stop_stat_word[STOP_RUNS_LSB+:RUNS_W] = runs_r;
   end

@@ -258,12 +258,16 @@
 #define MTH_RUN_CFG_HOLD_MASK   0x0000FF00u
 #define MTH_RUN_CFG_CAP_SHIFT   16u
 #define MTH_RUN_CFG_CAP_MASK    0x00070000u
+#define MTH_RUN_CFG_SIG_SHIFT   19u
+#define MTH_RUN_CFG_SIG_MASK    0x00F80000u
 #define MTH_RUN_CFG_CLEAN_SHIFT 24u
 #define MTH_RUN_CFG_CLEAN_MASK  0xFF000000u
 
 /* STOP_STAT. RUNS saturates at 0xFF and clears on CMD.CLR. */
 #define MTH_STOP_STAT_COUNT_SHIFT 0u
 #define MTH_STOP_STAT_COUNT_MASK  0x00007FFFu
+#define MTH_STOP_STAT_WAIT_SHIFT  15u
+#define MTH_STOP_STAT_WAIT_MASK   0x00008000u
 #define MTH_STOP_STAT_EXP_SHIFT   16u
 #define MTH_STOP_STAT_EXP_MASK    0x00070000u
 #define MTH_STOP_STAT_RUNS_SHIFT  24u
@@ -307,7 +311,7 @@
    ((unsigned)(taps) <= 21u) ? 112u :  \
    ((unsigned)(taps) <= 25u) ? 104u :  \
    ((unsigned)(taps) <= 29u) ? 96u : 88u)
-#define MTH_RUN_CFG_RESET(taps) (0xFF044000u | MTH_RUN_LIM_RESET(taps))
+#define MTH_RUN_CFG_RESET(taps) (0xFF444000u | MTH_RUN_LIM_RESET(taps))
 #define MTH_SEQ_STATUS_RESET  0x00000003u
 #define MTH_FREEZE_STAT_RESET 0x00000000u
 #define MTH_CLAMP_STAT_RESET  0x00000000u
