@@ -887,6 +887,13 @@ every cycle and of every APB read with the model, which every case has, so
 a row names it only when nothing else checks the item. A row that says
 "not tested" gives the reason.
 
+A row for a target also gives the measured figure and the command that
+measured it. The figures are those of the README's Measured results, which
+are for release 1.0 (rtl/ tree 6c8f910) unless the row names an earlier
+revision. ``make test`` runs the ci cases, and a full-suite case is run on
+its own with ``python3 dv/run_tests.py --suite full NAME``. Where the README
+has no figure, the row says "not measured" and why.
+
 Estimator and builds
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -916,6 +923,16 @@ Estimator and builds
    * - Block update Δt[j+1] = Δt[j] − μΓ⁻¹d/R'ss
      - est_single_tone_default, est_single_tone_m16
      - RB_DT_STATE within 3000 and 4000 loop LSBs of the double model
+   * - One time-shared solver datapath that steps through the channels in
+       each block
+     - unit_xcorr_solve_m4, _m8, _m16, mth_formal_order
+     - the step of every channel against the model, and every block-end
+       result in place by DECIDE_CYCLE for every L (proved at M = 4)
+   * - Δt signed 18 bits in units of T (LSB 2^−19 T)
+     - regs_pstrb_default, hold_factory_VARIANT, commit_even_*,
+       commit_odd_*
+     - FACT_DT sign extension, lockstep with the factory Δt applied, and
+       ``check_ideal`` within 150 LSBs with Δt 40·1024 against code 40
    * - μ = 2^−k with k from 0 to 15
      - est_llog16_m4 (k = 15 and 0), sweep_ci_* (4),
        est_five_tone_m4 (6)
@@ -925,6 +942,9 @@ Estimator and builds
      - est_config_boundary (2^10 to 2^12), est_llog16_m4 (2^16 in acquire
        and track), regs_pstrb_default (LLOG clamp)
      - RESULT_CNT equal to the block's own L
+   * - Default build of M = 8, IN_W 12 and 23 taps
+     - bypass_default, regs_reset_default
+     - ``check_latency`` at LAT 20, BUILD read as 0x0D17_0C08
    * - M = 4, 8 and 16 at two lanes per channel, IN_W 12 to 14, 15 to 31 taps
      - bypass_VARIANT and hold_factory_VARIANT on every variant of the Builds
        table but m4_t23, which runs est_five_tone_m4_t23 (IN_W 14 on m8_t15
@@ -956,8 +976,9 @@ Interfaces and datapath
      - bypass_default and every bypass_VARIANT
      - check_bypass (code times 2^(16 − IN_W) and its tag, LAT cycles later)
    * - No backpressure, 16 samples accepted and delivered every cycle
-     - every bypass_VARIANT
-     - check_full, check_latency
+     - every bypass_VARIANT, and every case for APB
+     - check_full, check_latency, and ``o_pready`` high in the first access
+       phase of every access outside reset (lockstep)
    * - Valid gaps
      - gaps_default, est_overrange_gaps, reset_m16, random_*
      - lockstep under ``gap`` and ``gaps``
@@ -1021,6 +1042,10 @@ Loops, guard, trim and sequencing
      - regs_irq_guard_m4, plan_snapshot_after_hold, guard_window_zero_m4,
        mth_formal_guard, mth_formal_bank
      - ROLL cause, ``o_irq`` and HOLD, and the exact rollback proved
+   * - 7-bit signed trim code per channel with a nominal LSB of T/512
+     - trim_end_stop_m4, regs_irq_trim_m4, commit_even_*, commit_odd_*
+     - code held at −64 and at 63, and ``check_ideal`` within 150 LSBs with
+       code 40 and Δt 40·1024 against the plant's code/512 T
    * - Acquire jump by the whole integer part of Δt
      - trim_acquire_wait_m4, trim_acquire_halve_k249_m4
      - expect_trim after every jump
@@ -1050,7 +1075,9 @@ Loops, guard, trim and sequencing
    * - Idle estimator, solver and guard logic kept from toggling
      - not tested
      - the harness sees the ports only, the clock gates are not proved, and
-       ``make power`` fails while units lack a routed netlist
+       ``make power``, which would show the gated units' activity, fails
+       while mth_guard_det, the level stage and 14 of the 16 differentiator
+       lanes have not been replayed
    * - APB4, shadow sets committed only at block boundaries
      - regs_*, regs_collisions_default, mth_formal_commit
      - read values and the collision table, and the commit frame proved
@@ -1067,43 +1094,85 @@ Targets
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 24 22 27 27
 
    * - Target
      - Tests
      - Check
+     - Measured
    * - Bypass five-tone SFDR of 26.4 dB within 1 dB, M = 4
      - sfdr_fivetone_m4
      - ``sfdr 8192 25.4 27.4``
+     - 26.43 dB (``make test``)
    * - Five-tone SFDR of 85 dB within 512 blocks of reset, M = 4
      - est_five_tone_m4, est_five_tone_ofs_m4
      - ``sfdr 65536 85 200`` after 510 boundaries
+     - 89.03 and 89.97 dB at block 510, through the offset, gain and skew
+       phases into track (``make test``)
    * - Five-tone SFDR on the 23-tap M = 4 build (reported)
      - est_five_tone_m4_t23 (full suite)
-     - the same line, a known failure at 81.84 dB
+     - the same line, a known failure
+     - 81.84 dB at block 510 (``python3 dv/run_tests.py --suite full
+       est_five_tone_m4_t23``)
    * - Single-tone sweep, every eighth k on four sets, within 3 dB of zero
        skew, never below bypass
      - sweep_ci_* (112 cases)
      - ``bypass_sndr`` against the plant formula, ``sndr`` from the
        zero-skew reference less 3 dB with ``above_bypass``
-   * - The same near fs/2
-     - trim_runaway_k252_*, plan_reverse_move_k249_*, _k252_*,
-       trim_track_noise_k252_s07 and trim_track_noise_k251_s11 (0.5 LSB of
-       noise, full suite)
-     - the same lines, with a bypass margin of 0.5 dB at 251 and 252/512.
-       trim_track_noise_k251_s11 has the bypass check only. Four cases are
-       listed as known failures
-   * - Full grid, 252 frequencies with 20 sets
+     - 112 of 112 within, 71.50 to 73.98 dB, 249/512 included, every point
+       at least 11.44 dB above its bypass SNDR (``make test``)
+   * - The same at coherent tones with every register at reset
+     - plan_gain_settle_k096, _k112, _k224
+     - skew phase reached, ``sndr`` from the zero-skew reference less 3 dB
+     - 94.34, 77.65 and 93.44 dB (``make test``)
+   * - The same above the differentiator band, 249 and 252/512
+     - trim_runaway_k252_*, plan_reverse_move_k249_*, _k252_*
+     - the same lines, with a bypass margin of 0.5 dB at 252/512, no end
+       stop and no saturation in trim_runaway_k252_*, ``check_reverse`` in
+       plan_reverse_move_*
+     - no end stop and no saturation in trim_runaway_k252_*, with s00 and
+       s02 within (73.17 and 73.40 dB), s01 at 62.07 dB and s03 at
+       24.91 dB (0.04 dB below bypass). 7 of 8 plan_reverse_move cases
+       within (72.60 to 74.88 dB) and k252_s03 at 25.05 dB. Three known
+       failures (``make test``)
+   * - The same with 0.5 LSB of noise, not more than 0.5 dB below bypass
+     - trim_track_noise_k252_s07, trim_track_noise_k251_s11 (full suite)
+     - ``sndr ... above_bypass 0.5``, and for k252_s07 also the zero-skew
+       limit, a known failure
+     - 23.11 dB, 0.01 dB below bypass, and 23.79 dB against a bypass of
+       23.80 dB (``python3 dv/run_tests.py --suite full
+       trim_track_noise_k252_s07 trim_track_noise_k251_s11``)
+   * - The same on 20 sets at 249 to 252/512 in the double model
+     - ``dv/scripts/double_model.py --grid`` (outside CI)
+     - none more than 0.5 dB below bypass, no end stop and no saturation
+     - none, the worst s12 at 252/512 with 0.5 LSB of noise, 0.30 dB
+       below (``python3 dv/scripts/double_model.py --grid --k 249 250 251
+       252 --sets s00 … s19 --preset reverse --track-blocks 120 --noise 0``
+       and ``--noise 0.5``)
+   * - Full grid, 252 frequencies with 20 sets, misses listed
      - ``make sweep``, ``make sweep-summary``
-     - the set tables in dv/sweep (see Full sweep). Set s00 was run on an
-       earlier revision, before the tables, and no table is committed yet
+     - the set tables in dv/sweep (see Full sweep)
+     - 937 of 940 judged points of sets s00 to s03 within, none below
+       bypass. Misses at 252/512 on s01 (59.70 dB) and s03 (24.98 dB) and
+       at 56/512 on s02 (68.40 dB), listed with their reasons in the
+       README's Known issues (``make sweep MTH_SETS="s00 s01 s02 s03"``,
+       ``make sweep-summary``). Sets s04 to s19 are not measured, because a
+       set takes about 15 minutes on five cores and they have not been run
    * - Fixed latency of at most 24 cycles
      - every bypass_VARIANT, regs_dly_m4
      - check_latency (LAT 15 to 22), DLY_MAX of 2 on the M = 4 builds
+     - 20 cycles on the default build and 22 on M = 4 with 31 taps, lane
+       delays limited to 2 (``make test``, bypass_default, bypass_m4 and
+       regs_dly_m4)
    * - Power of estimator, solver, guard and trim at most 10 % in track at
-       duty 1/16
+       duty 1/16, from OpenSTA ``report_power`` on the routed netlist with
+       the five-tone VCD
      - ``make power``
-     - not measured (see Power)
+     - the share of the first seven instances of the Power table
+     - not measured. ``make power`` fails while mth_guard_det, the level
+       stage and 14 of the 16 differentiator lanes have not been replayed,
+       and it was not run on release 1.0. The replays of earlier RTL give a
+       share of 8.0 % over the units replayed (README, Known issues)
 
 Correctness and proofs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1115,6 +1184,17 @@ Correctness and proofs
    * - Requirement
      - Tests
      - Check
+   * - C++ plant that evaluates each tone at the skewed instant, applies
+       gain, offset and the trim delay with its latency and ±0.5 LSB
+       nonlinearity, then quantizes
+     - model_check, commit_even_*, commit_odd_*
+     - plant samples within 0.5 LSB of a direct evaluation, and the trim
+       DAC model with an INL of up to half a trim LSB at TLAT 5 to 33
+   * - SFDR and SNDR computed with NumPy from coherent records
+     - every case with an ``sfdr`` or ``sndr`` line, sfdr_fivetone_m4
+     - spectrum.py on the recorded samples (see Spectrum rule), and the
+       reference paper's bypass figure reproduced, 26.43 dB against 26.4 dB
+       (``make test``)
    * - Per-block d, R'ss and Δt equal the bit-accurate model
      - every case that reads RESULT or RB registers
      - lockstep of those reads. The model's Δt also enters every output
@@ -1132,26 +1212,47 @@ Correctness and proofs
    * - Total applied skew across a handoff within the trim nonlinearity
      - every case whose codes move
      - handoff check. A move within three boundaries of a LOAD write is
-       counted as ``handoffs_skipped`` and not checked
+       counted as ``handoffs_skipped`` and not checked. Within the bound at
+       every checked handoff of every case (``make test``)
    * - Handoff alignment
      - mth_formal_handoff, mth_formal_commit
-     - unbounded proofs at M = 4
+     - unbounded proofs at M = 4 (``make formal``)
    * - Commit only at block boundaries
      - mth_formal_commit
-     - unbounded proof at M = 4
+     - unbounded proof at M = 4 (``make formal``)
    * - Exact rollback
      - mth_formal_guard, mth_formal_bank
-     - unbounded proofs at M = 4
+     - unbounded proofs at M = 4 (``make formal``)
    * - No adaptation while frozen
      - mth_formal_guard
-     - unbounded proof at M = 4
+     - unbounded proof at M = 4 (``make formal``)
    * - Runaway event writes zero relative correction, stop counter steps
        and clears
      - mth_formal_guard
-     - unbounded proof at M = 4
+     - unbounded proof at M = 4 (``make formal``)
    * - Duty-cycle progress within its bound
      - mth_formal_duty
-     - unbounded proof at M = 4
+     - unbounded proof at M = 4 (``make formal``)
+   * - State bank rules for commits, loads, rollbacks, updates and the Δt
+       rounding
+     - mth_formal_bank
+     - unbounded proof at M = 4 (``make formal``)
+   * - Block timer progress, a boundary within G + 2^16 cycles
+     - mth_formal_timer
+     - unbounded proof at M = 4 (``make formal``)
+   * - Block-end results before the decision, for every L and with off
+       blocks
+     - mth_formal_order
+     - unbounded proof by pdr at M = 4 (``make formal``)
+   * - Track order, no block ends in track before the first commit of a
+       track entry or a factory load
+     - mth_formal_entry
+     - unbounded proof at M = 4 (``make formal``)
+   * - Each proven property also run as concurrent SVA in Verilator
+     - mth_formal_tb
+     - 2,000,000 random cycles over seven wrappers with no assertion
+       failure (``make formal``). The track order of mth_formal_entry has
+       no concurrent form (see Formal proofs, Random simulation)
 
 Corner cases and reset
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1171,7 +1272,9 @@ Corner cases and reset
    * - The same at the reset DET_THR, in acquire
      - guard_fs8_acquire_reset_m4, guard_fs16_reset_default (both
        full suite)
-     - ``sndr`` not below the bypass figure of the plant
+     - ``sndr`` not below the bypass figure of the plant. Held at 46.09 and
+       72.23 dB, equal to bypass (``python3 dv/run_tests.py --suite full
+       guard_fs8_acquire_reset_m4 guard_fs16_reset_default``)
    * - Image-coincident set, 373/2048 moved to 312/2048, drift limits hold
      - guard_image_drift
      - RB within DRIFT_LIM of the loaded set over 60 blocks. The case starts
@@ -1196,8 +1299,8 @@ Corner cases and reset
    * - Off entered at the boundary after an estimation block
      - seq_off_block_end_m4 (track), seq_off_acquire_end_m4 (acquire)
      - RESULT_CNT equal to L in the first estimation block after off, and
-       the loop state within 0.002 T of the plant skew. Both cases fail,
-       because the RTL keeps the sums of the window that off cut
+       the loop state within 0.002 T of the plant skew. Both pass on
+       release 1.0 (``make test``)
    * - Reset alone, in mid-traffic, and an access in the first cycle after it
      - reset_traffic_default, regs_reset_loops_m4, est_reset_mid_block,
        reset_m16
@@ -1251,7 +1354,25 @@ Rules of the specification
      - read values
    * - Offset spur at least 6 dB under −85 dBc
      - plan_offset_gain_one_m4, plan_offset_koff6_m4
-     - RB_OFFSET exact, and the spur itself by calculation
+     - RB_OFFSET exact (``make test``), and the spur itself by calculation,
+       −98.5 dBc at fs/4 with k_off up to 6 against −80.5 dBc for a
+       whole-LSB offset (specification, Level stage)
+   * - Reset RUN_LIM above every right-signed loop on the shipped builds
+     - guard_stop_right_sign_m8_t15, regs_reset_default,
+       regs_stop_length_m4, ``dv/scripts/double_model.py --grid --preset
+       reset --run-rule off`` (outside CI)
+     - no event at τ/g on 15 taps, the reset reads per taps. In the double
+       model on 20 sets at 249 to 252/512, no event with trim moves on
+       (largest \|w\| 68.0, 76.0 and 105.0 trim LSBs against 88, 104 and
+       120 for 31, 23 and 15 taps). With trim moves off none on 31 and 23
+       taps (81.4 and 93.5), and one set on 15 taps (126.2 against 120),
+       listed in the README's Known issues
+   * - A stop ends by itself and the loop adapts again with no register
+       write
+     - guard_stop_release_s07 (full suite), regs_stop_length_m4
+     - ``sndr`` within 3 dB of zero skew after the tone moves to 97/512.
+       67.15 dB against a limit of 64.10 dB (``python3 dv/run_tests.py
+       --suite full guard_stop_release_s07``)
    * - Counters and the phase counter stop at 0xFFFF
      - not tested
      - needs 65,535 counted commits, about 67 million cycles at L = 1024
@@ -1265,9 +1386,105 @@ Rules of the specification
      - not tested
      - the harness ties ``i_test_mode`` low
 
-The CI and sign-off targets (lint, elab, coverage, formal, mutants,
-layout, gate level and synthesis) are checked by their own make targets, and
-their state on this revision is in the README.
+Sign-off checks
+~~~~~~~~~~~~~~~
+
+The CI figures come from one ``bash .ci/run`` of release 1.0 in a fresh
+clone, on 8 cores shared with one unit layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 27 27
+
+   * - Check
+     - Command
+     - Criterion
+     - Measured
+   * - Verilator -Wall and slang on each shipped build, every waiver with
+       a reason
+     - ``make lint``
+     - the five builds with a source list, waivers in
+       scripts/lint_waivers.vlt
+     - clean (57 s together with ``make elab``)
+   * - No unintended latch, combinational loop, undriven or multiply
+       driven net
+     - ``make elab``
+     - Yosys on the five builds, and slang on the synthesis view
+     - clean
+   * - Self-checking unit and top-level tests, directed and random on fixed
+       seeds, with gaps, overrange and reset under traffic, from random
+       initial state, with assertions on
+     - ``make test``
+     - every ci case and the ci unit configurations, models built with
+       ``--assert``, so an RTL assertion fails its case
+     - 260 passed, 0 failed, 3 known failures, 1281 s
+   * - CI in about half an hour
+     - ``bash .ci/run``
+     - wall time of every stage
+     - 38 min 58 s, missed (README, Known issues)
+   * - 90 % of the lines and branches of the RTL, every exclusion with a
+       reason, and the cover points
+     - ``make coverage``
+     - see Coverage
+     - 97.2 % of lines, 98.1 % of branches, 21 of 21 cover points
+   * - Proofs at M = 4, each property also run as concurrent SVA
+     - ``make formal``
+     - status PASS for every proof, and the random simulation clean
+     - 8 proofs unbounded and 2,000,000 simulated cycles clean, 446 s
+   * - One-line RTL faults, every one killed or proved equivalent, at most
+       two waived
+     - ``make mutants MUTANT_UNITS=ci``
+     - see Mutation testing
+     - 65 rows, 61 killed, 4 proved equivalent (m37, m39 and m63 with eqy,
+       m44 with mcy), none waived, 533 s
+   * - Full-size design synthesized and timed at 320 MHz, APB4 on the same
+       clock
+     - ``make synth``, ``make synth MTH_BUILD=m4``
+     - setup slack before placement at WC
+     - default build 568,629 cells and +380.0 ps. M = 4 354,399 cells and
+       +435.3 ps, no failing endpoint
+   * - Every net routed, no router DRC violation, no negative setup or hold
+       slack at WC and BC, with minimum and maximum delays on every port
+     - ``make pnr MTH_UNIT=<unit>``
+     - one unit at a time at M = 4 (see the README), syn/constraints.sdc
+       with ``-min`` and ``-max`` input and output delays
+     - 0 unrouted and 0 DRC on every unit. The worst setup slack is
+       +111.8 ps at WC and the worst hold slack +4.9 ps at BC, both in
+       mth_regs
+   * - Every timing exception with a reason
+     - syn/constraints.sdc
+     - review of the file
+     - one false path, from i_rst_n and i_test_mode, in reports before
+       placement only, with its reason in the file
+   * - Synthesized netlist from X in Icarus leaves reset with every
+       control output known, and passes one top-level test
+     - ``make gls``
+     - see Gate-level simulation
+     - pass on the M = 4 netlist, with reset from X, 47 valid bypass
+       output cycles at LAT 22 and the ID, BUILD and CTRL reads
+   * - RTL formatted with Verible
+     - ``make format-check``
+     - ``verible-verilog-format --verify`` on every file of rtl/
+     - not measured, because the target is not a stage of ``.ci/run`` and
+       no run on release 1.0 is recorded
+   * - Every design review finding covered by a test or a run
+     - the design review's Findings table
+     - a covering test named in every row
+     - not met for C9, D12, F8, G4, G6 and I4 and for parts of D6 and F6,
+       each a limit that the specification states or a margin
+   * - A check that cannot run fails
+     - dv/run_tests.py, dv/formal/run_formal.sh, dv/coverage.py,
+       ``make gls``, ``make power``
+     - a missing tool or file, a crash and a timeout each fail the target
+     - as described in Running, Coverage, Power and Gate-level simulation
+       and in Formal proofs
+   * - A new failing test stays in the suite with a line and a reason
+     - dv/tests/known_failures.txt
+     - ``KNOWN`` only for a listed check no more than 1 dB worse than its
+       figure, ``FIXED`` when a listed test passes
+     - five lines (est_five_tone_m4_t23, plan_reverse_move_k252_s03,
+       trim_runaway_k252_s01 and _s03, trim_track_noise_k252_s07), each also
+       in the README's Known issues
 
 Gate-level simulation
 ---------------------
@@ -1463,11 +1680,18 @@ mth_guard else arms          the else arm of the conditional operator in
 Results
 ~~~~~~~
 
-One run of ``make coverage`` on the current RTL, with the build folder moved
-to a private one, built the variants in 214 s and ran the 198 ci cases in
-another 330 s: 190 passed and 8 were known failures. It took 9 min 10 s of
-wall time and 29 min of user time, with a load average of 14 to 20 from
-other jobs.
+On release 1.0, ``make coverage`` in the ``bash .ci/run`` of the Status
+section took the data of ``make test`` in the same clone and ran in 9 s. It
+gave 97.2 % of lines, 98.1 % of branches and 21 of 21 cover points. The
+per-file figures of that run were not kept. The table, the arms and the
+cover points below are from the first runs of the target on an earlier
+RTL.
+
+One run of ``make coverage`` on the RTL of that time, with the build
+folder moved to a private one, built the variants in 214 s and ran the
+198 ci cases in another 330 s: 190 passed and 8 were known failures. It
+took 9 min 10 s of wall time and 29 min of user time, with a load average
+of 14 to 20 from other jobs.
 
 =======================  ===================  ===================
 File                     Lines                Branches
