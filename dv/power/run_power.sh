@@ -149,5 +149,6 @@ awk '$4 == "present" {print $1, $3}' "$units/instances.txt" |
 echo "power: replay and OpenSTA took $((SECONDS - start)) s"
 
 # SUMMARY
+tree=$(git -C "$root" rev-parse HEAD:rtl 2>/dev/null || echo "of no git checkout")
 python3 "$script" summary --work "$units" --start "$window_start" --cycles "$window_cycles" \
-  --block "$block" --pnr "$pnr" --out "$out/summary.txt"
+  --block "$block" --pnr "$pnr" --rtl-tree "$tree" --out "$out/summary.txt"
