@@ -828,9 +828,9 @@ Findings
        example after a digital-only acquisition when software then sets
        TRIM_EN.
      - medium
-     - RUN_LIM is a field of RUN_CFG whose reset depends on the taps (120 for
-       15 taps, 96 for 23, 80 for 31), about 1.1 times τ/g at 252/512 for a
-       relative skew of 0.04 T (I3).
+     - RUN_LIM is a field of RUN_CFG whose reset depends on the taps, first
+       about 1.1 times τ/g at 252/512 for a relative skew of 0.04 T and, after
+       I3, about 1.24 times (120 for 15 taps, 104 for 23, 88 for 31).
      - guard_stop_right_sign_m8_t15, regs_reset_default and
        regs_stop_length_m4 (reset reads), and the header check.
    * - H9
