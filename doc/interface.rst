@@ -107,7 +107,7 @@ Address                  Name         Access  Contents
 0x06C                    COUNT0       RO      freeze and clamp counters
 0x070                    COUNT1       RO      rollback and move counters
 0x074                    RUN_CFG      shadow  runaway limit and stop lengths
-0x078                    STOP_STAT    RO      stop counter, exponent and runaway count
+0x078                    STOP_STAT    RO      stop counter, wait flag, exponent, runs
 0x07C                    reserved     none
 0x080 + 8·i              RESULT_LO    RO      bits 31:0 of block result i
 0x084 + 8·i              RESULT_HI    RO      bits 47:32 of block result i, sign-extended
@@ -391,8 +391,8 @@ factory load and a running stop at one commit            the load clears the sto
                                                          clean count, wait flag and reference
 hardware increment and CMD.CLR in one cycle              the counter takes the increment (RUNS reads
                                                          1 after a runaway event), the other
-                                                         counters read zero, and STOP_STAT.COUNT
-                                                         and EXP take the commit's values
+                                                         counters read zero, and STOP_STAT.COUNT,
+                                                         WAIT and EXP take the commit's values
 shadow write of a loop register during a block           the block-end work uses the value
                                                          latched with the block
 reset in mid-block                                       every request and the block timer are

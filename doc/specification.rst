@@ -265,9 +265,13 @@ TRIM_LAT counts from the ingress output, it must cover the DAC and sub-ADC
 latency plus the path through ingress, which is at least 2·(2 + max DLY)
 frames. A latency below that can match no DAC, so the block uses
 TRIM_LAT = max(CONFIG.TLAT, 2·(2 + max DLY)), with the largest lane delay
-of the block's configuration; CONFIG.TLAT reads back as written. At reset
-(every DLY zero) TRIM_LAT is 4 frames, and software programs CONFIG.TLAT to
-the DAC's latency plus that of the path through ingress.
+of the block's configuration; CONFIG.TLAT reads back as written, and the
+latency in use is not readable. At reset (every DLY zero) TRIM_LAT is 4
+frames, so the reset commit frame is block frame 644, in group 0. The floor
+is even, so a CONFIG.TLAT below it moves an odd commit frame into group 0.
+Software programs CONFIG.TLAT to the DAC's latency plus that of the path
+through ingress. The commit frame is at most block frame 640 + 127 = 767,
+which is cycle 383, before the accumulation window starts at G = 512.
 
 Coefficients change only on the commit frame, which lies in the settle
 interval, so every accumulation window is measured with one coefficient set.
@@ -1190,11 +1194,15 @@ scaled step also carries the estimation noise divided by the step size, so
 the skew threshold resets to 65536 loop-state LSBs (one trim LSB): a 0.5 FS
 tone with half an LSB of noise moves the loop state by about 1,700 LSBs per
 block at μ = 1/64, which a threshold of 4096 never lets settle. In acquire, every
-commit after an estimation block advances the phase counter, whether the
-present phase's loop adapted or was frozen (for any reason, the runaway stop
-included), and when it reaches TIMEOUT in a phase that has not settled, the
-phase's timeout flag and the TIMEOUT cause are set (a TIMEOUT of zero never
-times out, and the counter stops at 0xFFFF). The phase continues. A loop
+commit after an estimation block, except one that takes a factory load or a
+rollback, advances the phase counter, whether the present phase's loop
+adapted or was frozen (for any reason, the runaway stop included). The
+phase's timeout flag and the TIMEOUT cause are set at the commit whose
+increment takes the counter to TIMEOUT, when the phase's loop is not settled
+after that commit's window. A TIMEOUT of zero never times out, the counter
+stops at 0xFFFF and a saturated counter does not reach a TIMEOUT again, and
+a TIMEOUT that software lowers below the counter is not reached in that
+phase. The phase continues. A loop
 that its input keeps frozen does not settle either, so a phase under
 persistent clipping, a quiet input or a critical-frequency tone times out
 and tells software so. Frozen commits count in no settle window, and idle
