@@ -382,7 +382,7 @@ mth_guard, mth_guard_bank and mth_guard_stop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 mth_guard decides each commit. At ``i_decide`` (block cycle DECIDE_CYCLE)
-it combines the freeze reasons with the hold counter, the stop counter and
+it combines the freeze reasons with the hold counter, the runaway stop and
 the mode and phase of the block that ended, clamps the skew steps, forms
 state_p and the drift and runaway checks, and hands the proposals to
 mth_trim. In the commit cycle it applies the priority order through
@@ -411,6 +411,10 @@ i_gain_step
 i_det_valid     in   1                   o_done of mth_guard_det
 i_freeze        in   mth_freeze_t        reasons
 i_hits          in   M                   detector hits
+i_rss           in   ACC_W               R'ss of the block that ended (o_r of
+                                         mth_xcorr)
+i_q1            in   STAT_SQ_W           Q_1 of the block that ended (o_sq[0] of
+                                         mth_gainoff)
 i_move_valid    in   1                   o_move_valid of mth_trim
 i_move          in   M×MOVE_W            applied moves
 i_end_stop,     in   M each              trim flags of this commit
@@ -439,8 +443,9 @@ The report carries the largest applied offset step as an exact
 OFS_STEP_W-bit magnitude, and the largest gain step as a 16-bit magnitude
 that saturates at 65535. Its ``runaway`` flag marks an event that no
 factory load replaced, and ``stopped`` an estimation commit that the stop
-counter froze. ``o_status`` adds the stop counter and exponent for
-STOP_STAT.
+froze. ``o_status`` adds the stop counter, the wait flag and the exponent
+for STOP_STAT. Its ``stop`` bit, which SEQ_STATUS.STOP and mth_pwrseq read,
+is set while the counter is not zero or the wait flag is set.
 
 The runaway check and the stop sit in mth_guard_stop. The check runs in
 the proposal stages beside the drift check, so its flag is registered with
@@ -484,23 +489,93 @@ exp_r          3               exponent (STOP_STAT.EXP)
 clean_r        8               clean count, saturating at 255
 =============  ==============  ================================================
 
-The counter, exponent and clean count change only in the commit cycle, in
-this order:
+The release on an input change also sits in mth_guard_stop. It reads the
+block's R'ss and Q_1 from the registers of mth_xcorr and mth_gainoff that
+feed mth_guard_det. Both hold from the block end until the next window
+closes, so they are not copied. The negation of R'ss, the two 48-bit
+leading-one searches and the mantissa shifts need more stages than the
+proposals have, so σ has a pipeline of its own, also started by
+``i_decide``:
+
+========================  ==========================================================
+Cycle after ``i_decide``  mth_guard_stop
+========================  ==========================================================
+0                         low half of \|R'ss\| and its carry, leading one e of Q_1
+                          and its zero test
+1                         high half of \|R'ss\|, the six bits f of Q_1 below its
+                          leading one
+2                         leading one e of \|R'ss\| and its zero test
+3                         the six bits f of \|R'ss\|
+4                         σ = λ(\|R'ss\|) − λ(Q_1), 13 bits
+5                         σ − σ_ref, 14 bits
+6                         \|σ − σ_ref\| > STOP_SIG, as two sign checks
+========================  ==========================================================
+
+λ = 64·e + f is the concatenation of e and f, so it needs no add, and the
+mantissa shift is the solver's. The change flag is ready seven cycles after
+``i_decide``, eleven cycles before the commit. σ_ref changes only at a
+commit, so stage 5 always reads the reference that the commit will use. An
+elaboration check ties the pipeline length to DECIDE_CYCLE and
+COMMIT_CYCLE, and assertions check that the pipeline is idle with its flag
+ready at every commit and that Q_1 holds while it is read.
+
+==============  ==============  ================================================
+Register        Bits            Contents
+==============  ==============  ================================================
+wait_r          1               wait flag (STOP_STAT.WAIT)
+ref_r           13              reference signature σ_ref
+ref_valid_r     1               a reference was taken since the event
+after_event_r   1               the next commit reports on the event's block
+sig_stage_r     6               signature pipeline stages
+r_lo_r, r_hi_r  25 + 24         halves of \|R'ss\| and the carry between them
+r_mag_r         48              \|R'ss\|
+r_lead_r,       6 each          e and f of \|R'ss\|, and as q_lead_r and
+r_frac_r                        q_frac_r of Q_1
+r_zero_r        1               \|R'ss\| is zero, and as q_zero_r Q_1 is zero
+sigma_r         13              σ
+sigma_valid_r   1               \|R'ss\| and Q_1 both not zero
+delta_r         14              σ − σ_ref
+changed_r       1               \|σ − σ_ref\| > STOP_SIG
+==============  ==============  ================================================
+
+The stop state changes only in the commit cycle, in this order:
 
 #. An estimation commit decrements a counter that is not zero.
+#. A stopped estimation commit whose block has no freeze reason but
+   ofs_implausible, and whose \|R'ss\| and Q_1 are not zero, is a signature
+   commit. When no reference has been taken, σ becomes the reference,
+   except at the commit right after the event (``after_event_r``). With a
+   reference, the change flag clears the wait flag when the counter is now
+   zero. At a stopped commit that is not a signature commit, the wait flag
+   clears when the counter has just reached zero and no reference was taken.
 #. An event loads the counter with STOP_HOLD shifted left by
    min(exp, STOP_CAP) and raises the exponent when STOP_HOLD is not zero.
+   It sets the wait flag when STOP_SIG and the new count are both not zero,
+   clears the reference and sets ``after_event_r``.
    Otherwise, at a commit in which the skew loop adapts, the clean count
    steps when no code moves and the half-limit test of stage 3 passed, and
    clears when not. A step that brings it to STOP_CLEAN or more clears the
    exponent.
-#. A factory load or an acquire entry clears all three.
+#. A factory load or an acquire entry clears all of them.
+
+``after_event_r`` clears at every other commit, so it marks only the commit
+that reports on the block in which the event was committed. That commit is
+a stopped commit only when that block estimated (acquire, and track with
+DUTY zero). A signature commit that takes no reference still counts as a
+signature commit, so when it takes the counter to zero (a stop length of
+one) the wait flag stays set and the stop waits for a reference and a
+change.
 
 The exponent is capped where it is used, so a STOP_CAP written below it
 takes effect at the next stop. A 15-bit counter holds 255·2^7, and an
-elaboration check ties STOP_CNT_W to BLOCKS_W and STOP_CAP_W. A count that
-is not zero is a freeze reason of the skew loop at ``i_decide``, so an event
-never meets a running stop, which an assertion checks.
+elaboration check ties STOP_CNT_W to BLOCKS_W and STOP_CAP_W. A running
+stop is a freeze reason of the skew loop at ``i_decide``, so an event never
+meets a running stop and the commit that ends the stop is itself frozen.
+Assertions check both, and that the wait flag never sets with STOP_SIG zero
+or away from an event, that the counter, the flag and the reference change
+only at a commit, that the flag does not clear while the counter is not
+zero, and that after a reference it clears only at a signature commit that
+saw a change (a load or an acquire entry aside).
 
 The solver, gain and offset and detector results must all be valid at
 ``i_decide``, and ``i_move_valid`` must have pulsed before the commit.

@@ -27,6 +27,10 @@ module mth_guard
     input mth_freeze_t                          i_freeze,
     input logic        [M-1:0]                  i_hits,
 
+    // BLOCK SIGNATURE
+    input logic [    ACC_W-1:0] i_rss,
+    input logic [STAT_SQ_W-1:0] i_q1,
+
     // TRIM MOVES
     input logic                     i_move_valid,
     input logic [M-1:0][MOVE_W-1:0] i_move,
@@ -249,7 +253,9 @@ module mth_guard
   logic prop_valid_r;
 
   // RUNAWAY STOP
-  logic stop;  // stop counter not zero
+  logic stop;  // stop counter not zero or waiting for an input change
+  logic stop_wait;
+  logic sig_clean;  // no freeze reason but ofs_implausible
   logic [M-1:1][DT_STATE_W-1:0] event_state;
   logic [M-1:1][TRIM_W-1:0] event_code;
   logic [STOP_CNT_W-1:0] stop_count;
@@ -616,6 +622,9 @@ module mth_guard
   // RUNAWAY STOP
   // The check runs over the two stages after the proposed state, so its
   // decision is ready with the drift check's.
+  assign sig_clean = !(reasons_r.quiet || reasons_r.det_odd || reasons_r.det_even
+      || reasons_r.rss_low || reasons_r.frames || reasons_r.clipped || reasons_r.hold);
+
   mth_guard_stop #(
       .M(M)
   ) u_stop (
@@ -644,7 +653,13 @@ module mth_guard
       .i_stop_clean(i_prev_cfg.loop.stop_clean),
       .o_stop(stop),
       .o_stop_count(stop_count),
-      .o_stop_exp(stop_exp)
+      .o_stop_exp(stop_exp),
+      .i_decide(i_decide),
+      .i_rss(i_rss),
+      .i_q1(i_q1),
+      .i_sig_clean(sig_clean),
+      .i_stop_sig(i_prev_cfg.loop.stop_sig),
+      .o_stop_wait(stop_wait)
   );
 
   // STATE BANK
@@ -720,7 +735,7 @@ module mth_guard
     o_status.hold = (hold_r != '0);
     o_status.stop = stop;
     o_status.stop_count = stop_count;
-    o_status.stop_wait = 1'b0;
+    o_status.stop_wait = stop_wait;
     o_status.stop_exp = stop_exp;
   end
 
@@ -866,11 +881,11 @@ module mth_guard
   assert property (i_decide && stop |-> !run.skew);
 
   a_stop_at_commit :
-  assert property (!i_commit |=> $stable(stop_count) && $stable(stop_exp));
+  assert property (!i_commit |=> $stable(stop_count) && $stable(stop_exp) && $stable(stop_wait));
 
   a_stop_counts_down :
-  assert property (i_commit && i_prev_cfg.est && stop && !load && !i_blk_cfg.acq_entry |=>
-      stop_count == $past(
+  assert property (i_commit && i_prev_cfg.est && stop_count != '0 && !load
+      && !i_blk_cfg.acq_entry |=> stop_count == $past(
       stop_count
   ) - STOP_CNT_W'(1));
 
@@ -880,7 +895,11 @@ module mth_guard
   ));
 
   a_stop_cleared :
-  assert property (i_commit && (load || i_blk_cfg.acq_entry) |=> {stop_count, stop_exp} == '0);
+  assert property (i_commit && (load || i_blk_cfg.acq_entry) |=> {stop_count, stop_exp} == '0
+      && !stop);
+
+  a_stop_end_frozen :
+  assert property (i_commit && i_prev_cfg.est && stop |-> !apply.skew);
 
   a_rollback_sets_hold :
   assert property (i_commit && rollback_r && !runaway_r && !load |=> hold_r == $past(
@@ -935,6 +954,9 @@ module mth_guard
   c_stop_expired :
   cover property (i_commit && i_prev_cfg.est && stop_count == STOP_CNT_W'(1) && !load
       && !i_blk_cfg.acq_entry);
+
+  c_stop_released :
+  cover property ($fell(stop_wait) && stop_count == '0 && !$past(load || i_blk_cfg.acq_entry));
 `endif
 
 endmodule

@@ -31,9 +31,17 @@ module mth_guard_stop
     input  logic [  BLOCKS_W-1:0] i_stop_hold,
     input  logic [STOP_CAP_W-1:0] i_stop_cap,
     input  logic [  BLOCKS_W-1:0] i_stop_clean,
-    output logic                  o_stop,
+    output logic                  o_stop,        // counter not zero or waiting
     output logic [STOP_CNT_W-1:0] o_stop_count,
-    output logic [STOP_CAP_W-1:0] o_stop_exp
+    output logic [STOP_CAP_W-1:0] o_stop_exp,
+
+    // RELEASE
+    input  logic                  i_decide,
+    input  logic [     ACC_W-1:0] i_rss,        // R'ss of the block that ended
+    input  logic [ STAT_SQ_W-1:0] i_q1,         // Q_1 of the block that ended
+    input  logic                  i_sig_clean,  // no freeze reason but ofs_implausible
+    input  logic [STOP_SIG_W-1:0] i_stop_sig,   // 1/64 octave, 0 off
+    output logic                  o_stop_wait
 );
 
   localparam int unsigned CODE_SHIFT = $clog2(TRIM_STATE_LSB);
@@ -42,6 +50,14 @@ module mth_guard_stop
   localparam int unsigned WIDE_W = DT_STATE_W + 2;
   localparam int unsigned CLEAN_W = 8;
   localparam logic [CLEAN_W-1:0] CLEAN_MAX = '1;
+  localparam int unsigned LOG_IN_W = (ACC_W > STAT_SQ_W) ? ACC_W : STAT_SQ_W;
+  localparam int unsigned HALF_W = ACC_W / 2;
+  localparam int unsigned LEAD_W = $clog2(LOG_IN_W);
+  localparam int unsigned FRAC_W = 6;
+  localparam int unsigned LOG_W = LEAD_W + FRAC_W;  // λ = 64·e + f
+  localparam int unsigned SIGMA_W = LOG_W + 1;
+  localparam int unsigned DELTA_W = SIGMA_W + 1;
+  localparam int unsigned SIG_STAGES = 6;  // cycles after i_decide up to the change flag
 
   // Channel 1's state moved by the code difference. Only the bits from
   // CODE_SHIFT up take part in the add.
@@ -60,6 +76,20 @@ module mth_guard_stop
     end else begin
       saturate = value[DT_STATE_W-1:0];
     end
+  endfunction
+
+  // Position of the leading one, zero for zero
+  function automatic logic [LEAD_W-1:0] leading_one(input logic [LOG_IN_W-1:0] value);
+    leading_one = '0;
+    for (int position = 0; position < LOG_IN_W; position++) begin
+      if (value[position]) leading_one = LEAD_W'(position);
+    end
+  endfunction
+
+  // Six bits below the leading one, zero-filled
+  function automatic logic [FRAC_W-1:0] mantissa(input logic [LOG_IN_W-1:0] value,
+                                                 input logic [LEAD_W-1:0] lead);
+    mantissa = FRAC_W'((value << (LEAD_W'(LOG_IN_W - 1) - lead)) >> (LOG_IN_W - 1 - FRAC_W));
   endfunction
 
   // CHECK
@@ -82,6 +112,36 @@ module mth_guard_stop
   logic [CLEAN_W-1:0] clean_inc;
   logic [STOP_CAP_W-1:0] exp_used;
   logic clean_commit;
+  logic stopped;  // estimation commit of a stopped loop
+  logic count_low;  // counter zero after this commit
+  logic wait_r;
+  logic wait_nxt;
+  logic after_event_r;  // the next commit reports on the event's own block
+  logic after_event_nxt;
+
+  // SIGNATURE
+  logic [SIG_STAGES-1:0] sig_stage_r;
+  logic sig_ready_r;
+  logic r_neg_r;
+  logic r_carry_r;
+  logic [HALF_W-1:0] r_lo_r;
+  logic [ACC_W-HALF_W-1:0] r_hi_r;
+  logic [ACC_W-1:0] r_mag_r;
+  logic [LEAD_W-1:0] r_lead_r;
+  logic [FRAC_W-1:0] r_frac_r;
+  logic r_zero_r;
+  logic [LEAD_W-1:0] q_lead_r;
+  logic [FRAC_W-1:0] q_frac_r;
+  logic q_zero_r;
+  logic [SIGMA_W-1:0] sigma_r;
+  logic sigma_valid_r;  // |R'ss| and Q_1 not zero
+  logic [DELTA_W-1:0] delta_r;
+  logic changed_r;  // |σ − σ_ref| > STOP_SIG
+  logic sig_commit;
+  logic [SIGMA_W-1:0] ref_r;
+  logic [SIGMA_W-1:0] ref_nxt;
+  logic ref_valid_r;
+  logic ref_valid_nxt;
 
   // ZERO RELATIVE CORRECTION
   always_comb begin
@@ -136,7 +196,65 @@ module mth_guard_stop
   end
 
   assign o_event_state = event_state_r;
-  assign o_event_code = event_code_r;
+  assign o_event_code  = event_code_r;
+
+  // INPUT SIGNATURE
+  // The block's R'ss and Q_1 hold from the block end until the next window
+  // closes, so they are read in place. The negation of R'ss is split in two
+  // halves as in the solver.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sig_stage_r <= '0;
+      sig_ready_r <= 1'b0;
+    end else begin
+      sig_stage_r <= {sig_stage_r[SIG_STAGES-2:0], i_decide};
+      if (sig_stage_r[SIG_STAGES-1]) begin
+        sig_ready_r <= 1'b1;
+      end else if (i_commit) begin
+        sig_ready_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_decide) begin
+      r_neg_r <= i_rss[ACC_W-1];
+      {r_carry_r, r_lo_r} <= (HALF_W + 1)'(i_rss[HALF_W-1:0] ^ {HALF_W{i_rss[ACC_W-1]}})
+          + (HALF_W + 1)'(i_rss[ACC_W-1]);
+      r_hi_r <= i_rss[ACC_W-1:HALF_W];
+      q_lead_r <= leading_one(LOG_IN_W'(i_q1));
+      q_zero_r <= (i_q1 == '0);
+    end
+    if (sig_stage_r[0]) begin
+      r_mag_r  <= {(r_hi_r ^ {(ACC_W - HALF_W) {r_neg_r}}) + (ACC_W - HALF_W)'(r_carry_r), r_lo_r};
+      q_frac_r <= mantissa(LOG_IN_W'(i_q1), q_lead_r);
+    end
+    if (sig_stage_r[1]) begin
+      r_lead_r <= leading_one(LOG_IN_W'(r_mag_r));
+      r_zero_r <= (r_mag_r == '0);
+    end
+    if (sig_stage_r[2]) begin
+      r_frac_r <= mantissa(LOG_IN_W'(r_mag_r), r_lead_r);
+    end
+    if (sig_stage_r[3]) begin
+      sigma_r <= SIGMA_W'({r_lead_r, r_frac_r}) - SIGMA_W'({q_lead_r, q_frac_r});
+      sigma_valid_r <= !r_zero_r && !q_zero_r;
+    end
+    if (sig_stage_r[4]) begin
+      delta_r <= DELTA_W'($signed(sigma_r)) - DELTA_W'($signed(ref_r));
+    end
+  end
+
+  // |delta| > STOP_SIG as two sign checks
+  always_ff @(posedge i_clk) begin
+    if (sig_stage_r[5]) begin
+      logic [DELTA_W:0] high;
+      logic [DELTA_W:0] low;
+      high = (DELTA_W + 1)'(i_stop_sig) - {delta_r[DELTA_W-1], delta_r};
+      low  = {delta_r[DELTA_W-1], delta_r} + (DELTA_W + 1)'(i_stop_sig);
+      changed_r <= high[DELTA_W] || low[DELTA_W];
+    end
+  end
 
   // STOP COUNTER
   // A cap lowered below the exponent applies to the next stop at once.
@@ -148,14 +266,39 @@ module mth_guard_stop
   // so a code walk or a slow run past half the limit keeps the back-off.
   assign clean_commit = !i_moved && !outside_half;
 
-  // A stopped loop cannot run away, so an event never meets a running count.
+  assign stopped = i_est && o_stop;
+  assign sig_commit = stopped && i_sig_clean && sigma_valid_r;
+  assign count_low = (count_r[STOP_CNT_W-1:1] == '0);
+
+  // A stopped loop cannot run away, so an event never meets a running stop.
   always_comb begin
     count_nxt = count_r;
-    exp_nxt   = exp_r;
+    exp_nxt = exp_r;
     clean_nxt = clean_r;
+    wait_nxt = wait_r;
+    ref_nxt = ref_r;
+    ref_valid_nxt = ref_valid_r;
+    after_event_nxt = after_event_r;
     if (i_commit) begin
+      after_event_nxt = 1'b0;
       if (i_est && count_r != '0) begin
         count_nxt = count_r - STOP_CNT_W'(1);
+      end
+
+      // Release, with the counter already decremented. The commit right
+      // after the event reports on a block measured mostly with the
+      // runaway's set, so it takes no reference.
+      if (sig_commit && !ref_valid_r) begin
+        if (!after_event_r) begin
+          ref_nxt = sigma_r;
+          ref_valid_nxt = 1'b1;
+        end
+      end else if (sig_commit) begin
+        if (count_low && changed_r) begin
+          wait_nxt = 1'b0;
+        end
+      end else if (stopped && count_r == STOP_CNT_W'(1) && !ref_valid_r) begin
+        wait_nxt = 1'b0;
       end
 
       if (i_event) begin
@@ -164,6 +307,10 @@ module mth_guard_stop
           exp_nxt = (exp_used >= i_stop_cap) ? i_stop_cap : exp_used + STOP_CAP_W'(1);
         end
         clean_nxt = '0;
+        wait_nxt = (i_stop_sig != '0) && (stop_length != '0);
+        ref_nxt = '0;
+        ref_valid_nxt = 1'b0;
+        after_event_nxt = 1'b1;
       end else if (i_adapted && !clean_commit) begin
         clean_nxt = '0;
         if (i_stop_clean == '0) begin
@@ -179,8 +326,12 @@ module mth_guard_stop
       // An acquire entry clears after its own event.
       if (i_load || i_acq_entry) begin
         count_nxt = '0;
-        exp_nxt   = '0;
+        exp_nxt = '0;
         clean_nxt = '0;
+        wait_nxt = 1'b0;
+        ref_nxt = '0;
+        ref_valid_nxt = 1'b0;
+        after_event_nxt = 1'b0;
       end
     end
   end
@@ -188,23 +339,36 @@ module mth_guard_stop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
-      exp_r   <= '0;
+      exp_r <= '0;
       clean_r <= '0;
+      wait_r <= 1'b0;
+      ref_r <= '0;
+      ref_valid_r <= 1'b0;
+      after_event_r <= 1'b0;
     end else begin
       count_r <= count_nxt;
-      exp_r   <= exp_nxt;
+      exp_r <= exp_nxt;
       clean_r <= clean_nxt;
+      wait_r <= wait_nxt;
+      ref_r <= ref_nxt;
+      ref_valid_r <= ref_valid_nxt;
+      after_event_r <= after_event_nxt;
     end
   end
 
-  assign o_stop = (count_r != '0);
+  assign o_stop = (count_r != '0) || wait_r;
   assign o_stop_count = count_r;
   assign o_stop_exp = exp_r;
+  assign o_stop_wait = wait_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   if (TRIM_W + 2 > UPPER_W || STOP_CNT_W < BLOCKS_W + (1 << STOP_CAP_W) - 1) begin : g_width_check
     $error("mth_guard_stop: the code difference or the stop length does not fit");
+  end
+
+  if (SIGMA_W <= STOP_SIG_W || SIG_STAGES >= COMMIT_CYCLE - 2 - DECIDE_CYCLE) begin : g_sig_check
+    $error("mth_guard_stop: the signature does not fit or is late for the commit");
   end
 
   default clocking @(posedge i_clk);
@@ -214,7 +378,7 @@ module mth_guard_stop
 
   // Event and stop
   a_event_alone :
-  assert property (i_commit && i_event |-> !i_load && count_r == '0);
+  assert property (i_commit && i_event |-> !i_load && !o_stop);
 
   a_event_adapts_nothing :
   assert property (i_commit && i_event |-> !i_adapted);
@@ -232,6 +396,40 @@ module mth_guard_stop
 
   a_walk_not_clean :
   assert property (i_commit && i_adapted && i_moved |=> clean_r == '0);
+
+  // Release
+  a_sig_ready :
+  assert property (i_commit |-> sig_ready_r && sig_stage_r == '0 && !i_decide);
+
+  a_sig_inputs_held :
+  assert property (sig_stage_r[0] |-> $stable(i_q1));
+
+  a_release_at_commit :
+  assert property (!i_commit |=> $stable(
+      count_r
+  ) && $stable(
+      wait_r
+  ) && $stable(
+      ref_r
+  ) && $stable(
+      ref_valid_r
+  ));
+
+  a_wait_needs_sig :
+  assert property (!wait_r && i_stop_sig == '0 |=> !wait_r);
+
+  a_wait_only_at_event :
+  assert property (!wait_r ##1 wait_r |-> $past(i_commit && i_event && !i_load && !i_acq_entry));
+
+  a_no_end_while_counting :
+  assert property (i_commit && wait_r && !i_load && !i_acq_entry |=> wait_r || count_r == '0);
+
+  a_end_needs_change :
+  assert property (i_commit && wait_r && ref_valid_r && !(sig_commit && changed_r) && !i_load
+      && !i_acq_entry |=> wait_r);
+
+  a_ref_at_signature :
+  assert property (i_commit && !ref_valid_r && !(sig_commit && !after_event_r) |=> !ref_valid_r);
 `endif
 
 endmodule

@@ -391,6 +391,8 @@ module mth_top
       .i_det_valid(det_done),
       .i_freeze(det_freeze),
       .i_hits(det_hits),
+      .i_rss(blk_r),
+      .i_q1(stat_sq[0]),
       .i_move_valid(move_valid),
       .i_move(move),
       .i_end_stop(end_stop),

@@ -25,6 +25,7 @@ module mth_guard_tb
     input logic [BLOCKS_W-1:0] i_stop_hold,
     input logic [STOP_CAP_W-1:0] i_stop_cap,
     input logic [BLOCKS_W-1:0] i_stop_clean,
+    input logic [STOP_SIG_W-1:0] i_stop_sig,
 
     // PROPOSALS
     input logic i_step_valid,
@@ -35,6 +36,8 @@ module mth_guard_tb
     input logic i_det_valid,
     input logic [7:0] i_why,  // quiet, det_odd, det_even, ofs_implausible, rss_low, frames, hold, clipped
     input logic [M-1:0] i_hits,
+    input logic [ACC_W-1:0] i_rss,
+    input logic [STAT_SQ_W-1:0] i_q1,
 
     // TRIM MOVES
     input logic i_move_valid,
@@ -92,7 +95,8 @@ module mth_guard_tb
     output logic o_st_hold,
     output logic o_st_stop,
     output logic [STOP_CNT_W-1:0] o_st_stop_count,
-    output logic [STOP_CAP_W-1:0] o_st_stop_exp
+    output logic [STOP_CAP_W-1:0] o_st_stop_exp,
+    output logic o_st_stop_wait
 );
 
   mth_cfg_t blk_cfg;
@@ -120,6 +124,7 @@ module mth_guard_tb
     prev_cfg.loop.stop_hold = i_stop_hold;
     prev_cfg.loop.stop_cap = i_stop_cap;
     prev_cfg.loop.stop_clean = i_stop_clean;
+    prev_cfg.loop.stop_sig = i_stop_sig;
   end
 
   assign freeze = '{
@@ -150,6 +155,8 @@ module mth_guard_tb
       .i_det_valid(i_det_valid),
       .i_freeze(freeze),
       .i_hits(i_hits),
+      .i_rss(i_rss),
+      .i_q1(i_q1),
       .i_move_valid(i_move_valid),
       .i_move(i_move),
       .i_end_stop(i_end_stop),
@@ -213,5 +220,6 @@ module mth_guard_tb
   assign o_st_stop = status.stop;
   assign o_st_stop_count = status.stop_count;
   assign o_st_stop_exp = status.stop_exp;
+  assign o_st_stop_wait = status.stop_wait;
 
 endmodule

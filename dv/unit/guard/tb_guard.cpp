@@ -31,6 +31,7 @@ constexpr int TRIM_W = 7;
 constexpr int MOVE_W = 8;
 constexpr int64_t TRIM_STATE_LSB = 65536;
 constexpr int CLEAN_MAX = 255;
+constexpr int RSS_W = 48;
 constexpr int64_t GAIN_ONE = int64_t{1} << 22;
 constexpr int DECIDE_CYCLE = 300;
 constexpr int COMMIT_CYCLE = 320;
@@ -62,6 +63,22 @@ int64_t floor_div(int64_t a, int64_t b) {
   return q;
 }
 
+// λ(x) = 64·e + f, with x·64/2^e in [64, 128) read as 64 + f
+int log_code(uint64_t x) {
+  int e = 63;
+  while (!((x >> e) & 1)) --e;
+  const unsigned __int128 scaled = (static_cast<unsigned __int128>(x) << 6) >> e;
+  return 64 * e + static_cast<int>(scaled) - 64;
+}
+
+// A value whose λ is 64·e + f, with the bits below the mantissa set to fill
+uint64_t log_value(int e, int f, uint64_t fill = 0) {
+  const uint64_t top = uint64_t{64 + static_cast<unsigned>(f)};
+  if (e < 6) return top >> (6 - e);
+  const uint64_t below = (uint64_t{1} << (e - 6)) - 1;
+  return (top << (e - 6)) | (fill & below);
+}
+
 // MODEL
 
 struct BlockCfg {
@@ -77,6 +94,7 @@ struct BlockCfg {
   int stop_hold = 64;
   int stop_cap = 4;
   int stop_clean = 255;
+  int stop_sig = 0;  // 1/64 octave
 };
 
 struct Coef {
@@ -110,6 +128,8 @@ struct BlockEnd {
   std::array<int64_t, M> gain{};
   unsigned why = 0;  // detector reasons, the hold bit never set
   unsigned hits = 0;
+  int64_t rss = 0;  // R'ss and Q_1 of the block that ended
+  uint64_t q1 = 0;
   std::array<Fact, M> fact{};
 };
 
@@ -120,7 +140,7 @@ struct Decision {
   unsigned why = 0;
   bool drift = false;  // drift or runaway event, which replaces the commit
   bool runaway = false;
-  bool stopped = false;  // skew loop frozen by the stop counter
+  bool stopped = false;  // skew loop frozen by the stop
   bool outside_half = false;  // some channel past half RUN_LIM, not a clean commit
   std::array<int64_t, M> step{};
   std::array<bool, M> clamp{};
@@ -158,6 +178,7 @@ struct Report {
   unsigned st_hits = 0;
   bool st_hold = false;
   bool st_stop = false;
+  bool st_stop_wait = false;
   unsigned st_stop_count = 0;
   unsigned st_stop_exp = 0;
 };
@@ -177,6 +198,13 @@ struct Cover {
   long stop_cleared = 0;
   long stop_capped = 0;
   long exp_cleaned = 0;
+  long stop_waits = 0;
+  long ref_taken = 0;
+  long ref_skipped = 0;
+  long kept_waiting = 0;
+  long released_change = 0;
+  long released_no_ref = 0;
+  long wait_cleared = 0;
   long hold_done = 0;
   long window_snapshot = 0;
   long window_marked = 0;
@@ -204,6 +232,8 @@ class Model {
     stop_count_ = 0;
     stop_exp_ = 0;
     stop_clean_ = 0;
+    clear_release();
+    commits_ = 0;
     wcount_ = 0;
     wmark_ = false;
   }
@@ -227,10 +257,10 @@ class Model {
     const bool all = has(QUIET) || has(DET_ODD) || has(HOLD);
     if (all || has(CLIPPED) || (has(DET_EVEN) && has(OFS_IMPL))) d.frozen |= LOOP_OFS;
     if (all || has(CLIPPED) || has(DET_EVEN)) d.frozen |= LOOP_GAIN;
-    if (all || has(DET_EVEN) || has(RSS_LOW) || has(FRAMES) || stop_count_ > 0) {
+    if (all || has(DET_EVEN) || has(RSS_LOW) || has(FRAMES) || stopped()) {
       d.frozen |= LOOP_SKEW;
     }
-    d.stopped = p.est && stop_count_ > 0;
+    d.stopped = p.est && stopped();
     if (!b.load) {
       d.run = d.allowed & ~d.frozen;
       if (!b.give_step) d.run &= ~LOOP_SKEW;
@@ -294,7 +324,8 @@ class Model {
     r.stopped = d.stopped;
     r.clamp = any_clamp;
     r.st_hold = hold_ > 0;
-    r.st_stop = stop_count_ > 0;
+    r.st_stop = stopped();
+    r.st_stop_wait = wait_;
     r.st_stop_count = static_cast<unsigned>(stop_count_);
     r.st_stop_exp = static_cast<unsigned>(stop_exp_);
     r.st_hits = p.est ? b.hits : 0;
@@ -427,12 +458,16 @@ class Model {
     }
 
     // Runaway stop
+    ++commits_;
     if (d.stopped) ++cover.stopped;
     if (stop_count_ > 0 && (b.load || b.acq_entry)) ++cover.stop_cleared;
+    if (wait_ && (b.load || b.acq_entry)) ++cover.wait_cleared;
+    const bool reaches_zero = p.est && stop_count_ == 1;
     if (p.est && stop_count_ > 0) {
       --stop_count_;
       if (stop_count_ == 0 && !b.load && !b.acq_entry) ++cover.stop_expired;
     }
+    if (d.stopped) release(b, d, reaches_zero, cover);
     bool moved = false;
     for (int c = 1; c < M; ++c) moved = moved || mv.move[c] != 0;
     if (d.runaway) {
@@ -441,6 +476,10 @@ class Model {
       stop_count_ = static_cast<int64_t>(p.stop_hold) << used;
       if (p.stop_hold != 0) stop_exp_ = std::min(used + 1, p.stop_cap);
       stop_clean_ = 0;
+      clear_release();
+      wait_ = p.stop_sig != 0 && stop_count_ != 0;
+      if (wait_) ++cover.stop_waits;
+      event_commit_ = commits_;
     } else if ((adapted & LOOP_SKEW) && (moved || d.outside_half)) {
       stop_clean_ = 0;
       if (p.stop_clean == 0) stop_exp_ = 0;
@@ -455,6 +494,7 @@ class Model {
       stop_count_ = 0;
       stop_exp_ = 0;
       stop_clean_ = 0;
+      clear_release();
     }
 
     for (int c = 0; c < M; ++c) {
@@ -469,6 +509,8 @@ class Model {
   int hold() const { return hold_; }
   int64_t stop_count() const { return stop_count_; }
   int stop_exp() const { return stop_exp_; }
+  bool stop_wait() const { return wait_; }
+  bool stopped() const { return stop_count_ > 0 || wait_; }
 
   static int64_t dt_of(int64_t state) { return sat(floor_div(state + 32, 64), DT_W); }
   static int64_t offset_of(int64_t state) { return sat(floor_div(state + 32, 64), OFS_W); }
@@ -479,6 +521,48 @@ class Model {
     wmark_ = false;
   }
 
+  void clear_release() {
+    wait_ = false;
+    has_ref_ = false;
+    ref_ = 0;
+    first_stopped_ = true;
+    event_commit_ = -1;
+  }
+
+  // Release of a stopped commit, after the counter has counted it. Commit n
+  // takes place in block n and reports on block n - 1.
+  void release(const BlockEnd& b, const Decision& d, bool reaches_zero, Cover& cover) {
+    const unsigned others = d.why & ~bit(OFS_IMPL);
+    const bool signature = others == 0 && b.rss != 0 && b.q1 != 0;
+    const bool first = first_stopped_;
+    first_stopped_ = false;
+    if (signature) {
+      const uint64_t size = b.rss < 0 ? uint64_t(0) - static_cast<uint64_t>(b.rss)
+                                      : static_cast<uint64_t>(b.rss);
+      const int sigma = log_code(size) - log_code(b.q1);
+      if (!has_ref_) {
+        const bool started_before = commits_ - 1 <= event_commit_;
+        if (first && started_before) {
+          ++cover.ref_skipped;
+        } else {
+          ref_ = sigma;
+          has_ref_ = true;
+          ++cover.ref_taken;
+        }
+      } else if (stop_count_ == 0 && wait_) {
+        if (std::abs(sigma - ref_) > b.prev.stop_sig) {
+          wait_ = false;
+          ++cover.released_change;
+        } else {
+          ++cover.kept_waiting;
+        }
+      }
+    } else if (reaches_zero && !has_ref_ && wait_) {
+      wait_ = false;
+      ++cover.released_no_ref;
+    }
+  }
+
   std::array<Coef, M> cur_{};
   std::array<Coef, M> snap_{};
   std::array<int64_t, M> zref_{};
@@ -486,6 +570,12 @@ class Model {
   int64_t stop_count_ = 0;
   int stop_exp_ = 0;
   int stop_clean_ = 0;
+  bool wait_ = false;
+  bool has_ref_ = false;
+  int ref_ = 0;
+  bool first_stopped_ = true;  // no stopped commit since the event
+  long event_commit_ = -1;
+  long commits_ = 0;
   int wcount_ = 0;
   bool wmark_ = false;
 };
@@ -618,9 +708,12 @@ class Bench {
     check_.expect(top_->o_st_hold == (model_.hold() > 0),
                   "status hold %d after the commit, expected %d", top_->o_st_hold,
                   model_.hold() > 0);
-    check_.expect(top_->o_st_stop == (model_.stop_count() > 0),
+    check_.expect(top_->o_st_stop == model_.stopped(),
                   "status stop %d after the commit, expected %d", top_->o_st_stop,
-                  model_.stop_count() > 0);
+                  model_.stopped());
+    check_.expect(top_->o_st_stop_wait == model_.stop_wait(),
+                  "stop wait %d after the commit, expected %d", top_->o_st_stop_wait,
+                  model_.stop_wait());
     check_.expect(top_->o_st_stop_count == model_.stop_count(),
                   "stop count %u after the commit, expected %lld", top_->o_st_stop_count,
                   static_cast<long long>(model_.stop_count()));
@@ -647,6 +740,7 @@ class Bench {
   }
   unsigned stop_count() { return top_->o_st_stop_count; }
   unsigned stop_exp() { return top_->o_st_stop_exp; }
+  bool stop_wait() { return top_->o_st_stop_wait; }
 
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
   int64_t uniform64(int64_t lo, int64_t hi) {
@@ -697,6 +791,9 @@ class Bench {
     top_->i_stop_hold = 0;
     top_->i_stop_cap = 0;
     top_->i_stop_clean = 0;
+    top_->i_stop_sig = 0;
+    top_->i_rss = 0;
+    top_->i_q1 = 0;
     top_->i_prev_mode = MODE_BYPASS;
     top_->i_prev_phase = PHASE_NONE;
     top_->i_prev_est = 0;
@@ -725,6 +822,9 @@ class Bench {
     top_->i_stop_hold = b.prev.stop_hold;
     top_->i_stop_cap = b.prev.stop_cap;
     top_->i_stop_clean = b.prev.stop_clean;
+    top_->i_stop_sig = b.prev.stop_sig;
+    tb::put(top_->i_rss, 0, RSS_W, static_cast<uint64_t>(b.rss));
+    tb::put(top_->i_q1, 0, RSS_W, b.q1);
     top_->i_prev_mode = b.prev.mode;
     top_->i_prev_phase = b.prev.phase;
     top_->i_prev_est = b.prev.est;
@@ -820,6 +920,9 @@ class Bench {
                   top_->o_st_hold, e.st_hold);
     check_.expect(top_->o_st_stop == e.st_stop, "status stop %d in the commit cycle, expected %d",
                   top_->o_st_stop, e.st_stop);
+    check_.expect(top_->o_st_stop_wait == e.st_stop_wait,
+                  "stop wait %d in the commit cycle, expected %d", top_->o_st_stop_wait,
+                  e.st_stop_wait);
     check_.expect(top_->o_st_stop_count == e.st_stop_count,
                   "stop count %u in the commit cycle, expected %u", top_->o_st_stop_count,
                   e.st_stop_count);
@@ -984,6 +1087,8 @@ BlockCfg random_loop_cfg(Bench& bench) {
   cfg.stop_hold = length < 10 ? 0 : length < 85 ? bench.uniform(1, 4) : bench.uniform(5, 255);
   cfg.stop_cap = bench.uniform(0, 7);
   cfg.stop_clean = bench.chance(60) ? bench.uniform(0, 6) : bench.uniform(7, 255);
+  const int sig = bench.uniform(0, 99);
+  cfg.stop_sig = sig < 40 ? 0 : sig < 88 ? bench.uniform(1, 12) : bench.uniform(13, 31);
   return cfg;
 }
 
@@ -1003,6 +1108,7 @@ class Sequence {
     cur_.stop_hold = loop_.stop_hold;
     cur_.stop_cap = loop_.stop_cap;
     cur_.stop_clean = loop_.stop_clean;
+    cur_.stop_sig = loop_.stop_sig;
     phase_blocks_ = 0;
   }
 
@@ -1042,16 +1148,41 @@ class Sequence {
         if (r != HOLD && bench_.chance(5)) b.why |= bit(r);
       }
       if (bench_.chance(8)) b.hits = bench_.uniform(0, (1 << M) - 1);
+      input_signature(b);
     }
     random_fact(bench_, b);
     return b;
   }
 
  private:
+  // The input mostly stays, with a little block-to-block spread, and now
+  // and then moves a little, changes or reads zero.
+  void input_signature(BlockEnd& b) {
+    const int draw = bench_.uniform(0, 99);
+    const int64_t top = int64_t{1} << 44;
+    if (q1_ == 0 || draw < 6) {
+      q1_ = bench_.uniform64(int64_t{1} << 20, int64_t{1} << 43);
+      rss_ = bench_.uniform64(1, q1_ * 2);
+      if (bench_.chance(50)) rss_ = -rss_;
+    } else if (draw < 14) {
+      rss_ = clamp(rss_ + rss_ / 64 * bench_.uniform(-20, 20), -top, top);
+      if (rss_ == 0) rss_ = 1;
+    }
+    const int level = 1 << bench_.uniform(0, 2);
+    b.q1 = static_cast<uint64_t>(q1_) * level;
+    b.rss = (rss_ + rss_ / 256 * bench_.uniform(-1, 1)) * level;
+    if (bench_.chance(4)) b.rss = 0;
+    if (bench_.chance(2)) b.q1 = 0;
+    if (bench_.chance(1)) b.rss = -(int64_t{1} << (RSS_W - 1));
+    if (bench_.chance(1)) b.q1 = (uint64_t{1} << RSS_W) - 1;
+  }
+
   Bench& bench_;
   BlockCfg loop_;
   BlockCfg cur_;
   int phase_blocks_ = 0;
+  int64_t rss_ = 0;
+  int64_t q1_ = 0;
 };
 
 // DIRECTED SEQUENCES
@@ -1612,6 +1743,194 @@ void directed_stop_load(Bench& bench, const TrimPolicy& trim) {
   expect_channel(bench, "load with an event", M - 1, 640000, 0);
 }
 
+// RELEASE ON AN INPUT CHANGE
+
+// Q_1 at λ = 64·40, and R'ss at λ = 64·38 + f, so σ = f − 128
+const uint64_t Q_REF = log_value(40, 0);
+int64_t rss_at(int f) { return static_cast<int64_t>(log_value(38, f, ~uint64_t{0})); }
+
+BlockCfg release_cfg(int hold, int sig) {
+  BlockCfg cfg = stop_cfg(1, hold, 4, 255, true);
+  cfg.stop_sig = sig;
+  return cfg;
+}
+
+// One block end with the given signature inputs and reasons, then the stop
+// state that the specification gives for it
+void sig_step(Bench& bench, const TrimPolicy& trim, const BlockCfg& cfg, const char* what,
+              int64_t rss, uint64_t q1, unsigned why, bool stopped, unsigned count, unsigned exp,
+              bool wait) {
+  BlockEnd b = skew_block(bench, cfg, 0);
+  b.rss = rss;
+  b.q1 = q1;
+  b.why = why;
+  bench.block(b, trim);
+  expect_outcome(bench, what, false, stopped, count, exp);
+  bench.checker().expect(bench.stop_wait() == wait, "%s: stop wait %d, expected %d", what,
+                         bench.stop_wait(), wait);
+  if (stopped) {
+    bench.checker().expect((bench.seen().adapted & LOOP_SKEW) == 0,
+                           "%s: skew loop adapted in a stop", what);
+  }
+}
+
+void release_event(Bench& bench, const TrimPolicy& trim, const BlockCfg& cfg, const char* what,
+                   unsigned count, unsigned exp, bool wait) {
+  BlockEnd b = skew_block(bench, cfg, 2 * TRIM_STATE_LSB);
+  b.rss = rss_at(20);
+  b.q1 = Q_REF;
+  bench.block(b, trim);
+  expect_outcome(bench, what, true, false, count, exp);
+  bench.checker().expect(bench.stop_wait() == wait, "%s: stop wait %d, expected %d", what,
+                         bench.stop_wait(), wait);
+}
+
+void expect_adapts(Bench& bench, const TrimPolicy& trim, const BlockCfg& cfg, const char* what,
+                   int64_t rss, unsigned exp) {
+  sig_step(bench, trim, cfg, what, rss, Q_REF, 0, false, 0, exp, false);
+  bench.checker().expect((bench.seen().adapted & LOOP_SKEW) != 0,
+                         "%s: skew loop did not adapt after the stop", what);
+}
+
+// Reference after the first stopped commit, release only past STOP_SIG, and
+// only at a signature commit
+void directed_release_change(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const BlockCfg cfg = release_cfg(2, 8);
+  release_event(bench, trim, cfg, "change event", 2, 1, true);
+  // Reports on the event's own block, so it gives no reference
+  sig_step(bench, trim, cfg, "first stopped commit", rss_at(60), Q_REF, 0, true, 1, 1, true);
+  sig_step(bench, trim, cfg, "reference", rss_at(20), Q_REF, 0, true, 0, 1, true);
+  sig_step(bench, trim, cfg, "change of 8", rss_at(28), Q_REF, 0, true, 0, 1, true);
+  sig_step(bench, trim, cfg, "level and sign", -static_cast<int64_t>(log_value(40, 20)),
+           log_value(42, 0), 0, true, 0, 1, true);
+  sig_step(bench, trim, cfg, "change while clipped", rss_at(60), Q_REF, bit(CLIPPED), true, 0, 1,
+           true);
+  sig_step(bench, trim, cfg, "change while quiet", rss_at(60), Q_REF, bit(QUIET), true, 0, 1, true);
+  sig_step(bench, trim, cfg, "R'ss zero", 0, Q_REF, 0, true, 0, 1, true);
+  sig_step(bench, trim, cfg, "Q_1 zero", rss_at(60), 0, 0, true, 0, 1, true);
+  sig_step(bench, trim, cfg, "change of 9", rss_at(29), Q_REF, bit(OFS_IMPL), true, 0, 1, false);
+  expect_adapts(bench, trim, cfg, "after the release", rss_at(29), 1);
+
+  // A new event clears the reference: the old one would not see this change.
+  release_event(bench, trim, cfg, "second event", 4, 2, true);
+  sig_step(bench, trim, cfg, "second first commit", rss_at(20), Q_REF, 0, true, 3, 2, true);
+  sig_step(bench, trim, cfg, "second reference", rss_at(29), Q_REF, 0, true, 2, 2, true);
+  sig_step(bench, trim, cfg, "back to the old", rss_at(20), Q_REF, 0, true, 1, 2, true);
+  // The counter reaches zero and the same commit ends the stop.
+  sig_step(bench, trim, cfg, "release at zero", rss_at(20), Q_REF, 0, true, 0, 2, false);
+  expect_adapts(bench, trim, cfg, "after the second release", rss_at(20), 2);
+}
+
+// Changes of exactly STOP_SIG downwards, the extreme R'ss, and a stop that
+// saw no signature
+void directed_release_edges(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  BlockCfg cfg = release_cfg(2, 5);
+  release_event(bench, trim, cfg, "edge event", 2, 1, true);
+  sig_step(bench, trim, cfg, "edge first commit", 0, Q_REF, 0, true, 1, 1, true);
+  sig_step(bench, trim, cfg, "edge reference", rss_at(20), Q_REF, 0, true, 0, 1, true);
+  sig_step(bench, trim, cfg, "change of -5", rss_at(15), Q_REF, 0, true, 0, 1, true);
+  sig_step(bench, trim, cfg, "change of -6", rss_at(14), Q_REF, 0, true, 0, 1, false);
+
+  // |R'ss| = 2^47 against a full Q_1 gives σ = 64·47 − (64·47 + 63) = −63,
+  // and R'ss at 64·38 + f against Q_1 at 64·39 gives f − 64.
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  cfg = release_cfg(2, 1);
+  release_event(bench, trim, cfg, "wide event", 2, 1, true);
+  sig_step(bench, trim, cfg, "wide first commit", rss_at(0), Q_REF, 0, true, 1, 1, true);
+  sig_step(bench, trim, cfg, "wide reference", -(int64_t{1} << 47), (uint64_t{1} << 48) - 1, 0,
+           true, 0, 1, true);
+  sig_step(bench, trim, cfg, "wide, change of 1", rss_at(2), log_value(39, 0), 0, true, 0, 1,
+           true);
+  sig_step(bench, trim, cfg, "wide, change of 2", rss_at(3), log_value(39, 0), 0, true, 0, 1,
+           false);
+
+  // No signature commit during the back-off: the stop ends at its counter.
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  cfg = release_cfg(3, 8);
+  release_event(bench, trim, cfg, "blind event", 3, 1, true);
+  sig_step(bench, trim, cfg, "blind skipped", rss_at(20), Q_REF, 0, true, 2, 1, true);
+  sig_step(bench, trim, cfg, "blind rss_low", rss_at(20), Q_REF, bit(RSS_LOW), true, 1, 1, true);
+  sig_step(bench, trim, cfg, "blind frames", rss_at(20), Q_REF, bit(FRAMES), true, 0, 1, false);
+  expect_adapts(bench, trim, cfg, "after the blind stop", rss_at(20), 1);
+
+  // STOP_SIG zero never waits.
+  cfg = release_cfg(1, 0);
+  release_event(bench, trim, cfg, "no-wait event", 2, 2, false);
+  sig_step(bench, trim, cfg, "no-wait 1", rss_at(20), Q_REF, 0, true, 1, 2, false);
+  sig_step(bench, trim, cfg, "no-wait 2", rss_at(20), Q_REF, 0, true, 0, 2, false);
+  expect_adapts(bench, trim, cfg, "after the no-wait stop", rss_at(20), 2);
+}
+
+// In track with DUTY above zero the block after the event is idle, so the
+// first stopped commit reports on a later block and takes the reference. One
+// clean commit after the release clears the exponent.
+void directed_release_track(Bench& bench) {
+  const TrimPolicy still{100, 0, 0, 0};
+  load_set(bench, still, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  BlockCfg cfg = release_cfg(2, 8);
+  cfg.mode = MODE_TRACK;
+  cfg.phase = PHASE_NONE;
+  cfg.stop_clean = 1;
+  for (int round = 0; round < 2; ++round) {
+    release_event(bench, still, cfg, "track event", 2, 1, true);
+    BlockCfg idle = cfg;
+    idle.est = false;
+    BlockEnd b;
+    b.prev = idle;
+    b.rss = rss_at(40);
+    b.q1 = Q_REF;
+    bench.block(b, still);
+    expect_outcome(bench, "idle after the event", false, false, 2, 1);
+    sig_step(bench, still, cfg, "track reference", rss_at(20), Q_REF, 0, true, 1, 1, true);
+    sig_step(bench, still, cfg, "track change", rss_at(40), Q_REF, 0, true, 0, 1, false);
+    expect_adapts(bench, still, cfg, "track after the release", rss_at(40), 0);
+  }
+}
+
+// A skipped signature commit that takes the counter to zero leaves the stop
+// waiting, and a load or an acquire entry clears the wait and the reference.
+void directed_release_clear(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const BlockCfg cfg = release_cfg(1, 8);
+  release_event(bench, trim, cfg, "clear event", 1, 1, true);
+  sig_step(bench, trim, cfg, "skipped at zero", rss_at(50), Q_REF, 0, true, 0, 1, true);
+  sig_step(bench, trim, cfg, "quiet at zero", rss_at(50), Q_REF, bit(QUIET), true, 0, 1, true);
+  sig_step(bench, trim, cfg, "late reference", rss_at(20), Q_REF, 0, true, 0, 1, true);
+  sig_step(bench, trim, cfg, "late same", rss_at(21), Q_REF, 0, true, 0, 1, true);
+
+  BlockEnd b = skew_block(bench, cfg, 0);
+  b.rss = rss_at(20);
+  b.q1 = Q_REF;
+  b.load = true;
+  for (int c = 0; c < M; ++c) b.fact[c] = Fact{};
+  bench.block(b, trim);
+  expect_outcome(bench, "load in a wait", false, true, 0, 0);
+  bench.checker().expect(!bench.stop_wait(), "load in a wait: stop still waits");
+  expect_adapts(bench, trim, cfg, "after the load", rss_at(20), 0);
+
+  release_event(bench, trim, cfg, "entry event", 1, 1, true);
+  sig_step(bench, trim, cfg, "entry skipped", rss_at(20), Q_REF, 0, true, 0, 1, true);
+  b = skew_block(bench, cfg, 0);
+  b.rss = rss_at(20);
+  b.q1 = Q_REF;
+  b.acq_entry = true;
+  bench.block(b, trim);
+  expect_outcome(bench, "entry in a wait", false, true, 0, 0);
+  bench.checker().expect(!bench.stop_wait(), "entry in a wait: stop still waits");
+
+  // An event at the entry commit leaves no wait either.
+  b = skew_block(bench, cfg, 2 * TRIM_STATE_LSB);
+  b.rss = rss_at(20);
+  b.q1 = Q_REF;
+  b.acq_entry = true;
+  bench.block(b, trim);
+  expect_outcome(bench, "event at an entry", true, false, 0, 0);
+  bench.checker().expect(!bench.stop_wait(), "event at an entry: stop waits");
+  expect_adapts(bench, trim, cfg, "after the entry", rss_at(20), 0);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1640,6 +1959,10 @@ int main(int argc, char** argv) {
   directed_clean(bench, trim);
   directed_acq_entry(bench, trim);
   directed_stop_load(bench, trim);
+  directed_release_change(bench, trim);
+  directed_release_edges(bench, trim);
+  directed_release_track(bench);
+  directed_release_clear(bench, trim);
 
   // Random block ends, with resets cut into some of them
   Sequence seq(bench);
@@ -1686,6 +2009,13 @@ int main(int argc, char** argv) {
       // Random blocks rarely keep all fifteen channels of M = 16 inside half
       // the limit, so the directed clean-count case is what reaches this.
       {"exponent cleared by clean commits", cv.exp_cleaned, M < 16 ? 3 : 1},
+      {"stop that waits", cv.stop_waits, 20},
+      {"reference taken", cv.ref_taken, 10},
+      {"reference skipped after the event", cv.ref_skipped, 5},
+      {"wait kept on a stationary input", cv.kept_waiting, 10},
+      {"stop released by an input change", cv.released_change, 5},
+      {"stop released with no reference", cv.released_no_ref, 3},
+      {"wait cleared by a load or an acquire entry", cv.wait_cleared, 2},
       {"hold reaching zero", cv.hold_done, 4},
       {"window with snapshot", cv.window_snapshot, 10},
       {"marked window", cv.window_marked, 5},
@@ -1711,6 +2041,10 @@ int main(int argc, char** argv) {
               " cleared %ld capped %ld cleaned %ld\n",
               cv.runaway, cv.runaway_trim_off, cv.runaway_acq_entry, cv.stopped, cv.stop_expired,
               cv.stop_cleared, cv.stop_capped, cv.exp_cleaned);
+  std::printf("cover: waits %ld references %ld skipped %ld kept %ld released on a change %ld"
+              " with no reference %ld cleared %ld\n",
+              cv.stop_waits, cv.ref_taken, cv.ref_skipped, cv.kept_waiting, cv.released_change,
+              cv.released_no_ref, cv.wait_cleared);
   std::printf("%s: %ld blocks, %ld checks, %ld failures\n", check.failures ? "FAIL" : "PASS",
               bench.blocks(), check.checks, check.failures);
   return check.failures ? 1 : 0;
