@@ -249,8 +249,9 @@ RUN_CFG      7:0      LIM     runaway limit RUN_LIM, trim LSBs, 0 off       by t
                                                                             and 29, 88 for 31
 RUN_CFG      15:8     HOLD    stop length STOP_HOLD, estimation commits     64
 RUN_CFG      18:16    CAP     largest stop exponent STOP_CAP                4
-RUN_CFG      23:19    SIG     input change that ends a stop, STOP_SIG,      8
-                              1/64 octave of |R'ss|/Q_1, 0 off
+RUN_CFG      23:19    SIG     input change that ends a stop, STOP_SIG,      16
+                              1/64 octave of |R'ss|/Q_1, 0 off (a stop then
+                              ends at its counter)
 RUN_CFG      31:24    CLEAN   adapting commits that clear the exponent,     255
                               STOP_CLEAN
 STOP_STAT    14:0     COUNT   stop counter, estimation commits left         0

@@ -621,9 +621,10 @@ states, the gains and channel 1 keep their values:
 
 With TRIM_EN clear, software that owns the codes must keep
 65536·\|code_c − code_1\| + \|state_1\| below 2^23 − 65536·RUN_LIM.
-Outside that range the written state saturates, the relative correction
-is not zero, and the next adapting commit raises another event, so the
-stops repeat with their back-off.
+Outside that range the written state saturates and the relative correction
+is not zero. With STOP_SIG zero the next adapting commit then raises another
+event and the stops repeat with their back-off, and otherwise the loop
+waits at that set until the input changes.
 
 The snapshot and z_ref take the new set, the window restarts and the trim
 state clears, as for a drift event, but the hold counter is not set. A
@@ -637,54 +638,85 @@ wait flag and a reference signature. At an event the counter takes
 STOP_HOLD·2^min(exp, STOP_CAP), and then, when STOP_HOLD is not zero, the
 exponent becomes min(exp + 1, STOP_CAP). The clean count clears, the wait
 flag sets when STOP_SIG and the new counter are both not zero, and the
-reference is cleared. The skew loop is stopped while the counter is not
+reference and the change count are cleared. The skew loop is stopped while the counter is not
 zero or the wait flag is set. Every commit after an estimation block
 while it is stopped freezes the skew loop with reason stop, so no trim
 code moves and the offset and gain loops go on, and decrements the counter
 when the counter is not zero. When the stop ends the skew loop adapts
-again, from the next commit on, from the zero relative correction.
+again, from the next commit after an estimation block on, from the zero
+relative correction.
 
 **Release.** A loop that ran away on a stationary input runs away again
 when it adapts again on the same input, so with STOP_SIG not zero the stop
 ends only when the input has changed. For a block with |R'ss| and Q_1
 (the power sum of channel 1) both not zero, the guard forms the signature::
 
-    λ(x) = 64·e + f      e the position of the leading one of x, f the six
-                         bits of x below it (zero-filled), as in the solver
-    σ    = λ(|R'ss|) − λ(Q_1)
+    λ(x)   = 64·e + LOG[f]     e the position of the leading one of x, f the
+                               six bits of x below it (zero-filled)
+    LOG[f] = round( 64·log2(1 + (f + ½)/64) )       f = 0 to 63
+    σ      = λ(|R'ss|) − λ(Q_1)
 
-σ is log2(|R'ss|/Q_1) in 1/64 octave, and for one tone
-\|R'ss\|/Q_1 ≈ 2·sin²θ, so σ follows the frequency of the input and not its
-level. A stopped commit is a signature commit when its block has no freeze
-reason other than ofs_implausible (no quiet, det_odd, det_even, rss_low,
-frames, clipped or hold) and |R'ss| and Q_1 are not zero. At a signature
-commit, in this order:
+σ is log2(|R'ss|/Q_1) in 1/64 octave to within 3 units at any level, and
+for one tone \|R'ss\|/Q_1 ≈ 2·sin²θ, so σ follows the frequency of the
+input and not its level. LOG is a constant table like RECIP (LOG[0] = 1,
+LOG[63] = 64). A stopped commit is a signature commit when its block has no
+freeze reason other than ofs_implausible (no quiet, det_odd, det_even,
+rss_low, frames, clipped or hold) and |R'ss| and Q_1 are not zero. The stop
+keeps a reference σ_ref and a change count of 0 to 4.
 
-1. When the reference is clear, σ becomes the reference, unless this is the
-   first stopped commit after the event and the block it reports on had
-   already started when the event was committed (in acquire, and in track
-   with DUTY zero, that block was measured mostly with the runaway's set).
-   Nothing else happens at that commit.
-2. Otherwise, when the counter is zero and \|σ − σ_ref\| > STOP_SIG, the
-   wait flag clears and the stop ends.
+At every stopped commit, after the counter is decremented, in this order:
 
-The counter is decremented before this check, so the commit that takes it
-to zero can also clear the wait flag. A commit that is not a signature
-commit changes neither the reference nor the wait flag, except that when
-the counter reaches zero and the reference is still clear (no signature
-commit was seen during the back-off length), the wait flag clears, so a stop
-that never saw its input ends at its counter as when STOP_SIG is zero.
-The commit that ends the stop is itself frozen. With STOP_SIG zero the wait
-flag never sets, and the stop ends when the counter reaches zero.
-STOP_SIG (field RUN_CFG.SIG, 1/64 octave) resets to 8, which a move of the
-tone by a quarter of a bin at 252/512 exceeds (log2 of the ratio changes
-by about 12/64 there, which λ's linear mantissa reads as 8.2 to 16.5) and
-the spread of σ over blocks of a stationary input does not (a tone reads the same σ to within the six-bit
-mantissa, and white noise at L = 1024 varies σ by about 3 %, about 3 units,
-from block to block). σ is symmetric about fs/4 as R'ss is, so a tone that
-moves from 252/512 to within a quarter bin of 4/512 does not end the stop,
-and the output there stays at its bypass quality until the input changes
-again.
+1. At the first stopped commit after the event, σ_ref takes σ and the
+   change count clears when the commit is a signature commit. When it is
+   not, the reference stays clear for the rest of the stop. The block that
+   this commit reports on was measured wholly with the event's set, because
+   the commit frame (at most block frame 767, cycle 383) comes before the
+   accumulation window starts at cycle G = 512.
+2. At a later signature commit with the reference set, the change count
+   increments (it stops at 4) when \|σ − σ_ref\| > STOP_SIG, and σ_ref is
+   kept. Otherwise the count clears and σ_ref takes σ.
+3. When the counter is zero, the wait flag clears and the stop ends if the
+   reference is clear, the change count is 4, or the block's STOP_SIG or
+   RUN_LIM is zero.
+
+The commit that ends the stop is itself frozen, and the skew loop adapts
+again from the next commit after an estimation block. With STOP_SIG zero at
+the event the wait flag never sets, and the stop ends when the counter
+reaches zero. A change of the input during the back-off length is counted
+as well, so such a stop ends at the commit that takes the counter to zero.
+
+The reference follows every step of σ up to STOP_SIG, and a change is four
+signature commits in a row that differ from it by more. A step of σ from
+a change of the input is large: a tone that moves from 252/512 to 97/512
+changes σ by about 400, and one that moves by half a bin at 252/512 by
+about 22. The level loops move σ by smaller steps near fs/2, where R'ss is
+the small difference of two nearly equal terms: after an event of set s07
+at 252/512 the gain loop settles again over about ten blocks and moves σ by
+31 in steps of 12 and less, and the reference follows it. Thermal drift of
+the analog skew also moves R'ss near fs/2 (8 units are about 0.7 trim LSB
+of r₃ − r₁) and is followed in the same way. The spread of σ from block to
+block of a stationary input is small: a coherent tone reads the same σ to
+within the table's rounding, and white noise varies σ by 2 to 4 units at
+L = 1024 and by under 1.5 units at the reset L of 8192. For a Gaussian
+spread of 4 units a false change occurs about once in 60,000 signature
+commits at the reset STOP_SIG of 16, and for 3 units none occurred in
+1,000,000.
+
+Some inputs keep the stop longer than a user would expect, and each leaves
+the output at its bypass quality. A tone that glides by less than STOP_SIG
+per commit is followed, so one that glides from above the band into it
+waits until the input changes faster or software requests acquire. σ is
+symmetric about fs/4 as R'ss is, so a tone that jumps from 252/512 to
+within half a bin of 4/512 does not end the stop when |r₃ − r₁| is below
+about 1.4 trim LSB. Other inputs end it early, and the loop can then run
+away again, stop again and double its back-off as under STOP_SIG zero.
+Under persistent clipping the first stopped commit is not a signature
+commit, so the stop ends at its counter. A level loop that moves σ by more
+than STOP_SIG in four commits in a row ends the stop at its counter. With
+DRIFT_LIM set, a stop that ends in track restarts the loop from zero
+relative correction, so the static skew moves by up to the relative skew
+before the loop settles, and a DRIFT_LIM below that rolls the loop back to
+the event's set at every window (DRIFT_LIM is off at reset).
 
 The exponent clears only after the loop has stayed well inside the limit
 for a while. At a commit in which the skew loop adapts and no event occurs,
@@ -693,14 +725,13 @@ the clean count increments (it stops at 255) when no code moves and every
 then at or above STOP_CLEAN, the exponent clears. A code that walks moves
 at least once every TRIM_COUNT adapting commits, so a walk never counts as
 clean, and neither does a slow digital run past half the limit. A tone
-that leaves the band changes σ and is calibrated again at the first
-signature commit after STOP_HOLD·2^STOP_CAP estimation blocks at most. A
-tone that stays above it keeps its σ, so the loop stays stopped at zero
-relative correction, which is the bypass quality of the skew with the level
-errors corrected, and does not run away a second time. A slow change of the
-analog skew moves R'ss near fs/2 and can end the stop, and a loop that then
-runs away again stops again with a longer back-off. At reset STOP_HOLD is
-64, STOP_CAP 4, STOP_CLEAN 255 and STOP_SIG 8. A STOP_HOLD of zero gives no
+that leaves the band changes σ, and the loop adapts again after the fourth
+signature commit on the new input, or after STOP_HOLD·2^STOP_CAP
+estimation blocks at most when the change came earlier. A tone that stays
+above it keeps its σ, so the loop stays stopped at zero relative
+correction, which is the bypass quality of the skew with the level errors
+corrected, and does not run away a second time. At reset STOP_HOLD is 64,
+STOP_CAP 4, STOP_CLEAN 255 and STOP_SIG 16. A STOP_HOLD of zero gives no
 stop, so the loop adapts again at the next commit.
 
 Reset and a factory load clear the counter, the exponent, the clean
@@ -1058,7 +1089,7 @@ track blocks, every track block estimating, ``--preset reverse
 figure is 73.33 to 73.81 dB, and 67.04 to 67.10 dB with 0.5 LSB of noise.
 
 =========================================  =====================  =====================
-Stimulus                                   Earlier stop           Present stop
+Stimulus                                   Earlier stop           Counter stop
 =========================================  =====================  =====================
 249/250/251/252, within 3 dB               11/2/7/2               11/2/7/2
 252/512, final SNDR                        23.1 to 72.0           22.8 to 72.0
@@ -1076,10 +1107,11 @@ End stops and DTSAT, with and without      none                   none
 noise
 =========================================  =====================  =====================
 
-The present stop acts sooner, at 88 trim LSBs of w_c rather than 96 of the
-state. On s07 and s12 at 252/512 its first events come in blocks 58 and 77,
-against 63 and 90 for the earlier stop. It also lets the loop adapt again,
-so a tone that stays above the band runs away again after each stop. On s07
+The counter stop is the present check with a stop that ends at its counter
+(STOP_SIG zero). It acts sooner, at 88 trim LSBs of w_c rather than 96 of
+the state. On s07 and s12 at 252/512 its first events come in blocks 58 and
+77, against 63 and 90 for the earlier stop. It also lets the loop adapt
+again, so a tone that stays above the band runs away again after each stop. On s07
 at 252/512 the second run falls to 16.5 dB before its event in block 167,
 the last of the run, and s12 ends 0.3 dB below bypass, with and without
 noise, while its codes walk again. A stop acts only at RUN_LIM or at a

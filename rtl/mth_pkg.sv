@@ -211,7 +211,7 @@ package mth_pkg;
       stop_hold: BLOCKS_W'(64),
       stop_cap: STOP_CAP_W'(4),
       stop_clean: BLOCKS_W'(255),
-      stop_sig: STOP_SIG_W'(8)
+      stop_sig: STOP_SIG_W'(16)
   };
 
   // BLOCK CONFIGURATION

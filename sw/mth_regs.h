@@ -311,7 +311,7 @@
    ((unsigned)(taps) <= 21u) ? 112u :  \
    ((unsigned)(taps) <= 25u) ? 104u :  \
    ((unsigned)(taps) <= 29u) ? 96u : 88u)
-#define MTH_RUN_CFG_RESET(taps) (0xFF444000u | MTH_RUN_LIM_RESET(taps))
+#define MTH_RUN_CFG_RESET(taps) (0xFF844000u | MTH_RUN_LIM_RESET(taps))
 #define MTH_SEQ_STATUS_RESET  0x00000003u
 #define MTH_FREEZE_STAT_RESET 0x00000000u
 #define MTH_CLAMP_STAT_RESET  0x00000000u
