@@ -151,7 +151,7 @@ that revision). It added m67 to m72:
 Row    Unit            File                        Test
 =====  ==============  ==========================  ==============================
 m67    mth_guard       mth_guard_stop.sv           unit:guard_m4
-m68    mth_pwrseq      mth_pwrseq.sv               tests:seq_stop_timeout_m4
+m68    mth_pwrseq      mth_pwrseq.sv               tests:seq_clip_acquire_m4
 m69    mth_regs        mth_regs_status.sv          tests:regs_stop_irq_m4
 m70    mth_guard       mth_guard.sv                unit:guard_m4
 m71    mth_regs        mth_regs_status.sv          tests:regs_stop_commit_m4

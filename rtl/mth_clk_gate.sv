@@ -39,6 +39,13 @@ module mth_clk_gate (
   a_latch_follows_enable :
   assert property (@(posedge i_clk) enable_r == (enable || i_test_mode));
 `endif
+
+  // Test mode is checked at the gate output, so that the cell variant is
+  // covered too. At a falling edge the sampled output is that of the high
+  // phase just ended, and test mode is sampled at this falling edge and the
+  // one before, which bracket the low phase that latched the enable.
+  a_open_in_test_mode :
+  assert property (@(negedge i_clk) i_test_mode && $past(i_test_mode) |-> o_gclk);
 `endif
 
 endmodule

@@ -242,7 +242,7 @@ package mth_pkg;
       loop: LOOP_CFG_RESET,
       l_log2: LLOG_W'(13),
       mu_k: MU_W'(6),
-      trim_lat: '0,
+      trim_lat: TRIM_LAT_W'(4),  // floor of 2*(2 + max DLY) with no lane delay
       x2_en: 1'b1,
       rot: '0,
       lane_dly: '0,

@@ -24,7 +24,7 @@ module mth_pwrseq
     input logic        [M-1:0][ OFS_STEP_W-1:0] i_ofs_step,
     input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
     input logic        [M-1:0][ DT_STATE_W-1:0] i_skew_step,
-    input logic                                 i_stop,       // guard stop counter not zero
+    input logic                                 i_stop,       // skew loop stopped by the guard
 
     // NEXT BLOCK AND STATUS
     output mth_cfg_t        o_cfg_next,
@@ -276,12 +276,12 @@ module mth_pwrseq
   end
 
   // PHASE COUNT AND TIMEOUT
-  // Only blocks of the present phase of the present acquire run count. In
-  // the skew phase a commit that the runaway stop froze counts as well, so
-  // a loop that stays stopped times out.
+  // Only blocks of the present phase of the present acquire run count, and
+  // a frozen commit counts as well as an adapting one. A loop that clipping,
+  // a quiet input, a detector or the runaway stop keeps frozen never
+  // settles, so it has to time out too.
   logic phase_block;
   logic [1:0] phase_loop;
-  logic phase_stopped;
   logic phase_advance;
   logic [TIMEOUT_W-1:0] phase_count_inc;
   logic timeout_set;
@@ -289,9 +289,7 @@ module mth_pwrseq
   assign phase_loop = loop_of(phase_now);
   assign phase_block = (mode_now == MODE_ACQUIRE) && (phase_now != PHASE_NONE)
       && (i_prev_cfg.mode == MODE_ACQUIRE) && (i_prev_cfg.phase == phase_now);
-  assign phase_stopped = (phase_now == PHASE_SKEW) && i_report.stopped;
-  assign phase_advance = commit_counts && phase_block && (adapted[phase_loop] || phase_stopped)
-      && (phase_count_r != PHASE_COUNT_MAX);
+  assign phase_advance = commit_counts && phase_block && (phase_count_r != PHASE_COUNT_MAX);
   assign phase_count_inc = phase_count_r + TIMEOUT_W'(1);
   assign timeout_set = phase_advance && (phase_count_inc == i_prev_cfg.loop.timeout)
       && !settled_commit[phase_loop];
@@ -486,14 +484,17 @@ module mth_pwrseq
   assert property (o_timeout_set |-> (i_blk_cfg.mode == MODE_ACQUIRE));
 
   // Phase counter
-  a_stopped_advances :
-  assert property (commit_counts && phase_block && (phase_now == PHASE_SKEW) && i_report.stopped
-      && (phase_count_r != PHASE_COUNT_MAX) |=> phase_count_r == $past(
+  a_phase_commit_advances :
+  assert property (i_report.valid && i_report.est && !restart && !i_blk_cfg.acq_entry
+      && phase_block && (phase_count_r != PHASE_COUNT_MAX) |=> phase_count_r == $past(
       phase_count_inc
   ));
 
-  a_phase_count_at_commit :
-  assert property (!i_report.valid && !i_blk_wrap |=> $stable(phase_count_r));
+  a_phase_count_held :
+  assert property (!phase_advance && !i_blk_wrap |=> $stable(phase_count_r));
+
+  a_phase_advance_in_acquire :
+  assert property (phase_advance |-> (mode_now == MODE_ACQUIRE) && !restart);
 
   a_stopped_frozen :
   assert property (i_report.valid && i_report.stopped |-> i_report.est && !i_report.adapted.skew);
@@ -548,7 +549,10 @@ module mth_pwrseq
   cover property (o_timeout_set);
 
   c_stopped_timeout :
-  cover property (o_timeout_set && phase_stopped);
+  cover property (o_timeout_set && (phase_now == PHASE_SKEW) && i_report.stopped);
+
+  c_frozen_timeout :
+  cover property (o_timeout_set && !adapted[phase_loop]);
 
   c_stopped_track_entry :
   cover property (o_track_set && !settled_r[LOOP_SKEW]);

@@ -144,6 +144,39 @@ module mth_regs_config
     return (value < DLY_LIMIT) ? value : DLY_LIMIT;
   endfunction
 
+  // TRIM LATENCY FLOOR
+  // A latency below the path through ingress, 2·(2 + max DLY) frames, can
+  // match no DAC, so the block never uses less. CONFIG.TLAT keeps the value
+  // as written. The largest delay is formed as one OR tree per delay value
+  // rather than as a chain of compares.
+  localparam int unsigned INGRESS_CYCLES = 2;  // input register and alignment stage
+
+  function automatic logic [DLY_W-1:0] largest_dly(input logic [MAX_LANES-1:0][DLY_W-1:0] dly);
+    logic reached;
+    largest_dly = '0;
+    for (int value = 1; value < 2 ** DLY_W; value++) begin
+      reached = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        reached = reached || (dly[lane] >= DLY_W'(value));
+      end
+      if (reached) begin
+        largest_dly = DLY_W'(value);
+      end
+    end
+  endfunction
+
+  function automatic logic [TRIM_LAT_W-1:0] block_lat(input logic [TRIM_LAT_W-1:0] tlat,
+                                                      input logic [MAX_LANES-1:0][DLY_W-1:0] dly);
+    logic [TRIM_LAT_W-1:0] floor_lat;
+    floor_lat = TRIM_LAT_W'(2) * (TRIM_LAT_W'(INGRESS_CYCLES) + TRIM_LAT_W'(largest_dly(dly)));
+    return (tlat > floor_lat) ? tlat : floor_lat;
+  endfunction
+
+  localparam logic [TRIM_LAT_W-1:0] TLAT_RESET = '0;  // CONFIG.TLAT
+  localparam logic [TRIM_LAT_W-1:0] BLOCK_LAT_RESET = block_lat(
+      CFG_RESET.trim_lat, CFG_RESET.lane_dly
+  );
+
   // HELPERS
   function automatic logic [LLOG_W-1:0] clamp_llog(input logic [LLOG_W-1:0] value);
     if (value < LLOG_W'(LLOG_MIN)) begin
@@ -251,7 +284,7 @@ module mth_regs_config
   // ACTIVE CONFIGURATION
   logic [LLOG_W-1:0] active_llog_r;
   logic [MU_W-1:0] active_mu_k_r;
-  logic [TRIM_LAT_W-1:0] active_trim_lat_r;
+  logic [TRIM_LAT_W-1:0] active_block_lat_r;  // with the floor of the active delays
   logic active_x2_en_r;
   logic [ROT_W-1:0] active_rot_r;
   logic [MAX_LANES-1:0][DLY_W-1:0] active_dly_r;
@@ -382,7 +415,13 @@ module mth_regs_config
   end
 
   // NEXT BLOCK CONFIGURATION
-  // The sequencer fills in the block mode, phase and attributes.
+  // The sequencer fills in the block mode, phase and attributes. The floor of
+  // the shadow latency is formed from the shadow registers, not from their
+  // next state, to keep it off the APB write path.
+  logic [TRIM_LAT_W-1:0] shadow_block_lat;
+
+  assign shadow_block_lat = block_lat(shadow_trim_lat_r, shadow_dly_r);
+
   always_comb begin
     o_cfg_sw.mode = mode_r;
     o_cfg_sw.phase = PHASE_NONE;
@@ -392,7 +431,7 @@ module mth_regs_config
     o_cfg_sw.loop = commit_pending_r ? shadow_loop_r : active_loop_r;
     o_cfg_sw.l_log2 = commit_pending_r ? shadow_llog_r : active_llog_r;
     o_cfg_sw.mu_k = commit_pending_r ? shadow_mu_k_r : active_mu_k_r;
-    o_cfg_sw.trim_lat = commit_pending_r ? shadow_trim_lat_r : active_trim_lat_r;
+    o_cfg_sw.trim_lat = commit_pending_r ? shadow_block_lat : active_block_lat_r;
     o_cfg_sw.x2_en = commit_pending_r ? shadow_x2_en_r : active_x2_en_r;
     o_cfg_sw.rot = commit_pending_r ? shadow_rot_r : active_rot_r;
     o_cfg_sw.lane_dly = commit_pending_r ? shadow_dly_r : active_dly_r;
@@ -473,14 +512,14 @@ module mth_regs_config
     if (!i_rst_n) begin
       shadow_llog_r <= CFG_RESET.l_log2;
       shadow_mu_k_r <= CFG_RESET.mu_k;
-      shadow_trim_lat_r <= CFG_RESET.trim_lat;
+      shadow_trim_lat_r <= TLAT_RESET;
       shadow_x2_en_r <= X2EN_RESET;
       shadow_rot_r <= CFG_RESET.rot;
       shadow_dly_r <= CFG_RESET.lane_dly;
       shadow_loop_r <= loop_reset;
       active_llog_r <= CFG_RESET.l_log2;
       active_mu_k_r <= CFG_RESET.mu_k;
-      active_trim_lat_r <= CFG_RESET.trim_lat;
+      active_block_lat_r <= BLOCK_LAT_RESET;
       active_x2_en_r <= X2EN_RESET;
       active_rot_r <= CFG_RESET.rot;
       active_dly_r <= CFG_RESET.lane_dly;
@@ -496,7 +535,7 @@ module mth_regs_config
       if (i_blk_wrap) begin
         active_llog_r <= o_cfg_sw.l_log2;
         active_mu_k_r <= o_cfg_sw.mu_k;
-        active_trim_lat_r <= o_cfg_sw.trim_lat;
+        active_block_lat_r <= o_cfg_sw.trim_lat;
         active_x2_en_r <= o_cfg_sw.x2_en;
         active_rot_r <= o_cfg_sw.rot;
         active_dly_r <= o_cfg_sw.lane_dly;
@@ -594,6 +633,48 @@ module mth_regs_config
   a_unbuilt_lanes_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (shadow_dly_r & ~DLY_MASK) == '0 && (active_dly_r & ~DLY_MASK) == '0);
+
+  // Trim latency
+  // The reference maximum is a plain running compare, apart from the OR trees
+  // of the design.
+  function automatic int unsigned lat_floor_ref(input logic [MAX_LANES-1:0][DLY_W-1:0] dly);
+    int unsigned largest;
+    largest = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (int'(dly[lane]) > largest) begin
+        largest = int'(dly[lane]);
+      end
+    end
+    return 2 * (INGRESS_CYCLES + largest);
+  endfunction
+
+  int unsigned block_floor_ref;
+  int unsigned shadow_floor_ref;
+  int unsigned shadow_lat_ref;
+
+  assign block_floor_ref = lat_floor_ref(o_cfg_sw.lane_dly);
+  assign shadow_floor_ref = lat_floor_ref(shadow_dly_r);
+  assign shadow_lat_ref = (int'(shadow_trim_lat_r) > shadow_floor_ref) ? int'(shadow_trim_lat_r)
+      : shadow_floor_ref;
+
+  a_block_lat_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(o_cfg_sw.trim_lat) >= block_floor_ref);
+
+  a_shadow_block_lat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit_pending_r |-> int'(o_cfg_sw.trim_lat) == shadow_lat_ref);
+
+  a_tlat_as_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_config_write |=> o_config_word[CONFIG_TLAT_LSB+:TRIM_LAT_W] == $past(
+      i_write_word[CONFIG_TLAT_LSB+:TRIM_LAT_W]
+  ));
+
+  a_block_lat_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_blk_wrap |=> $stable(
+      active_block_lat_r
+  ));
 
   if (!DERIV2) begin : g_x2_check
     a_x2_not_built :

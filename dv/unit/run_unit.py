@@ -119,6 +119,20 @@ for m, deriv2 in ((4, 1), (8, 1), (16, 1), (4, 0)):
         )
     )
 
+# Clock gate wrapper, behavioural latch, in and out of test mode
+CONFIGS.append(
+    dict(
+        name="clk_gate",
+        bench="clk_gate",
+        top="mth_clk_gate",
+        packages=[],
+        params={},
+        defines={},
+        sources=[RTL / "mth_clk_gate.sv"],
+        cpp=[UNIT / "clk_gate" / "tb_clk_gate.cpp"],
+    )
+)
+
 
 def coefficient_document(taps):
     """Table row, largest relative error and rounding margin for TAPS from the coefficient document."""
