@@ -144,6 +144,9 @@ address.
 Command                          Meaning
 ===============================  ==============================================
 reset N                          ``i_rst_n`` low for N cycles
+test_mode V                      drives ``i_test_mode`` with V from the next
+                                 cycle on (0 until then), which the model does
+                                 not see
 run N                            N cycles without an APB access
 wait_block B                     run until the model's block cycle is B
 wait_boundary N                  run until N block boundaries have passed
@@ -550,7 +553,8 @@ Test                             Checks
 ===============================  ==================================================
 plan_quiet_start                 silent input with QUIET_THR: twelve frozen commits
                                  (FREEZE_STAT quiet, COUNT0) leave the offset phase
-                                 unsettled and untimed; after a 0.055 T skew
+                                 unsettled, and the tenth times it out (TOFS,
+                                 TOUT); after a 0.055 T skew
                                  arrives the skew phase times out (TSKEW, TOUT) and
                                  stays, track starts only after every loop settled,
                                  and a 0.004 T drift limit rolls nothing back
@@ -772,10 +776,37 @@ seq_off_block_end_m4             off from the boundary after a track estimation
 seq_off_acquire_end_m4           the same from acquire, with the counts of the
                                  first acquire block after off
 seq_clip_acquire_m4              persistent clipping in acquire with TIMEOUT 4:
-                                 every commit frozen as clipped, no timeout and no
-                                 phase change after eleven commits, and a track
-                                 request leaves the phase with the skew loop
+                                 every commit frozen as clipped, TOFS and TOUT at
+                                 the fourth frozen commit and not the third, the
+                                 phase held in offset with no second TOUT, no
+                                 count for the entry commit of an acquire request
+                                 from acquire or for a factory load commit, and a
+                                 track request leaves the phase with the skew loop
                                  adapting
+seq_tout_quiet_m4                the input goes silent in the first gain block:
+                                 with TIMEOUT 6, TGAIN and TOUT at the sixth quiet
+                                 commit and not the fifth; AUTO enters track when
+                                 the tone returns, TGAIN kept; a quiet offset
+                                 phase with TIMEOUT 0 never times out
+seq_tout_det_m4                  an fs/8 tone from the first skew block freezes
+                                 every commit as det_odd: with TIMEOUT 5, TSKEW
+                                 and TOUT at the fifth commit, the first skew
+                                 commit (on the gain block) not counted, no track
+                                 entry while frozen, track once the tone moves
+trim_tlat_zero_m4                CONFIG.TLAT 0 with every DLY 0 and a DAC latency
+                                 of 4 frames: the block uses the floor of 4, the
+                                 handoff check passes, the jump codes equal those
+                                 of trim_acquire_wait_m4, and CONFIG reads back
+                                 as written
+trim_tlat_dly_default            CONFIG.TLAT 3 with lane 5 delayed by 3 and a DAC
+                                 latency of 10 frames: the floor of 10, the
+                                 handoff check, channel 2's code within 1 of its
+                                 skew, CONFIG and LANE_DLY0 read back as written
+regs_test_mode_m4                ``i_test_mode`` high from before reset through
+                                 bypass, acquire with jumps, track at DUTY 2,
+                                 hold, off and track again: lockstep clean with
+                                 every clock gate open (the gate wrapper's
+                                 assertion), RB_CODE of channel 2 within 2 of 10
 ===============================  ==================================================
 
 The changes of the specification to the offset format, the level-stage
@@ -1295,7 +1326,14 @@ Corner cases and reset
      - counts, clipped and frames freezes, COUNT0
    * - Persistent clipping in acquire
      - seq_clip_acquire_m4
-     - offset phase held without a timeout, left by a track request
+     - offset phase held, TOFS and TOUT at the TIMEOUT-th frozen commit, left
+       by a track request
+   * - Phase timeout under persistent freeze
+     - seq_clip_acquire_m4, seq_tout_quiet_m4, seq_tout_det_m4,
+       seq_stop_timeout_m4
+     - the timeout flag and TOUT at exactly the TIMEOUT-th counted commit in
+       the offset, gain and skew phases, no count for an entry or load commit,
+       TIMEOUT 0 never
    * - Off entered at the boundary after an estimation block
      - seq_off_block_end_m4 (track), seq_off_acquire_end_m4 (acquire)
      - RESULT_CNT equal to L in the first estimation block after off, and
@@ -1380,11 +1418,13 @@ Rules of the specification
      - not tested
      - out of reach in simulation
    * - TRIM_LAT below 2·(2 + max DLY)
-     - not tested
-     - the plant's DAC model needs TRIM_LAT of 4 or more
+     - trim_tlat_zero_m4, trim_tlat_dly_default
+     - the handoff check with the DAC model at the floor (4 and 10 frames),
+       CONFIG.TLAT read back as written
    * - Every clock gate open while ``i_test_mode`` is high
-     - not tested
-     - the harness ties ``i_test_mode`` low
+     - regs_test_mode_m4
+     - lockstep through every mode with ``i_test_mode`` high, and the clock
+       gate wrapper's assertion that the gate is open in test mode
 
 Sign-off checks
 ~~~~~~~~~~~~~~~
