@@ -179,9 +179,10 @@ the event's commit.
   (``a_runaway_relative``).
 * The stop counter and the exponent change only at a commit
   (``a_stop_at_commit``).
-* An estimation commit during a stop, with no event, no factory load and
-  no acquire entry, lowers the counter by exactly one
-  (``a_stop_counts_down``).
+* An estimation commit with the stop counter not zero, with no event, no
+  factory load and no acquire entry, lowers the counter by exactly one
+  (``a_stop_counts_down``). The statistics that the release signature reads
+  (R'ss and Q_1) are free inputs of the harness.
 * After a commit with a factory load or an acquire entry, the counter and
   the exponent are zero (``a_stop_cleared``).
 

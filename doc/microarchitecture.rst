@@ -493,9 +493,9 @@ The release on an input change also sits in mth_guard_stop. It reads the
 block's R'ss and Q_1 from the registers of mth_xcorr and mth_gainoff that
 feed mth_guard_det. Both hold from the block end until the next window
 closes, so they are not copied. The negation of R'ss, the two 48-bit
-leading-one searches and the mantissa shifts need more stages than the
-proposals have, so σ has a pipeline of its own, also started by
-``i_decide``:
+leading-one searches, the mantissa shifts and the LOG lookups need more
+stages than the proposals have, so σ has a pipeline of its own, also
+started by ``i_decide``:
 
 ========================  ==========================================================
 Cycle after ``i_decide``  mth_guard_stop
@@ -504,17 +504,22 @@ Cycle after ``i_decide``  mth_guard_stop
                           and its zero test
 1                         high half of \|R'ss\|, the six bits f of Q_1 below its
                           leading one
-2                         leading one e of \|R'ss\| and its zero test
-3                         the six bits f of \|R'ss\|
-4                         σ = λ(\|R'ss\|) − λ(Q_1), 13 bits
-5                         σ − σ_ref, 14 bits
-6                         \|σ − σ_ref\| > STOP_SIG, as two sign checks
+2                         leading one e of \|R'ss\| and its zero test, LOG[f] of Q_1
+3                         the six bits f of \|R'ss\|, λ(Q_1) = 64·e + LOG[f]
+4                         LOG[f] of \|R'ss\|
+5                         σ = λ(\|R'ss\|) − λ(Q_1), 13 bits
+6                         σ − σ_ref, 14 bits
+7                         \|σ − σ_ref\| > STOP_SIG, as two sign checks
 ========================  ==========================================================
 
-λ = 64·e + f is the concatenation of e and f, so it needs no add, and the
-mantissa shift is the solver's. The change flag is ready seven cycles after
-``i_decide``, eleven cycles before the commit. σ_ref changes only at a
-commit, so stage 5 always reads the reference that the commit will use. An
+LOG is a 64-entry table of 7-bit values in mth_solve_tab_pkg, which
+scripts/gen_solve_tables.py writes beside RECIP, and each lookup has a
+stage of its own. LOG[f] is at most 64, so 64·e + LOG[f] is LOG[f] on the
+low six bits and a 6-bit increment of e above them. For R'ss this add sits
+in front of the subtract of stage 5, and for Q_1 it has stage 3. The
+mantissa shift is the solver's. The change flag is ready eight cycles after
+``i_decide``, ten cycles before the commit. σ_ref changes only at a
+commit, so stage 6 always reads the reference that the commit will use. An
 elaboration check ties the pipeline length to DECIDE_CYCLE and
 COMMIT_CYCLE, and assertions check that the pipeline is idle with its flag
 ready at every commit and that Q_1 holds while it is read.
@@ -524,13 +529,16 @@ Register        Bits            Contents
 ==============  ==============  ================================================
 wait_r          1               wait flag (STOP_STAT.WAIT)
 ref_r           13              reference signature σ_ref
-ref_valid_r     1               a reference was taken since the event
-after_event_r   1               the next commit reports on the event's block
-sig_stage_r     6               signature pipeline stages
+ref_valid_r     1               a reference was taken at the first stopped commit
+changes_r       3               change count, 0 to 4
+first_r         1               no estimation commit since the event
+sig_stage_r     7               signature pipeline stages
 r_lo_r, r_hi_r  25 + 24         halves of \|R'ss\| and the carry between them
 r_mag_r         48              \|R'ss\|
 r_lead_r,       6 each          e and f of \|R'ss\|, and as q_lead_r and
 r_frac_r                        q_frac_r of Q_1
+r_log_r         7               LOG[f] of \|R'ss\|, and as q_log_r of Q_1
+q_lambda_r      12              λ(Q_1)
 r_zero_r        1               \|R'ss\| is zero, and as q_zero_r Q_1 is zero
 sigma_r         13              σ
 sigma_valid_r   1               \|R'ss\| and Q_1 both not zero
@@ -541,30 +549,33 @@ changed_r       1               \|σ − σ_ref\| > STOP_SIG
 The stop state changes only in the commit cycle, in this order:
 
 #. An estimation commit decrements a counter that is not zero.
-#. A stopped estimation commit whose block has no freeze reason but
-   ofs_implausible, and whose \|R'ss\| and Q_1 are not zero, is a signature
-   commit. When no reference has been taken, σ becomes the reference,
-   except at the commit right after the event (``after_event_r``). With a
-   reference, the change flag clears the wait flag when the counter is now
-   zero. At a stopped commit that is not a signature commit, the wait flag
-   clears when the counter has just reached zero and no reference was taken.
+#. A stopped commit is an estimation commit while the stop runs, and it is
+   a signature commit when its block has no freeze reason but
+   ofs_implausible and its \|R'ss\| and Q_1 are not zero. The first
+   stopped commit after the event (``first_r``) sets the reference to σ and
+   clears the change count when it is a signature commit, and leaves the
+   reference clear when not. At a later signature commit with a reference,
+   the change flag steps the count, which stops at 4, and keeps σ_ref.
+   Without the flag the count clears and σ_ref takes σ.
+#. At a stopped commit that leaves the counter at zero, the wait flag
+   clears when the updated reference is clear, the updated count is 4, or
+   the block's STOP_SIG or RUN_LIM is zero (``release_now``).
 #. An event loads the counter with STOP_HOLD shifted left by
    min(exp, STOP_CAP) and raises the exponent when STOP_HOLD is not zero.
    It sets the wait flag when STOP_SIG and the new count are both not zero,
-   clears the reference and sets ``after_event_r``.
+   clears the reference and the change count, and sets ``first_r``.
    Otherwise, at a commit in which the skew loop adapts, the clean count
    steps when no code moves and the half-limit test of stage 3 passed, and
    clears when not. A step that brings it to STOP_CLEAN or more clears the
    exponent.
 #. A factory load or an acquire entry clears all of them.
 
-``after_event_r`` clears at every other commit, so it marks only the commit
-that reports on the block in which the event was committed. That commit is
-a stopped commit only when that block estimated (acquire, and track with
-DUTY zero). A signature commit that takes no reference still counts as a
-signature commit, so when it takes the counter to zero (a stop length of
-one) the wait flag stays set and the stop waits for a reference and a
-change.
+``first_r`` clears at every estimation commit, so idle blocks in track
+with DUTY above zero leave it set and the next estimating block gives the
+reference. A non-signature commit changes neither the reference nor the
+count, so four changes in a row may have frozen commits between them. The
+release reads only registered flags and the 3-bit count, so its path to
+the wait flag is a few gates long.
 
 The exponent is capped where it is used, so a STOP_CAP written below it
 takes effect at the next stop. A 15-bit counter holds 255·2^7, and an
@@ -572,10 +583,13 @@ elaboration check ties STOP_CNT_W to BLOCKS_W and STOP_CAP_W. A running
 stop is a freeze reason of the skew loop at ``i_decide``, so an event never
 meets a running stop and the commit that ends the stop is itself frozen.
 Assertions check both, and that the wait flag never sets with STOP_SIG zero
-or away from an event, that the counter, the flag and the reference change
-only at a commit, that the flag does not clear while the counter is not
-zero, and that after a reference it clears only at a signature commit that
-saw a change (a load or an acquire entry aside).
+or away from an event, that the counter, the flag, the reference and the
+change count change only at a commit, and that the flag never clears while
+the counter is not zero. With STOP_SIG and RUN_LIM not zero the flag clears
+only with no reference or a count of 4 (a load or an acquire entry aside).
+Further assertions check that the count never exceeds 4 and is zero
+without a reference, that a reference is set only at the first stopped
+commit, and that a change keeps it.
 
 The solver, gain and offset and detector results must all be valid at
 ``i_decide``, and ``i_move_valid`` must have pulsed before the commit.
@@ -695,6 +709,7 @@ i_gain_step     in   M×GAIN_STEP_W     gain proposals (from mth_gainoff)
 i_skew_step     in   M×DT_STATE_W      skew steps before the clamp (from
                                        mth_solve)
 i_stop          in   1                 the guard's stop counter is not zero
+                                       or its wait flag is set
 o_cfg_next      out  mth_cfg_t         configuration of the next block
 o_seq_status    out  mth_seq_status_t  status fields
 o_timeout_set   out  1                 a phase timed out at this commit
@@ -754,10 +769,11 @@ Three events restart every loop's window:
   counts in no window and advances no phase counter,
 * a boundary that changes the block mode, which keeps the flags.
 
-Two rules serve the runaway stop. In the acquire skew phase a counted
-commit that the stop froze (``i_report.stopped``) advances the phase
-counter as an adapting one does, so a loop that stays stopped times out.
-The automatic track entry accepts ``i_stop`` as well as the skew loop's
+Every counted commit of an acquire block advances the phase counter,
+whether the present phase's loop adapted or was frozen by clipping, a quiet
+input, a detector or the runaway stop, so a phase whose loop its input
+keeps frozen still times out. The counter stops at 0xFFFF. For the runaway
+stop, the automatic track entry accepts ``i_stop`` as well as the skew loop's
 settled flag, because a stopped loop never settles. With AUTO set, the
 skew phase therefore enters track once the offset and gain loops are
 settled again after the event.
@@ -872,8 +888,17 @@ and mth_regs_config replaces it at reset with ``run_lim_reset(TAPS)``, so
 the reset value follows the build's taps as the interface specification
 lists.
 
-mth_regs_status forms STOP_STAT from the guard's stop counter and exponent
-and its own RUNS counter, which counts the report's ``runaway`` flag,
+CONFIG.TLAT is stored and read back as written. mth_regs_config drives
+``o_cfg_sw.trim_lat`` as max(TLAT, 2·(2 + max DLY)) over the built lanes of
+the same configuration, the shadow one while a commit is pending and the
+active one otherwise, and the block timer latches it with the rest of the
+block's configuration at the boundary. The floor of the shadow set is
+formed from the shadow registers rather than their next state, so it stays
+off the APB write path, and the largest delay is one OR tree per delay
+value. The active copy holds the floored value.
+
+mth_regs_status forms STOP_STAT from the guard's stop counter, wait flag
+and exponent and its own RUNS counter, which counts the report's ``runaway`` flag,
 stops at 255 and clears with CMD.CLR as COUNT0 and COUNT1 do. The STOP
 cause (IRQ_RAW bit 9) is set by the same flag, and ROLL by a rollback
 without it, that is by a drift event only. 0x07C stays reserved and reads

@@ -1,6 +1,9 @@
 // Runaway check of each channel's whole skew correction against channel 1, and the stop it starts.
 module mth_guard_stop
   import mth_pkg::*;
+  import mth_solve_tab_pkg::LOG;
+  import mth_solve_tab_pkg::LOG_ENTRIES;
+  import mth_solve_tab_pkg::LOG_ENTRY_W;
 #(
     parameter int unsigned M = 8
 ) (
@@ -53,11 +56,13 @@ module mth_guard_stop
   localparam int unsigned LOG_IN_W = (ACC_W > STAT_SQ_W) ? ACC_W : STAT_SQ_W;
   localparam int unsigned HALF_W = ACC_W / 2;
   localparam int unsigned LEAD_W = $clog2(LOG_IN_W);
-  localparam int unsigned FRAC_W = 6;
-  localparam int unsigned LOG_W = LEAD_W + FRAC_W;  // λ = 64·e + f
-  localparam int unsigned SIGMA_W = LOG_W + 1;
+  localparam int unsigned FRAC_W = $clog2(LOG_ENTRIES);
+  localparam int unsigned LAMBDA_W = $clog2((LOG_IN_W << FRAC_W) + 1);  // λ = 64·e + LOG[f]
+  localparam int unsigned SIGMA_W = LAMBDA_W + 1;
   localparam int unsigned DELTA_W = SIGMA_W + 1;
-  localparam int unsigned SIG_STAGES = 6;  // cycles after i_decide up to the change flag
+  localparam int unsigned SIG_STAGES = 7;  // cycles after i_decide up to the change flag
+  localparam int unsigned CHANGES_W = 3;
+  localparam logic [CHANGES_W-1:0] CHANGES_END = CHANGES_W'(4);  // changes in a row that end a stop
 
   // Channel 1's state moved by the code difference. Only the bits from
   // CODE_SHIFT up take part in the add.
@@ -116,8 +121,8 @@ module mth_guard_stop
   logic count_low;  // counter zero after this commit
   logic wait_r;
   logic wait_nxt;
-  logic after_event_r;  // the next commit reports on the event's own block
-  logic after_event_nxt;
+  logic first_r;  // no estimation commit since the event
+  logic first_nxt;
 
   // SIGNATURE
   logic [SIG_STAGES-1:0] sig_stage_r;
@@ -129,10 +134,14 @@ module mth_guard_stop
   logic [ACC_W-1:0] r_mag_r;
   logic [LEAD_W-1:0] r_lead_r;
   logic [FRAC_W-1:0] r_frac_r;
+  logic [LOG_ENTRY_W-1:0] r_log_r;
   logic r_zero_r;
   logic [LEAD_W-1:0] q_lead_r;
   logic [FRAC_W-1:0] q_frac_r;
+  logic [LOG_ENTRY_W-1:0] q_log_r;
+  logic [LAMBDA_W-1:0] q_lambda_r;
   logic q_zero_r;
+  logic [LAMBDA_W-1:0] r_lambda;
   logic [SIGMA_W-1:0] sigma_r;
   logic sigma_valid_r;  // |R'ss| and Q_1 not zero
   logic [DELTA_W-1:0] delta_r;
@@ -142,6 +151,9 @@ module mth_guard_stop
   logic [SIGMA_W-1:0] ref_nxt;
   logic ref_valid_r;
   logic ref_valid_nxt;
+  logic [CHANGES_W-1:0] changes_r;
+  logic [CHANGES_W-1:0] changes_nxt;
+  logic release_now;  // counter zero and nothing left to wait for
 
   // ZERO RELATIVE CORRECTION
   always_comb begin
@@ -232,22 +244,29 @@ module mth_guard_stop
     if (sig_stage_r[1]) begin
       r_lead_r <= leading_one(LOG_IN_W'(r_mag_r));
       r_zero_r <= (r_mag_r == '0);
+      q_log_r  <= LOG[q_frac_r];
     end
     if (sig_stage_r[2]) begin
-      r_frac_r <= mantissa(LOG_IN_W'(r_mag_r), r_lead_r);
+      r_frac_r   <= mantissa(LOG_IN_W'(r_mag_r), r_lead_r);
+      q_lambda_r <= LAMBDA_W'({q_lead_r, FRAC_W'(0)}) + LAMBDA_W'(q_log_r);
     end
     if (sig_stage_r[3]) begin
-      sigma_r <= SIGMA_W'({r_lead_r, r_frac_r}) - SIGMA_W'({q_lead_r, q_frac_r});
-      sigma_valid_r <= !r_zero_r && !q_zero_r;
+      r_log_r <= LOG[r_frac_r];
     end
     if (sig_stage_r[4]) begin
+      sigma_r <= SIGMA_W'(r_lambda) - SIGMA_W'(q_lambda_r);
+      sigma_valid_r <= !r_zero_r && !q_zero_r;
+    end
+    if (sig_stage_r[5]) begin
       delta_r <= DELTA_W'($signed(sigma_r)) - DELTA_W'($signed(ref_r));
     end
   end
 
+  assign r_lambda = LAMBDA_W'({r_lead_r, FRAC_W'(0)}) + LAMBDA_W'(r_log_r);
+
   // |delta| > STOP_SIG as two sign checks
   always_ff @(posedge i_clk) begin
-    if (sig_stage_r[5]) begin
+    if (sig_stage_r[6]) begin
       logic [DELTA_W:0] high;
       logic [DELTA_W:0] low;
       high = (DELTA_W + 1)'(i_stop_sig) - {delta_r[DELTA_W-1], delta_r};
@@ -270,6 +289,14 @@ module mth_guard_stop
   assign sig_commit = stopped && i_sig_clean && sigma_valid_r;
   assign count_low = (count_r[STOP_CNT_W-1:1] == '0);
 
+  // The wait ends at a zero counter once the stop has no reference, has
+  // seen four changes in a row, or is no longer enabled.
+  always_comb begin
+    logic sig_off;
+    sig_off = (i_stop_sig == '0) || (i_run_lim == '0);
+    release_now = count_low && (!ref_valid_nxt || changes_nxt == CHANGES_END || sig_off);
+  end
+
   // A stopped loop cannot run away, so an event never meets a running stop.
   always_comb begin
     count_nxt = count_r;
@@ -278,26 +305,34 @@ module mth_guard_stop
     wait_nxt = wait_r;
     ref_nxt = ref_r;
     ref_valid_nxt = ref_valid_r;
-    after_event_nxt = after_event_r;
+    changes_nxt = changes_r;
+    first_nxt = first_r;
     if (i_commit) begin
-      after_event_nxt = 1'b0;
       if (i_est && count_r != '0) begin
         count_nxt = count_r - STOP_CNT_W'(1);
       end
 
-      // Release, with the counter already decremented. The commit right
-      // after the event reports on a block measured mostly with the
-      // runaway's set, so it takes no reference.
-      if (sig_commit && !ref_valid_r) begin
-        if (!after_event_r) begin
+      // Reference from the first stopped commit only, then one that follows
+      // every step up to STOP_SIG
+      if (stopped && first_r) begin
+        ref_valid_nxt = sig_commit;
+        changes_nxt   = '0;
+        if (sig_commit) begin
           ref_nxt = sigma_r;
-          ref_valid_nxt = 1'b1;
         end
-      end else if (sig_commit) begin
-        if (count_low && changed_r) begin
-          wait_nxt = 1'b0;
+      end else if (sig_commit && ref_valid_r && changed_r) begin
+        if (changes_r != CHANGES_END) begin
+          changes_nxt = changes_r + CHANGES_W'(1);
         end
-      end else if (stopped && count_r == STOP_CNT_W'(1) && !ref_valid_r) begin
+      end else if (sig_commit && ref_valid_r) begin
+        changes_nxt = '0;
+        ref_nxt = sigma_r;
+      end
+      if (i_est) begin
+        first_nxt = 1'b0;
+      end
+
+      if (stopped && release_now) begin
         wait_nxt = 1'b0;
       end
 
@@ -310,7 +345,8 @@ module mth_guard_stop
         wait_nxt = (i_stop_sig != '0) && (stop_length != '0);
         ref_nxt = '0;
         ref_valid_nxt = 1'b0;
-        after_event_nxt = 1'b1;
+        changes_nxt = '0;
+        first_nxt = 1'b1;
       end else if (i_adapted && !clean_commit) begin
         clean_nxt = '0;
         if (i_stop_clean == '0) begin
@@ -331,7 +367,8 @@ module mth_guard_stop
         wait_nxt = 1'b0;
         ref_nxt = '0;
         ref_valid_nxt = 1'b0;
-        after_event_nxt = 1'b0;
+        changes_nxt = '0;
+        first_nxt = 1'b0;
       end
     end
   end
@@ -344,7 +381,8 @@ module mth_guard_stop
       wait_r <= 1'b0;
       ref_r <= '0;
       ref_valid_r <= 1'b0;
-      after_event_r <= 1'b0;
+      changes_r <= '0;
+      first_r <= 1'b0;
     end else begin
       count_r <= count_nxt;
       exp_r <= exp_nxt;
@@ -352,7 +390,8 @@ module mth_guard_stop
       wait_r <= wait_nxt;
       ref_r <= ref_nxt;
       ref_valid_r <= ref_valid_nxt;
-      after_event_r <= after_event_nxt;
+      changes_r <= changes_nxt;
+      first_r <= first_nxt;
     end
   end
 
@@ -413,6 +452,8 @@ module mth_guard_stop
       ref_r
   ) && $stable(
       ref_valid_r
+  ) && $stable(
+      changes_r
   ));
 
   a_wait_needs_sig :
@@ -422,14 +463,34 @@ module mth_guard_stop
   assert property (!wait_r ##1 wait_r |-> $past(i_commit && i_event && !i_load && !i_acq_entry));
 
   a_no_end_while_counting :
-  assert property (i_commit && wait_r && !i_load && !i_acq_entry |=> wait_r || count_r == '0);
+  assert property (wait_r ##1 !wait_r |-> count_r == '0);
 
-  a_end_needs_change :
-  assert property (i_commit && wait_r && ref_valid_r && !(sig_commit && changed_r) && !i_load
-      && !i_acq_entry |=> wait_r);
+  a_end_needs_release :
+  assert property (i_commit && wait_r && i_stop_sig != '0 && i_run_lim != '0 && !i_load
+      && !i_acq_entry |=> wait_r || !ref_valid_r || changes_r == CHANGES_END);
 
-  a_ref_at_signature :
-  assert property (i_commit && !ref_valid_r && !(sig_commit && !after_event_r) |=> !ref_valid_r);
+  a_changes_capped :
+  assert property (changes_r <= CHANGES_END);
+
+  a_changes_need_ref :
+  assert property (changes_r != '0 |-> ref_valid_r);
+
+  a_ref_at_first_commit :
+  assert property (i_commit && !ref_valid_r && !(stopped && first_r && sig_commit) |=> !ref_valid_r);
+
+  a_ref_kept_on_change :
+  assert property (i_commit && sig_commit && ref_valid_r && !first_r && changed_r && !i_event
+      && !i_load && !i_acq_entry |=> $stable(
+      ref_r
+  ) && ref_valid_r);
+
+  // Cover points
+  c_release_on_change :
+  cover property (i_commit && stopped && wait_r && count_low && changes_nxt == CHANGES_END);
+
+  c_reference_follows :
+  cover property (i_commit && sig_commit && ref_valid_r && !first_r && !changed_r
+      && sigma_r != ref_r);
 `endif
 
 endmodule

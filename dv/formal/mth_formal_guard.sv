@@ -4,28 +4,30 @@ module mth_formal_guard
 #(
     parameter int unsigned M = 4
 ) (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
-    input logic                                 i_decide,
-    input logic                                 i_commit,
-    input mth_cfg_t                             i_blk_cfg,
-    input mth_cfg_t                             i_prev_cfg,
-    input logic                                 i_step_valid,
-    input logic        [M-1:0][ DT_STATE_W-1:0] i_step,
-    input logic                                 i_stat_valid,
-    input logic        [M-1:0][ OFS_STEP_W-1:0] i_ofs_step,
-    input logic        [M-1:0][GAIN_STEP_W-1:0] i_gain_step,
-    input logic                                 i_det_valid,
-    input mth_freeze_t                          i_freeze,
-    input logic        [M-1:0]                  i_hits,
-    input logic                                 i_move_valid,
-    input logic        [M-1:0][     MOVE_W-1:0] i_move,
-    input logic        [M-1:0]                  i_end_stop,
-    input logic        [M-1:0]                  i_reverse,
-    input logic        [M-1:0][      OFS_W-1:0] i_fact_offset,
-    input logic        [M-1:0][     GAIN_W-1:0] i_fact_gain,
-    input logic        [M-1:0][       DT_W-1:0] i_fact_dt,
-    input logic        [M-1:0][     TRIM_W-1:0] i_fact_code
+    input logic                                         i_clk,
+    input logic                                         i_rst_n,
+    input logic                                         i_decide,
+    input logic                                         i_commit,
+    input mth_cfg_t                                     i_blk_cfg,
+    input mth_cfg_t                                     i_prev_cfg,
+    input logic                                         i_step_valid,
+    input logic        [        M-1:0][ DT_STATE_W-1:0] i_step,
+    input logic                                         i_stat_valid,
+    input logic        [        M-1:0][ OFS_STEP_W-1:0] i_ofs_step,
+    input logic        [        M-1:0][GAIN_STEP_W-1:0] i_gain_step,
+    input logic                                         i_det_valid,
+    input mth_freeze_t                                  i_freeze,
+    input logic        [        M-1:0]                  i_hits,
+    input logic        [    ACC_W-1:0]                  i_rss,
+    input logic        [STAT_SQ_W-1:0]                  i_q1,
+    input logic                                         i_move_valid,
+    input logic        [        M-1:0][     MOVE_W-1:0] i_move,
+    input logic        [        M-1:0]                  i_end_stop,
+    input logic        [        M-1:0]                  i_reverse,
+    input logic        [        M-1:0][      OFS_W-1:0] i_fact_offset,
+    input logic        [        M-1:0][     GAIN_W-1:0] i_fact_gain,
+    input logic        [        M-1:0][       DT_W-1:0] i_fact_dt,
+    input logic        [        M-1:0][     TRIM_W-1:0] i_fact_code
 );
 
   // Current set as one vector: offset state, gain, loop state, code.
@@ -67,6 +69,8 @@ module mth_formal_guard
       .i_det_valid(i_det_valid),
       .i_freeze(i_freeze),
       .i_hits(i_hits),
+      .i_rss(i_rss),
+      .i_q1(i_q1),
       .i_move_valid(i_move_valid),
       .i_move(i_move),
       .i_end_stop(i_end_stop),
@@ -189,7 +193,7 @@ module mth_formal_guard
   set_t base_past_r;
   logic base_trim_en_past_r;
   logic stop_clear_past_r;  // a load or an acquire entry cleared the stop
-  logic stop_step_past_r;  // an estimation commit in a stop, with no event
+  logic stop_step_past_r;  // an estimation commit with the counter running, with no event
   logic [STOP_CNT_W-1:0] stop_count_past_r;
   logic [STOP_CAP_W-1:0] stop_exp_past_r;
 
@@ -204,7 +208,7 @@ module mth_formal_guard
     base_past_r <= base_r;
     base_trim_en_past_r <= base_trim_en_r;
     stop_clear_past_r <= i_commit && (i_blk_cfg.load || i_blk_cfg.acq_entry);
-    stop_step_past_r <= i_commit && i_prev_cfg.est && status.stop && !report.runaway;
+    stop_step_past_r <= i_commit && i_prev_cfg.est && status.stop_count != '0 && !report.runaway;
     stop_count_past_r <= status.stop_count;
     stop_exp_past_r <= status.stop_exp;
   end

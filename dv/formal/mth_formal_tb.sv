@@ -36,6 +36,8 @@ module mth_formal_tb
   logic [1:0][M-1:0][GAIN_STEP_W-1:0] gain_step;
   mth_freeze_t [1:0] freeze;
   logic [1:0][M-1:0] hits;
+  logic [1:0][ACC_W-1:0] rss;
+  logic [1:0][STAT_SQ_W-1:0] q1;
   logic [M-1:0][OFS_W-1:0] fact_offset;
   logic [M-1:0][GAIN_W-1:0] fact_gain;
   logic [M-1:0][DT_W-1:0] fact_dt;
@@ -124,6 +126,8 @@ module mth_formal_tb
       .i_det_valid(handoff_result),
       .i_freeze(freeze[0]),
       .i_hits(hits[0]),
+      .i_rss(rss[0]),
+      .i_q1(q1[0]),
       .i_fact_offset(fact_offset),
       .i_fact_gain(fact_gain),
       .i_fact_dt(fact_dt),
@@ -180,6 +184,8 @@ module mth_formal_tb
       .i_det_valid(guard_result),
       .i_freeze(freeze[1]),
       .i_hits(hits[1]),
+      .i_rss(rss[1]),
+      .i_q1(q1[1]),
       .i_move_valid(guard_move_valid),
       .i_move(guard_move),
       .i_end_stop(guard_end_stop),
@@ -348,7 +354,7 @@ module mth_formal_tb
     order_pick = 32'(SEED);
     {set_offset, set_gain, set_dt} = '0;
     {fact_offset, fact_gain, fact_dt, fact_code} = '0;
-    {step, ofs_step, gain_step, freeze, hits} = '0;
+    {step, ofs_step, gain_step, freeze, hits, rss, q1} = '0;
     {handoff_step_valid, handoff_result} = '0;
     {commit, load, bank_rollback, update, snap_take, ref_take} = '0;
     {upd_ofs_state, upd_gain, upd_state, upd_code} = '0;
@@ -449,6 +455,8 @@ module mth_formal_tb
           gain_step[unit][0] = '0;
           freeze[unit] = random_freeze();
           hits[unit] = M'($urandom);
+          rss[unit] = ACC_W'($signed(ACC_W'({$urandom, $urandom})) >>> $urandom_range(ACC_W - 1));
+          q1[unit] = STAT_SQ_W'({$urandom, $urandom}) >> $urandom_range(STAT_SQ_W - 1);
         end
       end
 

@@ -2,7 +2,8 @@
 module mth_guard_tb
   import mth_pkg::*;
 #(
-    parameter int unsigned M = 8
+    parameter  int unsigned M           = 8,
+    localparam int unsigned SIGMA_OUT_W = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -96,8 +97,14 @@ module mth_guard_tb
     output logic o_st_stop,
     output logic [STOP_CNT_W-1:0] o_st_stop_count,
     output logic [STOP_CAP_W-1:0] o_st_stop_exp,
-    output logic o_st_stop_wait
+    output logic o_st_stop_wait,
+
+    // SIGNATURE
+    output logic [mth_solve_tab_pkg::LOG_ENTRIES-1:0][mth_solve_tab_pkg::LOG_ENTRY_W-1:0] o_log,
+    output logic [SIGMA_OUT_W-1:0] o_sigma,
+    output logic o_sigma_valid
 );
+
 
   mth_cfg_t blk_cfg;
   mth_cfg_t prev_cfg;
@@ -221,5 +228,12 @@ module mth_guard_tb
   assign o_st_stop_count = status.stop_count;
   assign o_st_stop_exp = status.stop_exp;
   assign o_st_stop_wait = status.stop_wait;
+
+  // The signature of the last block has no port of its own
+  for (genvar f = 0; f < mth_solve_tab_pkg::LOG_ENTRIES; f++) begin : g_log
+    assign o_log[f] = mth_solve_tab_pkg::LOG[f];
+  end
+  assign o_sigma = SIGMA_OUT_W'($signed(u_guard.u_stop.sigma_r));
+  assign o_sigma_valid = u_guard.u_stop.sigma_valid_r;
 
 endmodule

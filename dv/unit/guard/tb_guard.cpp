@@ -1,6 +1,7 @@
 // Unit testbench of mth_guard against an independent model of the commit rules.
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -63,12 +64,25 @@ int64_t floor_div(int64_t a, int64_t b) {
   return q;
 }
 
-// λ(x) = 64·e + f, with x·64/2^e in [64, 128) read as 64 + f
+// LOG[f] = round(64·log2(1 + (f + ½)/64)), no entry lies near a tie
+constexpr int LOG_ENTRIES = 64;
+constexpr int LOG_ENTRY_W = 7;
+constexpr int SIGMA_OUT_W = 16;
+constexpr int CHANGES_END = 4;
+int log_entry(int f) {
+  return static_cast<int>(std::lround(64.0 * std::log2(1.0 + (f + 0.5) / LOG_ENTRIES)));
+}
+
+// λ(x) = 64·e + LOG[f], with x·64/2^e in [64, 128) read as 64 + f
 int log_code(uint64_t x) {
   int e = 63;
   while (!((x >> e) & 1)) --e;
   const unsigned __int128 scaled = (static_cast<unsigned __int128>(x) << 6) >> e;
-  return 64 * e + static_cast<int>(scaled) - 64;
+  return 64 * e + log_entry(static_cast<int>(scaled) - 64);
+}
+
+uint64_t magnitude(int64_t x) {
+  return x < 0 ? uint64_t(0) - static_cast<uint64_t>(x) : static_cast<uint64_t>(x);
 }
 
 // A value whose λ is 64·e + f, with the bits below the mantissa set to fill
@@ -200,10 +214,14 @@ struct Cover {
   long exp_cleaned = 0;
   long stop_waits = 0;
   long ref_taken = 0;
-  long ref_skipped = 0;
+  long ref_none = 0;
   long kept_waiting = 0;
+  long ref_followed = 0;
+  long change_counted = 0;
+  long changes_cleared = 0;
   long released_change = 0;
   long released_no_ref = 0;
+  long released_off = 0;
   long wait_cleared = 0;
   long hold_done = 0;
   long window_snapshot = 0;
@@ -233,7 +251,6 @@ class Model {
     stop_exp_ = 0;
     stop_clean_ = 0;
     clear_release();
-    commits_ = 0;
     wcount_ = 0;
     wmark_ = false;
   }
@@ -458,16 +475,14 @@ class Model {
     }
 
     // Runaway stop
-    ++commits_;
     if (d.stopped) ++cover.stopped;
     if (stop_count_ > 0 && (b.load || b.acq_entry)) ++cover.stop_cleared;
     if (wait_ && (b.load || b.acq_entry)) ++cover.wait_cleared;
-    const bool reaches_zero = p.est && stop_count_ == 1;
     if (p.est && stop_count_ > 0) {
       --stop_count_;
       if (stop_count_ == 0 && !b.load && !b.acq_entry) ++cover.stop_expired;
     }
-    if (d.stopped) release(b, d, reaches_zero, cover);
+    if (d.stopped) release(b, d, cover);
     bool moved = false;
     for (int c = 1; c < M; ++c) moved = moved || mv.move[c] != 0;
     if (d.runaway) {
@@ -479,7 +494,6 @@ class Model {
       clear_release();
       wait_ = p.stop_sig != 0 && stop_count_ != 0;
       if (wait_) ++cover.stop_waits;
-      event_commit_ = commits_;
     } else if ((adapted & LOOP_SKEW) && (moved || d.outside_half)) {
       stop_clean_ = 0;
       if (p.stop_clean == 0) stop_exp_ = 0;
@@ -512,6 +526,10 @@ class Model {
   bool stop_wait() const { return wait_; }
   bool stopped() const { return stop_count_ > 0 || wait_; }
 
+  // σ of a block with |R'ss| and Q_1 not zero
+  static bool has_signature(const BlockEnd& b) { return b.rss != 0 && b.q1 != 0; }
+  static int signature(const BlockEnd& b) { return log_code(magnitude(b.rss)) - log_code(b.q1); }
+
   static int64_t dt_of(int64_t state) { return sat(floor_div(state + 32, 64), DT_W); }
   static int64_t offset_of(int64_t state) { return sat(floor_div(state + 32, 64), OFS_W); }
 
@@ -525,41 +543,49 @@ class Model {
     wait_ = false;
     has_ref_ = false;
     ref_ = 0;
+    changes_ = 0;
     first_stopped_ = true;
-    event_commit_ = -1;
   }
 
-  // Release of a stopped commit, after the counter has counted it. Commit n
-  // takes place in block n and reports on block n - 1.
-  void release(const BlockEnd& b, const Decision& d, bool reaches_zero, Cover& cover) {
+  // Release at a stopped commit, after the counter has counted it
+  void release(const BlockEnd& b, const Decision& d, Cover& cover) {
     const unsigned others = d.why & ~bit(OFS_IMPL);
-    const bool signature = others == 0 && b.rss != 0 && b.q1 != 0;
-    const bool first = first_stopped_;
-    first_stopped_ = false;
-    if (signature) {
-      const uint64_t size = b.rss < 0 ? uint64_t(0) - static_cast<uint64_t>(b.rss)
-                                      : static_cast<uint64_t>(b.rss);
-      const int sigma = log_code(size) - log_code(b.q1);
-      if (!has_ref_) {
-        const bool started_before = commits_ - 1 <= event_commit_;
-        if (first && started_before) {
-          ++cover.ref_skipped;
+    const bool sig_commit = others == 0 && has_signature(b);
+    const int sigma = sig_commit ? signature(b) : 0;
+    if (first_stopped_) {
+      first_stopped_ = false;
+      has_ref_ = sig_commit;
+      changes_ = 0;
+      if (sig_commit) {
+        ref_ = sigma;
+        ++cover.ref_taken;
+      } else {
+        ++cover.ref_none;
+      }
+    } else if (sig_commit && has_ref_) {
+      if (std::abs(sigma - ref_) > b.prev.stop_sig) {
+        changes_ = std::min(changes_ + 1, CHANGES_END);
+        ++cover.change_counted;
+      } else {
+        if (changes_ > 0) ++cover.changes_cleared;
+        if (sigma != ref_) ++cover.ref_followed;
+        if (stop_count_ == 0) ++cover.kept_waiting;
+        changes_ = 0;
+        ref_ = sigma;
+      }
+    }
+    if (stop_count_ == 0 && wait_) {
+      const bool off = b.prev.stop_sig == 0 || b.prev.run_lim == 0;
+      if (!has_ref_ || changes_ == CHANGES_END || off) {
+        wait_ = false;
+        if (off) {
+          ++cover.released_off;
+        } else if (!has_ref_) {
+          ++cover.released_no_ref;
         } else {
-          ref_ = sigma;
-          has_ref_ = true;
-          ++cover.ref_taken;
-        }
-      } else if (stop_count_ == 0 && wait_) {
-        if (std::abs(sigma - ref_) > b.prev.stop_sig) {
-          wait_ = false;
           ++cover.released_change;
-        } else {
-          ++cover.kept_waiting;
         }
       }
-    } else if (reaches_zero && !has_ref_ && wait_) {
-      wait_ = false;
-      ++cover.released_no_ref;
     }
   }
 
@@ -573,9 +599,8 @@ class Model {
   bool wait_ = false;
   bool has_ref_ = false;
   int ref_ = 0;
+  int changes_ = 0;  // signature commits in a row past STOP_SIG
   bool first_stopped_ = true;  // no stopped commit since the event
-  long event_commit_ = -1;
-  long commits_ = 0;
   int wcount_ = 0;
   bool wmark_ = false;
 };
@@ -703,6 +728,7 @@ class Bench {
                   model_.hold(), static_cast<long long>(Model::static_skew(model_.current()[1])));
     }
     check_report(expected);
+    check_signature(b);
     tick();
     top_->i_commit = 0;
     check_.expect(top_->o_st_hold == (model_.hold() > 0),
@@ -741,6 +767,12 @@ class Bench {
   unsigned stop_count() { return top_->o_st_stop_count; }
   unsigned stop_exp() { return top_->o_st_stop_exp; }
   bool stop_wait() { return top_->o_st_stop_wait; }
+  int sigma() {
+    return static_cast<int>(tb::sign_extend(tb::get(top_->o_sigma, 0, SIGMA_OUT_W), SIGMA_OUT_W));
+  }
+  int log_table(int f) {
+    return static_cast<int>(tb::get(top_->o_log, f * LOG_ENTRY_W, LOG_ENTRY_W));
+  }
 
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
   int64_t uniform64(int64_t lo, int64_t hi) {
@@ -933,6 +965,18 @@ class Bench {
     seen_.stopped = top_->o_rep_stopped;
     seen_.rollback = top_->o_rep_rollback;
     seen_.adapted = top_->o_rep_adapted;
+  }
+
+  // σ of the block that ended, in every block
+  void check_signature(const BlockEnd& b) {
+    const bool valid = Model::has_signature(b);
+    check_.expect(top_->o_sigma_valid == valid, "signature valid %d, expected %d",
+                  top_->o_sigma_valid, valid);
+    if (valid) {
+      check_.expect(sigma() == Model::signature(b), "sigma %d, expected %d (R'ss %lld, Q_1 %llu)",
+                    sigma(), Model::signature(b), static_cast<long long>(b.rss),
+                    static_cast<unsigned long long>(b.q1));
+    }
   }
 
   void check_set(const char* when) {
@@ -1166,6 +1210,9 @@ class Sequence {
       if (bench_.chance(50)) rss_ = -rss_;
     } else if (draw < 14) {
       rss_ = clamp(rss_ + rss_ / 64 * bench_.uniform(-20, 20), -top, top);
+      if (rss_ == 0) rss_ = 1;
+    } else if (draw < 30) {
+      rss_ = clamp(rss_ + rss_ / 256 * bench_.uniform(-8, 8), -top, top);
       if (rss_ == 0) rss_ = 1;
     }
     const int level = 1 << bench_.uniform(0, 2);
@@ -1745,9 +1792,41 @@ void directed_stop_load(Bench& bench, const TrimPolicy& trim) {
 
 // RELEASE ON AN INPUT CHANGE
 
-// Q_1 at λ = 64·40, and R'ss at λ = 64·38 + f, so σ = f − 128
+// Q_1 at λ = 64·40 + LOG[0]
 const uint64_t Q_REF = log_value(40, 0);
-int64_t rss_at(int f) { return static_cast<int64_t>(log_value(38, f, ~uint64_t{0})); }
+constexpr int Q_LEVEL = 40;
+constexpr int RSS_TOP_E = 46;  // |R'ss| below 2^47
+
+struct SigInput {
+  int64_t rss = 0;
+  uint64_t q1 = 0;
+};
+
+uint64_t random_fill(Bench& bench) {
+  return static_cast<uint64_t>(bench.uniform64(0, INT64_MAX)) << 1;
+}
+
+// R'ss and Q_1 whose σ is the given value, with Q_1's leading one at the
+// given level, and a random sign, mantissa pair and fill below the mantissas
+SigInput sig_input(Bench& bench, int sigma, int level = Q_LEVEL) {
+  const int start = bench.uniform(0, LOG_ENTRIES - 1);
+  for (int n = 0; n < LOG_ENTRIES; ++n) {
+    const int fq = (start + n) % LOG_ENTRIES;
+    const int target = sigma + 64 * level + log_entry(fq);
+    const int er = (target - 1) / 64;
+    if (target < 1 || er > RSS_TOP_E) continue;
+    for (int fr = 0; fr < LOG_ENTRIES; ++fr) {
+      if (64 * er + log_entry(fr) != target) continue;
+      SigInput in;
+      in.q1 = log_value(level, fq, random_fill(bench));
+      in.rss = static_cast<int64_t>(log_value(er, fr, random_fill(bench)));
+      if (bench.chance(50)) in.rss = -in.rss;
+      return in;
+    }
+  }
+  bench.checker().expect(false, "no R'ss and Q_1 give sigma %d", sigma);
+  return SigInput{};
+}
 
 BlockCfg release_cfg(int hold, int sig) {
   BlockCfg cfg = stop_cfg(1, hold, 4, 255, true);
@@ -1774,11 +1853,18 @@ void sig_step(Bench& bench, const TrimPolicy& trim, const BlockCfg& cfg, const c
   }
 }
 
+void sig_at(Bench& bench, const TrimPolicy& trim, const BlockCfg& cfg, const char* what, int sigma,
+            unsigned why, bool stopped, unsigned count, unsigned exp, bool wait) {
+  const SigInput in = sig_input(bench, sigma);
+  sig_step(bench, trim, cfg, what, in.rss, in.q1, why, stopped, count, exp, wait);
+}
+
 void release_event(Bench& bench, const TrimPolicy& trim, const BlockCfg& cfg, const char* what,
                    unsigned count, unsigned exp, bool wait) {
   BlockEnd b = skew_block(bench, cfg, 2 * TRIM_STATE_LSB);
-  b.rss = rss_at(20);
-  b.q1 = Q_REF;
+  const SigInput in = sig_input(bench, 0);
+  b.rss = in.rss;
+  b.q1 = in.q1;
   bench.block(b, trim);
   expect_outcome(bench, what, true, false, count, exp);
   bench.checker().expect(bench.stop_wait() == wait, "%s: stop wait %d, expected %d", what,
@@ -1786,86 +1872,257 @@ void release_event(Bench& bench, const TrimPolicy& trim, const BlockCfg& cfg, co
 }
 
 void expect_adapts(Bench& bench, const TrimPolicy& trim, const BlockCfg& cfg, const char* what,
-                   int64_t rss, unsigned exp) {
-  sig_step(bench, trim, cfg, what, rss, Q_REF, 0, false, 0, exp, false);
+                   unsigned exp) {
+  sig_at(bench, trim, cfg, what, 0, 0, false, 0, exp, false);
   bench.checker().expect((bench.seen().adapted & LOOP_SKEW) != 0,
                          "%s: skew loop did not adapt after the stop", what);
 }
 
-// Reference after the first stopped commit, release only past STOP_SIG, and
-// only at a signature commit
+int rounded_log(double value) {
+  return static_cast<int>(std::floor(64.0 * std::log2(value) + 0.5));
+}
+
+// LOG against its definition, and σ for every mantissa of R'ss and of Q_1
+// and at the ends of both ranges
+void directed_log_table(Bench& bench, const TrimPolicy& trim) {
+  tb::Checker& check = bench.checker();
+  std::array<int, LOG_ENTRIES> table{};
+  for (int f = 0; f < LOG_ENTRIES; ++f) {
+    table[f] = rounded_log(1.0 + (f + 0.5) / 64.0);
+    check.expect(bench.log_table(f) == table[f], "LOG[%d] %d, expected %d", f, bench.log_table(f),
+                 table[f]);
+  }
+  check.expect(table[0] == 1 && table[LOG_ENTRIES - 1] == 64, "LOG[0] %d and LOG[63] %d",
+               table[0], table[LOG_ENTRIES - 1]);
+
+  BlockEnd b;
+  b.prev.mode = MODE_HOLD;
+  for (int f = 0; f < LOG_ENTRIES; ++f) {
+    b.rss = static_cast<int64_t>(log_value(38, f, random_fill(bench)));
+    if (bench.chance(50)) b.rss = -b.rss;
+    b.q1 = log_value(40, 0, random_fill(bench));
+    bench.block(b, trim);
+    check.expect(bench.sigma() == 64 * 38 + table[f] - 64 * 40 - table[0],
+                 "sigma %d for R'ss mantissa %d", bench.sigma(), f);
+    b.rss = static_cast<int64_t>(log_value(41, 0, random_fill(bench)));
+    b.q1 = log_value(40, f, random_fill(bench));
+    bench.block(b, trim);
+    check.expect(bench.sigma() == 64 * 41 + table[0] - 64 * 40 - table[f],
+                 "sigma %d for Q_1 mantissa %d", bench.sigma(), f);
+  }
+
+  struct Edge {
+    int64_t rss;
+    uint64_t q1;
+    int sigma;
+  } edges[] = {
+      {-(int64_t{1} << 47), (uint64_t{1} << 48) - 1, 64 * 47 + table[0] - 64 * 47 - table[63]},
+      {(int64_t{1} << 47) - 1, 1, 64 * 46 + table[63] - table[0]},
+      {1, (uint64_t{1} << 48) - 1, table[0] - 64 * 47 - table[63]},
+      {-1, 1, 0},
+      {-3, 2, 64 + table[32] - 64 - table[0]},
+  };
+  for (const Edge& edge : edges) {
+    b.rss = edge.rss;
+    b.q1 = edge.q1;
+    bench.block(b, trim);
+    check.expect(bench.sigma() == edge.sigma, "sigma %d for R'ss %lld and Q_1 %llu, expected %d",
+                 bench.sigma(), static_cast<long long>(edge.rss),
+                 static_cast<unsigned long long>(edge.q1), edge.sigma);
+  }
+}
+
+// The same ratio |R'ss|/Q_1 at levels over 25 octaves reads 64·log2 of the
+// ratio to within 3 units
+void directed_level(Bench& bench, const TrimPolicy& trim) {
+  tb::Checker& check = bench.checker();
+  const double ratios[] = {1.7, 0.999, 0.3, 0.0123, 0.00271};
+  const uint64_t scales[] = {1, 3, 5, 7, 11, 13, 100, 997};
+  BlockEnd b;
+  b.prev.mode = MODE_HOLD;
+  for (double ratio : ratios) {
+    int low = 1 << 20;
+    int high = -(1 << 20);
+    for (int octave = 16; octave <= 36; octave += 5) {
+      for (uint64_t scale : scales) {
+        b.q1 = (uint64_t{1} << octave) * scale + static_cast<uint64_t>(bench.uniform(0, 255));
+        b.rss = std::llround(ratio * static_cast<double>(b.q1));
+        if (bench.chance(50)) b.rss = -b.rss;
+        bench.block(b, trim);
+        const double exact = 64.0 * std::log2(static_cast<double>(magnitude(b.rss)) / b.q1);
+        check.expect(std::fabs(bench.sigma() - exact) <= 3.0,
+                     "sigma %d for the ratio %g at Q_1 %llu, exactly %.2f", bench.sigma(), ratio,
+                     static_cast<unsigned long long>(b.q1), exact);
+        low = std::min(low, bench.sigma());
+        high = std::max(high, bench.sigma());
+      }
+    }
+    check.expect(high - low <= 3, "sigma of the ratio %g spreads from %d to %d over the levels",
+                 ratio, low, high);
+  }
+}
+
+// Reference, steps up to STOP_SIG followed, a change only past it, and only
+// signature commits count
 void directed_release_change(Bench& bench, const TrimPolicy& trim) {
   load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
   const BlockCfg cfg = release_cfg(2, 8);
   release_event(bench, trim, cfg, "change event", 2, 1, true);
-  // Reports on the event's own block, so it gives no reference
-  sig_step(bench, trim, cfg, "first stopped commit", rss_at(60), Q_REF, 0, true, 1, 1, true);
-  sig_step(bench, trim, cfg, "reference", rss_at(20), Q_REF, 0, true, 0, 1, true);
-  sig_step(bench, trim, cfg, "change of 8", rss_at(28), Q_REF, 0, true, 0, 1, true);
-  sig_step(bench, trim, cfg, "level and sign", -static_cast<int64_t>(log_value(40, 20)),
-           log_value(42, 0), 0, true, 0, 1, true);
-  sig_step(bench, trim, cfg, "change while clipped", rss_at(60), Q_REF, bit(CLIPPED), true, 0, 1,
-           true);
-  sig_step(bench, trim, cfg, "change while quiet", rss_at(60), Q_REF, bit(QUIET), true, 0, 1, true);
+  sig_at(bench, trim, cfg, "reference", 0, 0, true, 1, 1, true);
+  sig_at(bench, trim, cfg, "step of 8", 8, 0, true, 0, 1, true);
+  const SigInput other = sig_input(bench, 8, 30);
+  sig_step(bench, trim, cfg, "another level", other.rss, other.q1, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "step of -8", 0, bit(OFS_IMPL), true, 0, 1, true);
+  sig_at(bench, trim, cfg, "change while clipped", 60, bit(CLIPPED), true, 0, 1, true);
+  sig_at(bench, trim, cfg, "change while quiet", 60, bit(QUIET), true, 0, 1, true);
+  sig_at(bench, trim, cfg, "change with det_even", 60, bit(DET_EVEN), true, 0, 1, true);
   sig_step(bench, trim, cfg, "R'ss zero", 0, Q_REF, 0, true, 0, 1, true);
-  sig_step(bench, trim, cfg, "Q_1 zero", rss_at(60), 0, 0, true, 0, 1, true);
-  sig_step(bench, trim, cfg, "change of 9", rss_at(29), Q_REF, bit(OFS_IMPL), true, 0, 1, false);
-  expect_adapts(bench, trim, cfg, "after the release", rss_at(29), 1);
+  sig_step(bench, trim, cfg, "Q_1 zero", -static_cast<int64_t>(Q_REF), 0, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "change of 9", 9, bit(OFS_IMPL), true, 0, 1, true);
+  sig_at(bench, trim, cfg, "change of -9", -9, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "third change", 60, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "fourth change", 9, 0, true, 0, 1, false);
+  expect_adapts(bench, trim, cfg, "after the release", 1);
 
-  // A new event clears the reference: the old one would not see this change.
+  // A new event clears the reference and the change count.
   release_event(bench, trim, cfg, "second event", 4, 2, true);
-  sig_step(bench, trim, cfg, "second first commit", rss_at(20), Q_REF, 0, true, 3, 2, true);
-  sig_step(bench, trim, cfg, "second reference", rss_at(29), Q_REF, 0, true, 2, 2, true);
-  sig_step(bench, trim, cfg, "back to the old", rss_at(20), Q_REF, 0, true, 1, 2, true);
-  // The counter reaches zero and the same commit ends the stop.
-  sig_step(bench, trim, cfg, "release at zero", rss_at(20), Q_REF, 0, true, 0, 2, false);
-  expect_adapts(bench, trim, cfg, "after the second release", rss_at(20), 2);
+  sig_at(bench, trim, cfg, "second reference", 9, 0, true, 3, 2, true);
+  for (unsigned count : {2u, 1u, 0u}) {
+    sig_at(bench, trim, cfg, "second, same input", 9, 0, true, count, 2, true);
+  }
+  sig_at(bench, trim, cfg, "second, first change", 40, 0, true, 0, 2, true);
 }
 
-// Changes of exactly STOP_SIG downwards, the extreme R'ss, and a stop that
-// saw no signature
-void directed_release_edges(Bench& bench, const TrimPolicy& trim) {
+// A first stopped commit that is not a signature commit leaves no reference,
+// and the stop ends at its counter whatever the input does.
+void directed_release_no_reference(Bench& bench, const TrimPolicy& trim) {
   load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
-  BlockCfg cfg = release_cfg(2, 5);
-  release_event(bench, trim, cfg, "edge event", 2, 1, true);
-  sig_step(bench, trim, cfg, "edge first commit", 0, Q_REF, 0, true, 1, 1, true);
-  sig_step(bench, trim, cfg, "edge reference", rss_at(20), Q_REF, 0, true, 0, 1, true);
-  sig_step(bench, trim, cfg, "change of -5", rss_at(15), Q_REF, 0, true, 0, 1, true);
-  sig_step(bench, trim, cfg, "change of -6", rss_at(14), Q_REF, 0, true, 0, 1, false);
+  const BlockCfg cfg = release_cfg(4, 16);
+  release_event(bench, trim, cfg, "blind event", 4, 1, true);
+  sig_at(bench, trim, cfg, "clipped first commit", 0, bit(CLIPPED), true, 3, 1, true);
+  sig_at(bench, trim, cfg, "blind change", 200, 0, true, 2, 1, true);
+  sig_at(bench, trim, cfg, "blind change back", -200, 0, true, 1, 1, true);
+  sig_at(bench, trim, cfg, "blind at zero", 0, 0, true, 0, 1, false);
+  expect_adapts(bench, trim, cfg, "after the blind stop", 1);
 
-  // |R'ss| = 2^47 against a full Q_1 gives σ = 64·47 − (64·47 + 63) = −63,
-  // and R'ss at 64·38 + f against Q_1 at 64·39 gives f − 64.
-  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
-  cfg = release_cfg(2, 1);
-  release_event(bench, trim, cfg, "wide event", 2, 1, true);
-  sig_step(bench, trim, cfg, "wide first commit", rss_at(0), Q_REF, 0, true, 1, 1, true);
-  sig_step(bench, trim, cfg, "wide reference", -(int64_t{1} << 47), (uint64_t{1} << 48) - 1, 0,
-           true, 0, 1, true);
-  sig_step(bench, trim, cfg, "wide, change of 1", rss_at(2), log_value(39, 0), 0, true, 0, 1,
-           true);
-  sig_step(bench, trim, cfg, "wide, change of 2", rss_at(3), log_value(39, 0), 0, true, 0, 1,
-           false);
-
-  // No signature commit during the back-off: the stop ends at its counter.
-  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
-  cfg = release_cfg(3, 8);
-  release_event(bench, trim, cfg, "blind event", 3, 1, true);
-  sig_step(bench, trim, cfg, "blind skipped", rss_at(20), Q_REF, 0, true, 2, 1, true);
-  sig_step(bench, trim, cfg, "blind rss_low", rss_at(20), Q_REF, bit(RSS_LOW), true, 1, 1, true);
-  sig_step(bench, trim, cfg, "blind frames", rss_at(20), Q_REF, bit(FRAMES), true, 0, 1, false);
-  expect_adapts(bench, trim, cfg, "after the blind stop", rss_at(20), 1);
+  release_event(bench, trim, cfg, "zero event", 8, 2, true);
+  sig_step(bench, trim, cfg, "R'ss zero first", 0, Q_REF, 0, true, 7, 2, true);
+  for (unsigned count = 6; count > 0; --count) {
+    sig_at(bench, trim, cfg, "same input", 0, 0, true, count, 2, true);
+  }
+  sig_at(bench, trim, cfg, "R'ss zero at zero", 0, 0, true, 0, 2, false);
+  expect_adapts(bench, trim, cfg, "after the R'ss zero stop", 2);
 
   // STOP_SIG zero never waits.
-  cfg = release_cfg(1, 0);
-  release_event(bench, trim, cfg, "no-wait event", 2, 2, false);
-  sig_step(bench, trim, cfg, "no-wait 1", rss_at(20), Q_REF, 0, true, 1, 2, false);
-  sig_step(bench, trim, cfg, "no-wait 2", rss_at(20), Q_REF, 0, true, 0, 2, false);
-  expect_adapts(bench, trim, cfg, "after the no-wait stop", rss_at(20), 2);
+  const BlockCfg no_wait = release_cfg(1, 0);
+  release_event(bench, trim, no_wait, "no-wait event", 4, 3, false);
+  for (unsigned count : {3u, 2u, 1u}) {
+    sig_at(bench, trim, no_wait, "no-wait", 0, 0, true, count, 3, false);
+  }
+  sig_at(bench, trim, no_wait, "no-wait end", 0, 0, true, 0, 3, false);
+  expect_adapts(bench, trim, no_wait, "after the no-wait stop", 3);
 }
 
-// In track with DUTY above zero the block after the event is idle, so the
-// first stopped commit reports on a later block and takes the reference. One
-// clean commit after the release clears the exponent.
+// Steps of exactly STOP_SIG are followed for as long as they come, and one
+// step back within STOP_SIG clears a run of changes.
+void directed_release_follow(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const int sig = 16;
+  const BlockCfg cfg = release_cfg(2, sig);
+  release_event(bench, trim, cfg, "follow event", 2, 1, true);
+  int sigma = -100;
+  sig_at(bench, trim, cfg, "follow reference", sigma, 0, true, 1, 1, true);
+  for (int n = 0; n < 24; ++n) {
+    sigma += (n % 6 == 5) ? -sig : sig;
+    sig_at(bench, trim, cfg, "step of STOP_SIG", sigma, 0, true, 0, 1, true);
+  }
+  sig_at(bench, trim, cfg, "step of 17", sigma + sig + 1, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "step back within", sigma - sig, 0, true, 0, 1, true);
+  sigma -= sig;
+  for (int n = 0; n < 3; ++n) {
+    sig_at(bench, trim, cfg, "change from the followed reference", sigma - sig - 1, 0, true, 0, 1,
+           true);
+  }
+  sig_at(bench, trim, cfg, "fourth change", sigma - sig - 1, 0, true, 0, 1, false);
+  expect_adapts(bench, trim, cfg, "after the follow", 1);
+}
+
+// Four changes in a row end the stop, non-signature commits between them do
+// not break the run, and three changes then one input within STOP_SIG do not
+// end it.
+void directed_release_four(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const BlockCfg cfg = release_cfg(1, 8);
+  release_event(bench, trim, cfg, "four event", 1, 1, true);
+  sig_at(bench, trim, cfg, "four reference", -50, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "first change", -20, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "second change", 100, bit(OFS_IMPL), true, 0, 1, true);
+  sig_at(bench, trim, cfg, "third change", -35, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "quiet after three", 300, bit(QUIET), true, 0, 1, true);
+  sig_at(bench, trim, cfg, "one within", -53, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "change after the within", -20, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "change of 83", 30, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "change of -17", -70, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "frames after three", -53, bit(FRAMES), true, 0, 1, true);
+  sig_at(bench, trim, cfg, "fourth change", -100, 0, true, 0, 1, false);
+  expect_adapts(bench, trim, cfg, "after four changes", 1);
+}
+
+// Changes during the back-off end the stop at the commit that takes the
+// counter to zero, whatever that commit is, unless the input came back.
+void directed_release_back_off(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  BlockCfg cfg = release_cfg(8, 16);
+  release_event(bench, trim, cfg, "back-off event", 8, 1, true);
+  sig_at(bench, trim, cfg, "back-off reference", 0, 0, true, 7, 1, true);
+  for (unsigned count = 6; count > 0; --count) {
+    sig_at(bench, trim, cfg, "change in the back-off", 200, 0, true, count, 1, true);
+  }
+  sig_at(bench, trim, cfg, "quiet at zero", 0, bit(QUIET), true, 0, 1, false);
+  expect_adapts(bench, trim, cfg, "after the back-off", 1);
+
+  cfg = release_cfg(2, 16);
+  release_event(bench, trim, cfg, "return event", 4, 2, true);
+  sig_at(bench, trim, cfg, "return reference", 0, 0, true, 3, 2, true);
+  sig_at(bench, trim, cfg, "change", 200, 0, true, 2, 2, true);
+  sig_at(bench, trim, cfg, "change again", 200, 0, true, 1, 2, true);
+  sig_at(bench, trim, cfg, "input back at zero", 5, 0, true, 0, 2, true);
+  sig_at(bench, trim, cfg, "still back", 0, 0, true, 0, 2, true);
+  for (int n = 0; n < 3; ++n) sig_at(bench, trim, cfg, "change at last", -200, 0, true, 0, 2, true);
+  sig_at(bench, trim, cfg, "fourth at last", -200, 0, true, 0, 2, false);
+  expect_adapts(bench, trim, cfg, "after the return", 2);
+}
+
+// STOP_SIG or RUN_LIM zero in the block of a stopped commit ends the wait at
+// a zero counter, with or without a signature.
+void directed_release_off(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const BlockCfg cfg = release_cfg(3, 16);
+  BlockCfg no_sig = cfg;
+  no_sig.stop_sig = 0;
+  BlockCfg no_lim = cfg;
+  no_lim.run_lim = 0;
+  release_event(bench, trim, cfg, "off event", 3, 1, true);
+  sig_at(bench, trim, cfg, "off reference", 0, 0, true, 2, 1, true);
+  sig_at(bench, trim, no_sig, "STOP_SIG zero while counting", 0, 0, true, 1, 1, true);
+  sig_at(bench, trim, cfg, "off counter at zero", 0, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "off waiting", 5, 0, true, 0, 1, true);
+  sig_at(bench, trim, no_sig, "STOP_SIG written zero", 5, 0, true, 0, 1, false);
+  expect_adapts(bench, trim, cfg, "after STOP_SIG zero", 1);
+
+  release_event(bench, trim, cfg, "limit event", 6, 2, true);
+  sig_at(bench, trim, cfg, "limit reference", 0, 0, true, 5, 2, true);
+  sig_at(bench, trim, no_lim, "RUN_LIM zero while counting", 0, 0, true, 4, 2, true);
+  for (unsigned count : {3u, 2u, 1u, 0u}) {
+    sig_at(bench, trim, cfg, "limit same input", 0, 0, true, count, 2, true);
+  }
+  sig_at(bench, trim, no_lim, "RUN_LIM written zero", 0, bit(CLIPPED), true, 0, 2, false);
+  expect_adapts(bench, trim, cfg, "after RUN_LIM zero", 2);
+}
+
+// In track with DUTY above zero an idle block follows the event, and the
+// first stopped commit comes after it. One clean commit after the release
+// clears the exponent.
 void directed_release_track(Bench& bench) {
   const TrimPolicy still{100, 0, 0, 0};
   load_set(bench, still, std::array<int64_t, M>{}, std::array<int64_t, M>{});
@@ -1879,42 +2136,46 @@ void directed_release_track(Bench& bench) {
     idle.est = false;
     BlockEnd b;
     b.prev = idle;
-    b.rss = rss_at(40);
-    b.q1 = Q_REF;
+    const SigInput in = sig_input(bench, 100);
+    b.rss = in.rss;
+    b.q1 = in.q1;
     bench.block(b, still);
     expect_outcome(bench, "idle after the event", false, false, 2, 1);
-    sig_step(bench, still, cfg, "track reference", rss_at(20), Q_REF, 0, true, 1, 1, true);
-    sig_step(bench, still, cfg, "track change", rss_at(40), Q_REF, 0, true, 0, 1, false);
-    expect_adapts(bench, still, cfg, "track after the release", rss_at(40), 0);
+    sig_at(bench, still, cfg, "track reference", 0, 0, true, 1, 1, true);
+    for (int n = 0; n < 3; ++n) sig_at(bench, still, cfg, "track change", 100, 0, true, 0, 1, true);
+    sig_at(bench, still, cfg, "fourth track change", 100, 0, true, 0, 1, false);
+    expect_adapts(bench, still, cfg, "track after the release", 0);
   }
 }
 
-// A skipped signature commit that takes the counter to zero leaves the stop
-// waiting, and a load or an acquire entry clears the wait and the reference.
+// A load or an acquire entry clears the wait and the reference, and an
+// event at an acquire entry leaves no wait.
 void directed_release_clear(Bench& bench, const TrimPolicy& trim) {
   load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
   const BlockCfg cfg = release_cfg(1, 8);
   release_event(bench, trim, cfg, "clear event", 1, 1, true);
-  sig_step(bench, trim, cfg, "skipped at zero", rss_at(50), Q_REF, 0, true, 0, 1, true);
-  sig_step(bench, trim, cfg, "quiet at zero", rss_at(50), Q_REF, bit(QUIET), true, 0, 1, true);
-  sig_step(bench, trim, cfg, "late reference", rss_at(20), Q_REF, 0, true, 0, 1, true);
-  sig_step(bench, trim, cfg, "late same", rss_at(21), Q_REF, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "reference at zero", 0, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "quiet at zero", 50, bit(QUIET), true, 0, 1, true);
+  sig_at(bench, trim, cfg, "first change", 50, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "second change", 50, 0, true, 0, 1, true);
 
   BlockEnd b = skew_block(bench, cfg, 0);
-  b.rss = rss_at(20);
-  b.q1 = Q_REF;
+  SigInput in = sig_input(bench, 50);
+  b.rss = in.rss;
+  b.q1 = in.q1;
   b.load = true;
   for (int c = 0; c < M; ++c) b.fact[c] = Fact{};
   bench.block(b, trim);
   expect_outcome(bench, "load in a wait", false, true, 0, 0);
   bench.checker().expect(!bench.stop_wait(), "load in a wait: stop still waits");
-  expect_adapts(bench, trim, cfg, "after the load", rss_at(20), 0);
+  expect_adapts(bench, trim, cfg, "after the load", 0);
 
   release_event(bench, trim, cfg, "entry event", 1, 1, true);
-  sig_step(bench, trim, cfg, "entry skipped", rss_at(20), Q_REF, 0, true, 0, 1, true);
+  sig_at(bench, trim, cfg, "entry reference", 0, 0, true, 0, 1, true);
   b = skew_block(bench, cfg, 0);
-  b.rss = rss_at(20);
-  b.q1 = Q_REF;
+  in = sig_input(bench, 0);
+  b.rss = in.rss;
+  b.q1 = in.q1;
   b.acq_entry = true;
   bench.block(b, trim);
   expect_outcome(bench, "entry in a wait", false, true, 0, 0);
@@ -1922,13 +2183,14 @@ void directed_release_clear(Bench& bench, const TrimPolicy& trim) {
 
   // An event at the entry commit leaves no wait either.
   b = skew_block(bench, cfg, 2 * TRIM_STATE_LSB);
-  b.rss = rss_at(20);
-  b.q1 = Q_REF;
+  in = sig_input(bench, 0);
+  b.rss = in.rss;
+  b.q1 = in.q1;
   b.acq_entry = true;
   bench.block(b, trim);
   expect_outcome(bench, "event at an entry", true, false, 0, 0);
   bench.checker().expect(!bench.stop_wait(), "event at an entry: stop waits");
-  expect_adapts(bench, trim, cfg, "after the entry", rss_at(20), 0);
+  expect_adapts(bench, trim, cfg, "after the entry", 0);
 }
 
 }  // namespace
@@ -1959,8 +2221,14 @@ int main(int argc, char** argv) {
   directed_clean(bench, trim);
   directed_acq_entry(bench, trim);
   directed_stop_load(bench, trim);
+  directed_log_table(bench, trim);
+  directed_level(bench, trim);
   directed_release_change(bench, trim);
-  directed_release_edges(bench, trim);
+  directed_release_no_reference(bench, trim);
+  directed_release_follow(bench, trim);
+  directed_release_four(bench, trim);
+  directed_release_back_off(bench, trim);
+  directed_release_off(bench, trim);
   directed_release_track(bench);
   directed_release_clear(bench, trim);
 
@@ -2011,10 +2279,14 @@ int main(int argc, char** argv) {
       {"exponent cleared by clean commits", cv.exp_cleaned, M < 16 ? 3 : 1},
       {"stop that waits", cv.stop_waits, 20},
       {"reference taken", cv.ref_taken, 10},
-      {"reference skipped after the event", cv.ref_skipped, 5},
+      {"first stopped commit with no signature", cv.ref_none, 5},
       {"wait kept on a stationary input", cv.kept_waiting, 10},
-      {"stop released by an input change", cv.released_change, 5},
+      {"reference that follows a step", cv.ref_followed, 5},
+      {"change counted", cv.change_counted, 10},
+      {"changes cleared by an input within STOP_SIG", cv.changes_cleared, 3},
+      {"stop released by four changes", cv.released_change, 3},
       {"stop released with no reference", cv.released_no_ref, 3},
+      {"stop released with STOP_SIG or RUN_LIM zero", cv.released_off, 2},
       {"wait cleared by a load or an acquire entry", cv.wait_cleared, 2},
       {"hold reaching zero", cv.hold_done, 4},
       {"window with snapshot", cv.window_snapshot, 10},
@@ -2041,10 +2313,13 @@ int main(int argc, char** argv) {
               " cleared %ld capped %ld cleaned %ld\n",
               cv.runaway, cv.runaway_trim_off, cv.runaway_acq_entry, cv.stopped, cv.stop_expired,
               cv.stop_cleared, cv.stop_capped, cv.exp_cleaned);
-  std::printf("cover: waits %ld references %ld skipped %ld kept %ld released on a change %ld"
-              " with no reference %ld cleared %ld\n",
-              cv.stop_waits, cv.ref_taken, cv.ref_skipped, cv.kept_waiting, cv.released_change,
-              cv.released_no_ref, cv.wait_cleared);
+  std::printf("cover: waits %ld references %ld none %ld kept %ld followed %ld changes %ld"
+              " cleared %ld\n",
+              cv.stop_waits, cv.ref_taken, cv.ref_none, cv.kept_waiting, cv.ref_followed,
+              cv.change_counted, cv.changes_cleared);
+  std::printf("cover: released on four changes %ld with no reference %ld switched off %ld,"
+              " waits cleared %ld\n",
+              cv.released_change, cv.released_no_ref, cv.released_off, cv.wait_cleared);
   std::printf("%s: %ld blocks, %ld checks, %ld failures\n", check.failures ? "FAIL" : "PASS",
               bench.blocks(), check.checks, check.failures);
   return check.failures ? 1 : 0;
