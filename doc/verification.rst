@@ -286,9 +286,9 @@ the mutant runner uses.
 
 The runner also builds and runs the unit testbenches through
 dv/unit/run_unit.py, one configuration per test named
-``unit_CONFIGURATION``. The ci suite runs the xcorr_solve, guard, guard_det
-and skew configurations and one deriv configuration per LANES, each matching
-a differentiator of a ci build:
+``unit_CONFIGURATION``. The ci suite runs the xcorr_solve, guard, guard_det,
+skew, regs_status, pwrseq and clk_gate configurations and one deriv
+configuration per LANES, each matching a differentiator of a ci build:
 
 =========================  =====  =====================
 Configuration              LANES  Matches
@@ -1412,8 +1412,14 @@ Rules of the specification
        67.15 dB against a limit of 64.10 dB (``python3 dv/run_tests.py
        --suite full guard_stop_release_s07``)
    * - Counters and the phase counter stop at 0xFFFF
-     - not tested
-     - needs 65,535 counted commits, about 67 million cycles at L = 1024
+     - unit_regs_status_m4, _m8, unit_pwrseq_m4, _m8
+     - FRZ, CLMP, ROLL and MOVE hold at 0xFFFF and RUNS at 255 over further
+       counted commits, and MOVE both lands on 0xFFFF and would pass it. The
+       phase counter holds at 0xFFFF in every phase, TOUT is set once at the
+       commit that takes it to TIMEOUT 0xFFFF and never again after it is
+       cleared, a TIMEOUT lowered below the counter is not reached, and
+       TIMEOUT 0 never times out. The unit benches run short blocks; at the
+       top level the saturation needs about 67 million cycles and is not run
    * - BLOCK_COUNT wraps after 2^32 boundaries
      - not tested
      - out of reach in simulation

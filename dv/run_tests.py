@@ -231,7 +231,8 @@ def unit_configs(suite):
         return None, f"cannot read the unit configurations: {e}"
     if suite == "full":
         return names, None
-    chosen = [n for n in names if n.startswith(("xcorr_solve", "guard_", "skew_"))]
+    chosen = [n for n in names
+              if n.startswith(("xcorr_solve", "guard_", "skew_", "regs_status_", "pwrseq_", "clk_gate"))]
     missing = [n for n in UNIT_CI_DERIV if n not in names]
     if missing or not chosen:
         return None, "unit configurations missing: " + " ".join(missing or ["xcorr_solve"])

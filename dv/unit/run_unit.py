@@ -133,6 +133,41 @@ CONFIGS.append(
     )
 )
 
+# Event counters past their limits, CMD.CLR and its collision with a commit
+for m in (4, 8):
+    CONFIGS.append(
+        dict(
+            name=f"regs_status_m{m}",
+            bench="regs_status",
+            top="mth_regs_status_tb",
+            packages=["mth_pkg.sv"],
+            params={"M": m},
+            defines={"TB_M": m},
+            sources=[RTL / "mth_regs_status.sv", UNIT / "regs_status" / "mth_regs_status_tb.sv"],
+            cpp=[UNIT / "regs_status" / "tb_regs_status.cpp"],
+        )
+    )
+
+# Phase counter of the sequencer past 0xFFFF, with the TOUT cause
+for m in (4, 8):
+    CONFIGS.append(
+        dict(
+            name=f"pwrseq_m{m}",
+            bench="pwrseq",
+            top="mth_pwrseq_tb",
+            packages=["mth_pkg.sv"],
+            params={"M": m},
+            defines={"TB_M": m},
+            sources=[
+                RTL / "mth_pwrseq_settle.sv",
+                RTL / "mth_pwrseq.sv",
+                RTL / "mth_regs_status.sv",
+                UNIT / "pwrseq" / "mth_pwrseq_tb.sv",
+            ],
+            cpp=[UNIT / "pwrseq" / "tb_pwrseq.cpp"],
+        )
+    )
+
 
 def coefficient_document(taps):
     """Table row, largest relative error and rounding margin for TAPS from the coefficient document."""
