@@ -260,18 +260,63 @@ RunawaySet runaway_set(bool trim_en, int32_t state_1, int32_t code_1, int32_t co
   return {static_cast<int32_t>(sat_signed(state, kDtStateW)), code_c};
 }
 
-void stop_update(StopState* s, const LoopCfg& cfg, bool stopped, bool event, bool adapted,
-                 bool clean, bool clear) {
-  if (stopped) --s->count;
-  if (event) {
+int log_entry(int f) {
+  return static_cast<int>(std::floor(64.0 * std::log2(1.0 + (f + 0.5) / 64.0) + 0.5));
+}
+
+int signature_log(uint64_t x) {
+  static const std::vector<int> table = [] {
+    std::vector<int> t(64);
+    for (int f = 0; f < 64; ++f) t[f] = log_entry(f);
+    return t;
+  }();
+  const int e = leading_one(x);
+  const uint64_t f = e >= 6 ? (x >> (e - 6)) & 63 : (x << (6 - e)) & 63;
+  return 64 * e + table[f];
+}
+
+int signature(int64_t rss, int64_t q1) {
+  const uint64_t bits = static_cast<uint64_t>(rss);
+  const uint64_t mag = rss < 0 ? uint64_t{0} - bits : bits;
+  return signature_log(mag) - signature_log(static_cast<uint64_t>(q1));
+}
+
+void stop_update(StopState* s, const LoopCfg& cfg, const StopCommit& c) {
+  // Stopped commit: decrement, reference and change count, then the end
+  if (c.stopped) {
+    if (s->count != 0) --s->count;
+    if (s->first) {
+      s->first = false;
+      s->has_ref = c.signature;
+      s->ref = c.signature ? c.sigma : 0;
+      s->changes = 0;
+    } else if (c.signature && s->has_ref) {
+      if (std::abs(c.sigma - s->ref) > cfg.stop_sig) {
+        s->changes = std::min(s->changes + 1, kStopChanges);
+      } else {
+        s->changes = 0;
+        s->ref = c.sigma;
+      }
+    }
+    const bool release = !s->has_ref || s->changes == kStopChanges || cfg.stop_sig == 0 ||
+                         cfg.run_lim == 0;
+    if (s->count == 0 && release) s->wait = false;
+  }
+
+  if (c.event) {
     s->count = cfg.stop_hold << std::min(s->exp, cfg.stop_cap);
     if (cfg.stop_hold != 0) s->exp = std::min(s->exp + 1, cfg.stop_cap);
     s->clean = 0;
-  } else if (adapted) {
-    s->clean = clean ? std::min(s->clean + 1, kStopCleanMax) : 0;
+    s->wait = cfg.stop_sig != 0 && s->count != 0;
+    s->first = true;
+    s->has_ref = false;
+    s->ref = 0;
+    s->changes = 0;
+  } else if (c.adapted) {
+    s->clean = c.clean ? std::min(s->clean + 1, kStopCleanMax) : 0;
     if (s->clean >= cfg.stop_clean) s->exp = 0;
   }
-  if (clear) *s = StopState{};
+  if (c.clear) *s = StopState{};
 }
 
 }  // namespace mth

@@ -39,6 +39,7 @@ struct LoopCfg {
   int stop_hold = 64;
   int stop_cap = 4;
   int stop_clean = 255;
+  int stop_sig = 16;  // 1/64 octave of |R'ss|/Q_1, 0 off
 };
 
 // Loop indices of settle counters, flags and masks
@@ -124,6 +125,7 @@ int end_stop_move(int code, int move, bool* limited);
 constexpr int kTrimStateLsb = 65536;  // loop-state LSBs per trim code
 constexpr int kStopRunsMax = 255;
 constexpr int kStopCleanMax = 255;
+constexpr int kStopChanges = 4;  // signature commits in a row that end a waiting stop
 
 int run_lim_reset(int taps);
 // w_c, the static skew of a channel relative to channel 1, with the codes
@@ -146,16 +148,37 @@ struct RunawaySet {
 RunawaySet runaway_set(bool trim_en, int32_t state_1, int32_t code_1, int32_t code_c);
 
 struct StopState {
-  int count = 0;  // estimation commits left in the stop
-  int exp = 0;    // doublings of the next stop
-  int clean = 0;  // adapting commits since the last event, saturating
+  int count = 0;         // estimation commits left in the stop
+  int exp = 0;           // doublings of the next stop
+  int clean = 0;         // adapting commits since the last event, saturating
+  bool wait = false;     // the stop waits for a change of the input signature
+  bool first = false;    // the next stopped commit is the first after the event
+  bool has_ref = false;  // a reference signature was taken
+  int ref = 0;
+  int changes = 0;  // signature commits in a row past STOP_SIG, 0 to 4
+
+  bool stopped() const { return count != 0 || wait; }
 };
 
-// One commit. stopped: an estimation commit with the counter not zero.
-// adapted: the skew loop adapted and no event replaced the commit.
-// clear: a factory load or the commit of an acquire entry, applied last.
-void stop_update(StopState* s, const LoopCfg& cfg, bool stopped, bool event, bool adapted,
-                 bool clean, bool clear);
+// Signature of a block. lambda(x) = 64 e + LOG[f] for x > 0, e the
+// position of the leading one and f the six bits below it, zero-filled.
+int log_entry(int f);
+int signature_log(uint64_t x);
+// sigma = lambda(|R'ss|) - lambda(Q_1), both not zero
+int signature(int64_t rss, int64_t q1);
+
+// Inputs of the stop at one commit
+struct StopCommit {
+  bool stopped = false;    // a commit after an estimation block with the loop stopped
+  bool signature = false;  // stopped, no reason but ofs_implausible, |R'ss| and Q_1 not zero
+  int sigma = 0;
+  bool event = false;
+  bool adapted = false;  // the skew loop adapted and no event replaced the commit
+  bool clean = false;
+  bool clear = false;  // a factory load or the commit of an acquire entry, applied last
+};
+
+void stop_update(StopState* s, const LoopCfg& cfg, const StopCommit& c);
 
 }  // namespace mth
 

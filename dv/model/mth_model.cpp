@@ -17,6 +17,14 @@ int64_t sat_bits(int64_t v, int w) {
   return std::min(hi, std::max(lo, v));
 }
 
+int trim_latency(int tlat, const std::vector<int>& dly, int lanes) {
+  int largest = 0;
+  for (int l = 0; l < lanes && l < static_cast<int>(dly.size()); ++l) {
+    largest = std::max(largest, dly[l]);
+  }
+  return std::max(tlat, 2 * (2 + largest));
+}
+
 static int64_t sext(uint64_t v, int w) {
   const uint64_t mask = (w >= 64) ? ~uint64_t{0} : ((uint64_t{1} << w) - 1);
   v &= mask;
@@ -338,8 +346,9 @@ void TopModel::form_aligned(int64_t time) {
 
   // Commit frame: block frame 2*COMMIT_CYCLE + TRIM_LAT
   a.set[0] = a.set[1] = active_set_;
-  if (cfg.mode != kOff && bc == kCommitCycle + cfg.tlat / 2) {
-    const int g = cfg.tlat % 2;
+  const int tlat = trim_latency(cfg.tlat, cfg.dly, lanes);
+  if (cfg.mode != kOff && bc == kCommitCycle + tlat / 2) {
+    const int g = tlat % 2;
     if (g == 0) a.side.commit_g0 = true;
     else a.side.commit_g1 = true;
     active_set_ = pending_set_;
@@ -491,7 +500,7 @@ uint32_t TopModel::read_reg(uint32_t addr) const {
              uint32_t(settled_[2]) << 6 | uint32_t(timed_out_[0]) << 8 |
              uint32_t(timed_out_[1]) << 9 | uint32_t(timed_out_[2]) << 10 |
              uint32_t(hold_count_ != 0) << 12 | uint32_t(blk_cfg_.est) << 13 |
-             uint32_t(stop_.count != 0) << 14;
+             uint32_t(stop_.stopped()) << 14;
     case kFreezeStat:
       return freeze_stat_;
     case kClampStat:
@@ -503,7 +512,8 @@ uint32_t TopModel::read_reg(uint32_t addr) const {
     case kCount1:
       return count_roll_ | count_move_ << 16;
     case kStopStat:
-      return uint32_t(stop_.count) | uint32_t(stop_.exp) << 16 | count_runs_ << 24;
+      return uint32_t(stop_.count) | uint32_t(stop_.wait) << 15 | uint32_t(stop_.exp) << 16 |
+             count_runs_ << 24;
     default:
       break;
   }
@@ -641,7 +651,7 @@ uint32_t TopModel::read_loop_reg(uint32_t addr) const {
       return uint32_t(l.trim_thr) | uint32_t(l.trim_count) << 16 | uint32_t(l.trim_holdoff) << 24;
     case kRunCfg:
       return uint32_t(l.run_lim) | uint32_t(l.stop_hold) << 8 | uint32_t(l.stop_cap) << 16 |
-             uint32_t(l.stop_clean) << 24;
+             uint32_t(l.stop_sig) << 19 | uint32_t(l.stop_clean) << 24;
     default:
       return 0;
   }
@@ -698,6 +708,7 @@ void TopModel::write_loop_reg(uint32_t addr, uint32_t v) {
       l.run_lim = v & 0xFF;
       l.stop_hold = (v >> 8) & 0xFF;
       l.stop_cap = (v >> 16) & 7;
+      l.stop_sig = (v >> 19) & 31;
       l.stop_clean = (v >> 24) & 0xFF;
       break;
     default:
@@ -758,7 +769,7 @@ TopModel::Cfg TopModel::sequence(uint32_t* hw_set) {
     } else if (phase == kPhaseGain && settled_[kLoopGain]) {
       phase = kPhaseSkew;
     } else if (phase == kPhaseSkew && c.loop.auto_track && settled_[kLoopOffset] &&
-               settled_[kLoopGain] && (settled_[kLoopSkew] || stop_.count != 0)) {
+               settled_[kLoopGain] && (settled_[kLoopSkew] || stop_.stopped())) {
       mode = kTrack;
       c.track_entry = true;
       *hw_set |= kIrqTrack;
@@ -821,7 +832,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   // Freeze reasons
   Checks checks;
   bool frozen[3] = {false, false, false};
-  const bool stopped = est && stop_.count != 0;
+  const bool stopped = est && stop_.stopped();
   if (est) {
     checks = freeze_checks(m, stat_->block(), xcorr_->block(), ended.llog, lc);
     checks.why.hold = hold_count_ != 0;
@@ -1076,9 +1087,23 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
       restart_window();
     }
   }
-  const bool clean = clean_commit(state_p, old_code, old[0].state, lc.run_lim, moved != 0);
-  stop_update(&stop_, lc, stopped, runaway, adapt[kLoopSkew], clean,
-              load || blk_cfg_.acquire_entry);
+  // Runaway stop, with the signature of the block that ended
+  StopCommit sc;
+  sc.stopped = stopped;
+  if (stopped) {
+    const Freeze& f = checks.why;
+    const int64_t rss = xcorr_->block().r;
+    const int64_t q1 = stat_->block().sq[0];
+    sc.signature = !(f.quiet || f.det_odd || f.det_even || f.rss_low || f.frames || f.clipped ||
+                     f.hold) &&
+                   rss != 0 && q1 != 0;
+    if (sc.signature) sc.sigma = signature(rss, q1);
+  }
+  sc.event = runaway;
+  sc.adapted = adapt[kLoopSkew];
+  sc.clean = clean_commit(state_p, old_code, old[0].state, lc.run_lim, moved != 0);
+  sc.clear = load || blk_cfg_.acquire_entry;
+  stop_update(&stop_, lc, sc);
 
   // Settle windows, on steps scaled by the inverse step size. Only a block of
   // the present mode and phase counts, so not the one before an entry. A
@@ -1118,13 +1143,14 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     settle_mark_[i] = false;
   }
 
-  // Phase counter and timeout. A stopped skew phase counts, so it can time out.
-  const bool skew_stopped = blk_cfg_.phase == kPhaseSkew && stopped && !load;
-  if (present && blk_cfg_.mode == kAcquire && blk_cfg_.phase != kPhaseNone &&
-      (adapt[blk_cfg_.phase] || skew_stopped)) {
+  // Phase counter and timeout. A frozen commit counts as well, so a phase
+  // that its input keeps frozen times out.
+  if (present && est && !load && !replaced && blk_cfg_.mode == kAcquire &&
+      blk_cfg_.phase != kPhaseNone) {
     const int p = blk_cfg_.phase;
-    phase_count_ = std::min(phase_count_ + 1, 0xFFFF);
-    if (phase_count_ == lc.timeout && !settled_[p]) {
+    const bool counted = phase_count_ < 0xFFFF;
+    if (counted) ++phase_count_;
+    if (counted && phase_count_ == lc.timeout && !settled_[p]) {
       timed_out_[p] = true;
       *hw_set |= kIrqTout;
     }
@@ -1177,6 +1203,8 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   rec.rollback = replaced;
   rec.runaway = runaway;
   rec.stopped = stopped;
+  rec.signature = sc.signature;
+  rec.sigma = sc.sigma;
   rec.frozen = frozen_any;
   blocks_.push_back(std::move(rec));
 

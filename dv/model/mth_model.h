@@ -75,6 +75,9 @@ std::vector<int32_t> deriv_table(int taps);
 int64_t floor_shift(int64_t v, int s);
 int64_t sat_bits(int64_t v, int w);
 
+// TRIM_LAT of a block: CONFIG.TLAT, at least 2 (2 + largest DLY of its lanes)
+int trim_latency(int tlat, const std::vector<int>& dly, int lanes);
+
 // One entry per commit, with the set that the commit wrote
 struct BlockRecord {
   int64_t time;  // model cycle of block cycle COMMIT_CYCLE - 2
@@ -88,8 +91,10 @@ struct BlockRecord {
   std::vector<uint32_t> gain;
   bool rollback;  // drift or runaway event
   bool runaway;
-  bool stopped;  // skew loop frozen by the stop counter
-  bool frozen;   // an allowed loop was frozen
+  bool stopped;    // skew loop frozen by the stop (counter or wait flag)
+  bool signature;  // a stopped commit that reads the block's signature
+  int sigma;
+  bool frozen;  // an allowed loop was frozen
 };
 
 class TopModel {

@@ -399,6 +399,16 @@ void check_loop_arithmetic() {
 }
 
 // RUNAWAY STOP ARITHMETIC
+mth::StopCommit commit(bool stopped, bool event, bool adapted, bool clean, bool clear) {
+  mth::StopCommit c;
+  c.stopped = stopped;
+  c.event = event;
+  c.adapted = adapted;
+  c.clean = clean;
+  c.clear = clear;
+  return c;
+}
+
 void check_runaway_arithmetic() {
   const int lims[9] = {120, 120, 120, 112, 104, 104, 96, 96, 88};
   for (int i = 0; i < 9; ++i) {
@@ -481,18 +491,18 @@ void check_runaway_arithmetic() {
   mth::StopState s;
   const int lengths[6] = {64, 128, 256, 512, 1024, 1024};
   for (int e = 0; e < 6; ++e) {
-    mth::stop_update(&s, cfg, false, true, false, false, false);
+    mth::stop_update(&s, cfg, commit(false, true, false, false, false));
     check(s.count == lengths[e] && s.exp == std::min(e + 1, 4) && s.clean == 0,
           "stop length of event " + std::to_string(e + 1));
     for (int i = 0; i < lengths[e]; ++i) {
-      mth::stop_update(&s, cfg, true, false, false, false, false);
+      mth::stop_update(&s, cfg, commit(true, false, false, false, false));
     }
     check(s.count == 0, "stop counter runs down");
   }
 
   // A lowered cap bounds the length before the exponent falls to it
   cfg.stop_cap = 2;
-  mth::stop_update(&s, cfg, false, true, false, false, false);
+  mth::stop_update(&s, cfg, commit(false, true, false, false, false));
   check(s.count == 256 && s.exp == 2, "stop length at a lowered cap");
   s.count = 0;
 
@@ -501,27 +511,27 @@ void check_runaway_arithmetic() {
   cfg = mth::LoopCfg{};
   cfg.stop_clean = 3;
   s.exp = 4;
-  mth::stop_update(&s, cfg, false, false, true, true, false);
-  mth::stop_update(&s, cfg, false, false, true, true, false);
+  mth::stop_update(&s, cfg, commit(false, false, true, true, false));
+  mth::stop_update(&s, cfg, commit(false, false, true, true, false));
   check(s.clean == 2 && s.exp == 4, "exponent kept below STOP_CLEAN");
-  mth::stop_update(&s, cfg, false, false, false, true, false);
+  mth::stop_update(&s, cfg, commit(false, false, false, true, false));
   check(s.clean == 2 && s.exp == 4, "a commit that does not adapt keeps the clean count");
-  mth::stop_update(&s, cfg, false, false, true, false, false);
+  mth::stop_update(&s, cfg, commit(false, false, true, false, false));
   check(s.clean == 0 && s.exp == 4, "an adapting commit that is not clean");
-  for (int i = 0; i < 2; ++i) mth::stop_update(&s, cfg, false, false, true, true, false);
+  for (int i = 0; i < 2; ++i) mth::stop_update(&s, cfg, commit(false, false, true, true, false));
   check(s.clean == 2 && s.exp == 4, "clean count restarted");
-  mth::stop_update(&s, cfg, false, false, true, true, false);
+  mth::stop_update(&s, cfg, commit(false, false, true, true, false));
   check(s.clean == 3 && s.exp == 0, "exponent cleared at STOP_CLEAN");
-  for (int i = 0; i < 300; ++i) mth::stop_update(&s, cfg, false, false, true, true, false);
+  for (int i = 0; i < 300; ++i) mth::stop_update(&s, cfg, commit(false, false, true, true, false));
   check(s.clean == 255, "clean count stops at 255");
   cfg.stop_clean = 255;
   s.exp = 2;
-  mth::stop_update(&s, cfg, false, false, true, true, false);
+  mth::stop_update(&s, cfg, commit(false, false, true, true, false));
   check(s.exp == 0, "STOP_CLEAN 255 reached by a saturated clean count");
   cfg.stop_clean = 0;
   s = mth::StopState{};
   s.exp = 3;
-  mth::stop_update(&s, cfg, false, false, true, false, false);
+  mth::stop_update(&s, cfg, commit(false, false, true, false, false));
   check(s.exp == 0 && s.clean == 0, "STOP_CLEAN 0 clears at every adapting commit");
 
   // STOP_HOLD 0 gives no stop and leaves the exponent
@@ -530,14 +540,14 @@ void check_runaway_arithmetic() {
   s = mth::StopState{};
   s.exp = 1;
   s.clean = 7;
-  mth::stop_update(&s, cfg, false, true, false, false, false);
+  mth::stop_update(&s, cfg, commit(false, true, false, false, false));
   check(s.count == 0 && s.exp == 1 && s.clean == 0, "STOP_HOLD 0");
 
   // Largest stop, 255 at an exponent of 7, fits STOP_STAT.COUNT
   cfg.stop_hold = 255;
   cfg.stop_cap = 7;
   s.exp = 7;
-  mth::stop_update(&s, cfg, false, true, false, false, false);
+  mth::stop_update(&s, cfg, commit(false, true, false, false, false));
   check(s.count == 255 * 128 && s.count < (1 << 15) && s.exp == 7, "largest stop");
 
   // A clear wins over an event at the same commit
@@ -545,11 +555,11 @@ void check_runaway_arithmetic() {
   s.exp = 2;
   s.clean = 9;
   cfg = mth::LoopCfg{};
-  mth::stop_update(&s, cfg, false, true, false, false, true);
+  mth::stop_update(&s, cfg, commit(false, true, false, false, true));
   check(s.count == 0 && s.exp == 0 && s.clean == 0, "event at an acquire-entry commit");
   s.count = 17;
   s.exp = 3;
-  mth::stop_update(&s, cfg, true, false, false, false, true);
+  mth::stop_update(&s, cfg, commit(true, false, false, false, true));
   check(s.count == 0 && s.exp == 0 && s.clean == 0, "factory load during a stop");
 }
 
@@ -721,7 +731,7 @@ void check_loops() {
 
 // RUNAWAY STOP
 // Register outcomes of a runaway commit, worked from the specification's
-// table. The build has 31 taps, so RUN_LIM resets to 80.
+// table. The build has 31 taps, so RUN_LIM resets to 88.
 constexpr uint32_t kSeqStop = 1u << 14;
 constexpr uint32_t kIrqRoll = 1u << 2;
 constexpr uint32_t kIrqTout = 1u << 5;
@@ -753,17 +763,17 @@ void check_runaway_trim() {
   p.set_skew(2, 0.004);
   p.enable_trim(8, 0);
   bench.reset();
-  check(bench.read("RUN_CFG") == 0xFF044058u, "RUN_CFG reset with 31 taps");
+  check(bench.read("RUN_CFG") == 0xFF844058u, "RUN_CFG reset with 31 taps");
   check(bench.read("STOP_STAT") == 0, "STOP_STAT reset");
   bench.write("RUN_CFG", 0xFFFFFFFFu);
-  check(bench.read("RUN_CFG") == 0xFF07FFFFu, "RUN_CFG fields");
+  check(bench.read("RUN_CFG") == 0xFFFFFFFFu, "RUN_CFG fields");
   check(bench.read("STOP_STAT") == 0, "STOP_STAT ignores writes");
 
   const int32_t fact_code[4] = {5, -2, 0, 3};
   const int32_t fact_dt[4] = {0, 1000, -131072, 0};
   bench.write("CONFIG", 0x0801030a);      // L 2^10, mu 2^-3, x'' on, TLAT 8
   bench.write("LOOP_CFG", 0x2032);        // trim, duty 0
-  bench.write("RUN_CFG", 0xFF020350u);    // limit 80, hold 3, cap 2
+  bench.write("RUN_CFG", 0xFF020350u);    // limit 80, hold 3, cap 2, SIG 0
   for (int c = 0; c < 4; ++c) {
     bench.write("FACT_DT", static_cast<uint32_t>(fact_dt[c]), c);
     bench.write("FACT_CODE", static_cast<uint32_t>(fact_code[c]), c);
@@ -849,7 +859,7 @@ void check_run_cfg_reset() {
   for (int i = 0; i < 4; ++i) {
     Bench bench(builds[i], 1);
     bench.reset();
-    check(bench.read("RUN_CFG") == (0xFF044000u | lim[i]),
+    check(bench.read("RUN_CFG") == (0xFF844000u | lim[i]),
           "RUN_CFG reset with " + std::to_string(builds[i].taps) + " taps");
   }
 }
@@ -867,7 +877,7 @@ void check_runaway_digital() {
   const int32_t fact_code[4] = {3, -4, 7, 0};
   bench.write("CONFIG", 0x0801030a);
   bench.write("LOOP_CFG", 0x0032);        // no trim, duty 0
-  bench.write("RUN_CFG", 0xFF020201u);    // limit 1, hold 2, cap 2
+  bench.write("RUN_CFG", 0xFF020201u);    // limit 1, hold 2, cap 2, SIG 0
   for (int c = 0; c < 4; ++c) {
     bench.write("FACT_CODE", static_cast<uint32_t>(fact_code[c]), c);
   }
@@ -921,7 +931,7 @@ void check_runaway_acquire() {
   bench.write("CONFIG", 0x0801030a);
   bench.write("LOOP_CFG", 0x3032);        // auto, trim, duty 0
   bench.write("SETTLE_CFG", 0x00020004);  // K 4, timeout 2
-  bench.write("RUN_CFG", 0xFF04C850u);    // limit 80, hold 200
+  bench.write("RUN_CFG", 0xFF04C850u);    // limit 80, hold 200, SIG 0
   bench.write("FACT_DT", static_cast<uint32_t>(-131072), 2);
   bench.write("CMD", 3);
   bench.write("CTRL", mth::kAcquire);
@@ -1009,6 +1019,382 @@ void check_commit_frame() {
   check(again.inl(-3) == p.inl(-3) && again.inl(40) == p.inl(40), "INL depends on its seed only");
 }
 
+// RELEASE OF A STOP
+// lambda(x) from the frexp of x, with LOG[f] = round(64 log2(1 + (f + 1/2)/64))
+int lambda_of(double x) {
+  int exp = 0;
+  const double mant = std::frexp(x, &exp);  // x = mant 2^exp, mant in [0.5, 1)
+  const int f = static_cast<int>(std::floor(64.0 * (2.0 * mant - 1.0)));
+  return 64 * (exp - 1) + static_cast<int>(std::lround(64.0 * std::log2(1.0 + (f + 0.5) / 64.0)));
+}
+
+mth::StopCommit stopped_commit(bool signature, int sigma) {
+  mth::StopCommit c;
+  c.stopped = true;
+  c.signature = signature;
+  c.sigma = sigma;
+  return c;
+}
+
+mth::StopCommit event_commit() {
+  mth::StopCommit c;
+  c.event = true;
+  return c;
+}
+
+void check_release_arithmetic() {
+  // LOG table: each entry brackets 1 + (f + 1/2)/64 within half a unit
+  check(mth::log_entry(0) == 1 && mth::log_entry(63) == 64, "LOG[0] and LOG[63]");
+  for (int f = 0; f < 64; ++f) {
+    const double v = 1.0 + (f + 0.5) / 64.0;
+    const int e = mth::log_entry(f);
+    check(std::pow(2.0, (e - 0.5) / 64.0) <= v && v < std::pow(2.0, (e + 0.5) / 64.0),
+          "LOG[" + std::to_string(f) + "] rounds 64 log2");
+  }
+
+  // lambda and sigma
+  check(mth::signature_log(1) == 1 && mth::signature_log(2) == 65, "lambda of 1 and 2");
+  check(mth::signature_log(uint64_t{1} << 47) == 47 * 64 + 1, "lambda of 2^47");
+  check(mth::signature_log((uint64_t{1} << 48) - 1) == 47 * 64 + 64, "lambda of 2^48 - 1");
+  std::mt19937_64 rng(3);
+  int lambda_bad = 0;
+  double lambda_err = 0.0;
+  for (int i = 0; i < 100000; ++i) {
+    const uint64_t x = (rng() >> (16 + rng() % 48)) | 1;
+    const int got = mth::signature_log(x);
+    if (got != lambda_of(static_cast<double>(x))) ++lambda_bad;
+    lambda_err = std::fmax(lambda_err, std::fabs(got - 64.0 * std::log2(static_cast<double>(x))));
+  }
+  std::printf("release: lambda within %.2f of 64 log2\n", lambda_err);
+  check(lambda_bad == 0, "lambda against the double reference");
+  check(lambda_err <= 3.0, "lambda within 3 units of 64 log2");
+  for (int i = 0; i < 10000; ++i) {
+    const int64_t r = static_cast<int64_t>(rng() >> 24) + 1;
+    const int64_t q = static_cast<int64_t>(rng() >> 24) + 1;
+    const int sigma = mth::signature(r, q);
+    check(sigma == lambda_of(double(r)) - lambda_of(double(q)),
+          "sigma against the double reference");
+    check(mth::signature(-r, q) == sigma, "sigma reads |R'ss|");
+    if (r < (int64_t{1} << 44) && q < (int64_t{1} << 45)) {
+      check(mth::signature(r << 3, q << 2) == sigma + 64, "sigma of scaled sums");
+    }
+  }
+
+  // One tone at 252/512 against half a bin either way, |R'ss|/Q_1 = 2 sin^2(2 pi f),
+  // over the mantissas of Q_1: the move exceeds the reset STOP_SIG of 16
+  int moved_min = 1 << 20;
+  int moved_max = 0;
+  const double ratio = 2.0 * std::pow(std::sin(2.0 * M_PI * 252.0 / 512.0), 2);
+  for (int i = 0; i < 4096; ++i) {
+    const double q = std::ldexp(1.0 + i / 4096.0, 36);
+    const int64_t q1 = static_cast<int64_t>(q);
+    const int at = mth::signature(static_cast<int64_t>(ratio * q), q1);
+    for (double k : {251.5, 252.5}) {
+      const double r = 2.0 * std::pow(std::sin(2.0 * M_PI * k / 512.0), 2) * q;
+      const int d = std::abs(mth::signature(static_cast<int64_t>(r), q1) - at);
+      moved_min = std::min(moved_min, d);
+      moved_max = std::max(moved_max, d);
+    }
+  }
+  std::printf("release: a half-bin move at 252/512 changes sigma by %d to %d\n", moved_min,
+              moved_max);
+  check(moved_min > 16, "half-bin move at 252/512 against STOP_SIG 16");
+
+  // The first stopped commit takes the reference, a step up to STOP_SIG moves
+  // it, and four signature commits in a row past it end the stop once the
+  // counter is zero
+  mth::LoopCfg cfg;
+  cfg.stop_hold = 2;
+  mth::StopState s;
+  mth::stop_update(&s, cfg, event_commit());
+  check(s.count == 2 && s.wait && !s.has_ref && s.first && s.stopped(), "event sets the wait flag");
+  mth::stop_update(&s, cfg, stopped_commit(true, 100));
+  check(s.count == 1 && s.wait && s.has_ref && s.ref == 100 && !s.first,
+        "reference at the first stopped commit");
+  mth::stop_update(&s, cfg, stopped_commit(true, 116));
+  check(s.count == 0 && s.wait && s.ref == 116 && s.changes == 0, "a step of STOP_SIG is followed");
+  mth::stop_update(&s, cfg, stopped_commit(true, 99));
+  check(s.wait && s.ref == 116 && s.changes == 1, "a step past STOP_SIG counts a change");
+  mth::stop_update(&s, cfg, stopped_commit(false, 0));
+  check(s.wait && s.changes == 1, "a commit without a signature keeps the change count");
+  mth::stop_update(&s, cfg, stopped_commit(true, 150));
+  mth::stop_update(&s, cfg, stopped_commit(true, 60));
+  check(s.wait && s.changes == 3 && s.ref == 116, "three changes keep the stop");
+  mth::stop_update(&s, cfg, stopped_commit(true, 126));
+  check(s.wait && s.changes == 0 && s.ref == 126, "a signature within STOP_SIG restarts the count");
+  for (int i = 0; i < 3; ++i) mth::stop_update(&s, cfg, stopped_commit(true, 300));
+  check(s.wait && s.changes == 3, "three changes after the restart");
+  mth::stop_update(&s, cfg, stopped_commit(true, 300));
+  check(!s.wait && !s.stopped() && s.changes == 4, "the fourth change ends the stop");
+  check(s.exp == 1, "the release keeps the exponent");
+
+  // Changes during the back-off end the stop at the commit that takes the
+  // counter to zero, and the count stops at 4
+  s = mth::StopState{};
+  cfg.stop_hold = 8;
+  mth::stop_update(&s, cfg, event_commit());
+  mth::stop_update(&s, cfg, stopped_commit(true, -700));
+  for (int i = 0; i < 6; ++i) mth::stop_update(&s, cfg, stopped_commit(true, -300));
+  check(s.count == 1 && s.wait && s.changes == 4, "changes during the back-off");
+  mth::stop_update(&s, cfg, stopped_commit(true, -300));
+  check(s.count == 0 && !s.wait, "the stop ends at its counter after a change");
+
+  // A first stopped commit without a signature leaves the reference clear
+  // for the rest of the stop, which ends at its counter
+  s = mth::StopState{};
+  cfg.stop_hold = 3;
+  mth::stop_update(&s, cfg, event_commit());
+  mth::stop_update(&s, cfg, stopped_commit(false, 0));
+  mth::stop_update(&s, cfg, stopped_commit(true, 5));
+  check(s.count == 1 && s.wait && !s.has_ref, "no reference after a first commit without one");
+  mth::stop_update(&s, cfg, stopped_commit(true, 5));
+  check(s.count == 0 && !s.wait, "a stop without a reference ends at its counter");
+
+  // Non-stopped commits before the first stopped one (DUTY above zero)
+  s = mth::StopState{};
+  mth::stop_update(&s, cfg, event_commit());
+  mth::stop_update(&s, cfg, mth::StopCommit{});
+  mth::stop_update(&s, cfg, mth::StopCommit{});
+  check(s.first && s.count == 3, "idle commits leave the stop");
+  mth::stop_update(&s, cfg, stopped_commit(true, 42));
+  check(s.has_ref && s.ref == 42 && s.count == 2, "reference at the first estimation commit");
+
+  // STOP_SIG or RUN_LIM of the block at zero ends a waiting stop
+  mth::stop_update(&s, cfg, stopped_commit(true, 42));
+  mth::stop_update(&s, cfg, stopped_commit(true, 42));
+  check(s.count == 0 && s.wait, "waiting at a stationary signature");
+  mth::LoopCfg off = cfg;
+  off.run_lim = 0;
+  mth::stop_update(&s, off, stopped_commit(true, 42));
+  check(!s.wait, "RUN_LIM 0 ends a waiting stop");
+  s.wait = true;
+  off = cfg;
+  off.stop_sig = 0;
+  mth::stop_update(&s, off, stopped_commit(false, 0));
+  check(!s.wait, "STOP_SIG 0 ends a waiting stop");
+
+  // STOP_SIG zero and STOP_HOLD zero at the event set no wait
+  s = mth::StopState{};
+  cfg.stop_sig = 0;
+  cfg.stop_hold = 2;
+  mth::stop_update(&s, cfg, event_commit());
+  check(s.count == 2 && !s.wait, "STOP_SIG 0 sets no wait");
+  mth::stop_update(&s, cfg, stopped_commit(true, 0));
+  mth::stop_update(&s, cfg, stopped_commit(true, 0));
+  check(!s.stopped(), "STOP_SIG 0 ends the stop at its counter");
+  cfg = mth::LoopCfg{};
+  cfg.stop_hold = 0;
+  s = mth::StopState{};
+  mth::stop_update(&s, cfg, event_commit());
+  check(!s.wait && !s.stopped(), "STOP_HOLD 0 sets no wait");
+
+  // A second event clears the reference and the change count
+  cfg = mth::LoopCfg{};
+  s = mth::StopState{};
+  s.has_ref = true;
+  s.ref = 9;
+  s.changes = 2;
+  mth::stop_update(&s, cfg, event_commit());
+  check(!s.has_ref && s.changes == 0 && s.first && s.wait && s.count == 64,
+        "an event clears the reference");
+
+  // A clear after its own check: a load or an acquire entry with a running
+  // wait, and an event at an acquire-entry commit
+  mth::StopCommit clear = stopped_commit(true, 3);
+  clear.clear = true;
+  mth::stop_update(&s, cfg, clear);
+  check(!s.stopped() && !s.has_ref && !s.first && s.exp == 0, "a clear ends the wait");
+  clear = event_commit();
+  clear.clear = true;
+  mth::stop_update(&s, cfg, clear);
+  check(!s.stopped() && !s.has_ref && !s.first && s.count == 0,
+        "event at an acquire-entry commit");
+}
+
+// TRIM_LAT of a block, and its commit frame with a latency below the floor
+void check_trim_latency() {
+  std::vector<int> dly(32, 0);
+  check(mth::trim_latency(0, dly, 16) == 4, "TRIM_LAT at reset");
+  check(mth::trim_latency(9, dly, 16) == 9, "TRIM_LAT above the floor");
+  dly[5] = 3;
+  check(mth::trim_latency(0, dly, 16) == 10 && mth::trim_latency(9, dly, 16) == 10,
+        "TRIM_LAT floor with a lane delay of 3");
+  check(mth::trim_latency(11, dly, 16) == 11, "TRIM_LAT above the floor with delays");
+  dly[5] = 0;
+  dly[20] = 2;
+  check(mth::trim_latency(0, dly, 16) == 4 && mth::trim_latency(0, dly, 32) == 8,
+        "TRIM_LAT reads the delays of the build's lanes");
+
+  const mth::Build b{8, 12, 23, 1};
+  Bench bench(b, 7);
+  mth::Plant& p = bench.plant();
+  p.add_tone({0.0611, 0.4, 0.0});
+  std::vector<int> lane_dly(b.lanes(), 0);
+  lane_dly[5] = 3;
+  lane_dly[12] = 1;
+  p.set_misalign(0, lane_dly);
+  const int floor = 2 * (2 + 3);
+  p.enable_trim(floor, 0);
+  bench.reset();
+  const uint32_t config = 0x0001060a | 7u << 24;  // TLAT 7, below the floor
+  bench.write("CONFIG", config);
+  bench.write("LANE_DLY0", 3u << 10 | 1u << 24);
+  check(bench.read("CONFIG") == config, "CONFIG.TLAT reads back as written");
+  bench.write("CMD", 1);
+  bench.write("CTRL", mth::kHold);
+  bench.blocks(1);
+  bench.load_channels(b.m);
+  bench.write("CMD", 2);
+  bench.blocks(1);
+  while (bench.model().block_cycle() != 0) bench.step();
+  const int64_t start = bench.now();
+  while (bench.now() < start + 400) bench.step();
+  const int64_t frame = 2 * start + 2 * mth::kCommitCycle + floor;
+  for (int c = 0; c < b.m; ++c) {
+    const std::string ch = " of channel " + std::to_string(c + 1);
+    check(bench.model().applied_dt(c, frame - 1) == 0, "Δt before the floored commit frame" + ch);
+    check(bench.model().applied_dt(c, frame) == 1000 * c, "Δt on the floored commit frame" + ch);
+    check(p.trim_at(c, frame - 1) == 0 && p.trim_at(c, frame) == -c,
+          "DAC code on the floored commit frame" + ch);
+  }
+  check(bench.read("CONFIG") == config, "CONFIG.TLAT still reads as written");
+}
+
+// A stop on a stationary input waits past its counter, and a new tone ends it
+void check_release_loop() {
+  const mth::Build b{4, 12, 31, 1};
+  Bench bench(b, 31);
+  mth::Plant& p = bench.plant();
+  p.add_tone({301.0 / 4096, 0.45, 0.0});
+  p.add_tone({867.0 / 4096, 0.3, 1.0});
+  p.set_skew(2, 0.004);
+  p.enable_trim(8, 0);
+  bench.reset();
+  bench.write("CONFIG", 0x0801030a);    // L 2^10, mu 2^-3, x'' on, TLAT 8
+  bench.write("LOOP_CFG", 0x2032);      // trim, duty 0
+  bench.write("RUN_CFG", 0xFF820250u);  // limit 80, hold 2, cap 2, SIG 16
+  bench.write("FACT_DT", static_cast<uint32_t>(-131072), 2);
+  bench.write("CMD", 3);
+  bench.write("CTRL", mth::kTrack);
+
+  const mth::BlockRecord* r = nullptr;
+  for (int i = 0; i < 6 && (r == nullptr || !r->runaway); ++i) r = &bench.next_commit();
+  check(r != nullptr && r->runaway, "runaway event before the release");
+  if (r == nullptr || !r->runaway) return;
+  const uint32_t wait = 1u << 15;
+  check(bench.read("STOP_STAT") == (stop_stat(2, 1, 1) | wait), "STOP_STAT.WAIT after the event");
+
+  // Back-off, with the reference from the first stopped commit
+  r = next_estimation(&bench, 2);
+  check(r != nullptr && r->stopped && r->signature, "first stopped commit");
+  if (r == nullptr) return;
+  const int ref = r->sigma;
+  check(bench.read("STOP_STAT") == (stop_stat(1, 1, 1) | wait), "counter at 1");
+  r = next_estimation(&bench, 2);
+  check(r != nullptr && r->stopped && r->signature, "second stopped commit");
+  check(bench.read("STOP_STAT") == (stop_stat(0, 1, 1) | wait), "counter at zero, waiting");
+  check((bench.read("SEQ_STATUS") & kSeqStop) != 0, "SEQ_STATUS.STOP while waiting");
+
+  // The stationary input keeps the stop
+  int spread = 0;
+  for (int i = 0; i < 6; ++i) {
+    r = next_estimation(&bench, 2);
+    check(r != nullptr && r->stopped && r->signature && !r->runaway, "stopped while waiting");
+    if (r == nullptr) return;
+    spread = std::max(spread, std::abs(r->sigma - ref));
+    check(r->code[2] == 0 && r->state[2] == 0, "the wait keeps the zero relative correction");
+  }
+  std::printf("release: sigma %d, spread %d over a stationary input\n", ref, spread);
+  check((bench.read("SEQ_STATUS") & kSeqStop) != 0, "still stopped on a stationary input");
+  check((bench.read("COUNT0") & 0xFFFF) == 8, "COUNT0.FRZ counts the waiting commits");
+
+  // New tones from the next accumulation window on: the fourth signature
+  // commit on them ends the stop, and is itself frozen
+  p.clear_tones();
+  p.add_tone({1111.0 / 4096, 0.45, 0.0});
+  p.add_tone({517.0 / 4096, 0.3, 1.0});
+  int released = -1;
+  for (int i = 0; i < 6 && released < 0; ++i) {
+    r = next_estimation(&bench, 2);
+    if (r == nullptr) return;
+    check(r->stopped && r->signature && std::abs(r->sigma - ref) > 16,
+          "a signature past STOP_SIG after the change");
+    if (!(bench.read("STOP_STAT") & wait)) released = i;
+  }
+  check(released == 3, "the fourth signature commit on the new input ends the stop, seen " +
+                           std::to_string(released + 1));
+  check((bench.read("SEQ_STATUS") & kSeqStop) == 0, "SEQ_STATUS.STOP after the release");
+  r = next_estimation(&bench, 2);
+  check(r != nullptr && !r->stopped && (bench.read("FREEZE_STAT") >> 10 & 1) == 1,
+        "the skew loop adapts after the release");
+
+  // A first stopped commit without a signature: the input is quiet from the
+  // event on, so the stop ends at its counter
+  bench.write("CMD", 2);
+  for (int i = 0; i < 4; ++i) {
+    r = &bench.next_commit();
+    if (r->runaway) break;
+  }
+  check(r->runaway, "second event");
+  p.clear_tones();
+  check((bench.read("STOP_STAT") & 0xFFFFu) == (2 | wait), "second stop waits");
+  for (int i = 0; i < 2; ++i) {
+    r = next_estimation(&bench, 2);
+    check(r != nullptr && r->stopped && !r->signature, "quiet stopped commit");
+  }
+  check((bench.read("STOP_STAT") & 0xFFFFu) == 0 && (bench.read("SEQ_STATUS") & kSeqStop) == 0,
+        "a stop without a reference ends at its counter");
+}
+
+// A phase that clipping keeps frozen times out
+void check_frozen_timeout() {
+  const mth::Build b{4, 12, 31, 1};
+  Bench bench(b, 37);
+  bench.plant().add_tone({301.0 / 4096, 1.3, 0.0});
+  bench.reset();
+  bench.write("CONFIG", 0x0001030a);
+  bench.write("LOOP_CFG", 0x0432);        // duty 4
+  bench.write("SETTLE_CFG", 0x00040004);  // K 4, timeout 4
+  bench.write("CMD", 1);
+  bench.write("CTRL", mth::kAcquire);
+  int commits = 0;
+  for (int i = 0; i < 12 && commits < 4; ++i) {
+    const mth::BlockRecord& r = bench.next_commit();
+    if (r.mode != mth::kAcquire) continue;
+    ++commits;
+    const uint32_t seq = bench.read("SEQ_STATUS");
+    check(r.frozen && (bench.read("FREEZE_STAT") & 0x780) == 0x80,
+          "offset loop frozen by clipping");
+    check((seq & 3) == mth::kPhaseOffset, "offset phase kept");
+    check(((seq >> 8) & 1) == (commits == 4 ? 1u : 0u),
+          "offset phase times out at the fourth frozen commit, commit " + std::to_string(commits));
+  }
+  check(commits == 4 && (bench.read("IRQ_RAW") & kIrqTout) != 0, "TOUT cause of a frozen phase");
+
+  // A TIMEOUT lowered below the counter is not reached in that phase
+  Bench lowered(b, 37);
+  lowered.plant().add_tone({301.0 / 4096, 1.3, 0.0});
+  lowered.reset();
+  lowered.write("CONFIG", 0x0001030a);
+  lowered.write("LOOP_CFG", 0x0432);
+  lowered.write("SETTLE_CFG", 0x00080004);  // timeout 8
+  lowered.write("CMD", 1);
+  lowered.write("CTRL", mth::kAcquire);
+  commits = 0;
+  for (int i = 0; i < 20 && commits < 14; ++i) {
+    const mth::BlockRecord& r = lowered.next_commit();
+    if (r.mode != mth::kAcquire) continue;
+    ++commits;
+    if (commits == 5) {
+      lowered.write("SETTLE_CFG", 0x00030004);  // timeout 3
+      lowered.write("CMD", 1);
+    }
+  }
+  check(commits == 14 && (lowered.read("SEQ_STATUS") >> 8 & 1) == 0 &&
+            (lowered.read("IRQ_RAW") & kIrqTout) == 0,
+        "a TIMEOUT below the phase counter is not reached");
+}
+
 }  // namespace
 
 int main() {
@@ -1019,6 +1405,10 @@ int main() {
   check_runaway_trim();
   check_runaway_digital();
   check_runaway_acquire();
+  check_release_arithmetic();
+  check_trim_latency();
+  check_release_loop();
+  check_frozen_timeout();
   check_commit_frame();
   const mth::Build builds[] = {{4, 12, 31, 1}, {8, 12, 23, 1}, {8, 14, 15, 0}, {16, 12, 31, 1}};
   for (const mth::Build& b : builds) {

@@ -19,12 +19,17 @@ The guard's runaway stop follows the Runaway stop section: the whole
 correction of each channel relative to channel 1 against RUN_LIM, and its
 proposed loop state against the saturation, with trim moves on or off, then
 a stop of STOP_HOLD·2^exp estimation commits whose exponent grows on
-repeated events up to STOP_CAP. --run-rule latch selects the earlier rule
-(96 trim LSBs of loop state, trim moves on only, zero skew until the next
-acquire entry), and --run-rule off or --no-run-stop removes the stop. The model's blocks are all
-estimation blocks in the skew phase or in track, so the stop counts every
-block. --auto enters track once the skew loop is settled or stopped, and
---schedule gives several acquire entries.
+repeated events up to STOP_CAP. With --stop-sig above zero (16, the reset
+STOP_SIG) the stop then waits until four signatures σ = λ(|R'ss|) − λ(Q_1)
+in a row differ by more than STOP_SIG from a reference that follows the
+smaller steps, and --stop-sig 0 gives the counter-only stop. --run-rule
+latch selects the earlier rule (96 trim LSBs of loop state, trim moves on
+only, zero skew until the next acquire entry), and --run-rule off or
+--no-run-stop removes the stop. The model's blocks are all estimation
+blocks in the skew phase or in track, so the stop counts every block.
+--auto enters track once the skew loop is settled or stopped, --schedule
+gives several acquire entries, and --move changes the tone from a given
+block on.
 
 Study modes:
   --detail      per-block code, Δt, analog skew and residual per channel, in
@@ -62,6 +67,8 @@ STATE_MAX = (1 << (STATE_W - 1)) - 1
 STOP_HOLD_RESET = 64
 STOP_CAP_RESET = 4
 STOP_CLEAN_RESET = 255
+STOP_SIG_RESET = 16  # 1/64 octave of |R'ss|/Q_1
+STOP_CHANGES = 4  # signature commits in a row past STOP_SIG that end a waiting stop
 TRIM_DT_LSB = 1024
 CODE_MIN = -64
 CODE_MAX = 63
@@ -452,8 +459,16 @@ class Runaway:
            commit without an event counts as clean when no code moves and
            every |w_c| is within RUN_LIM/2, and clears the clean count
            otherwise. The exponent clears once the count reaches STOP_CLEAN.
-           An acquire entry clears the counter, the exponent and the clean
-           count.
+           With STOP_SIG above zero an event also sets the wait flag and
+           clears the reference and the change count. At a stopped commit
+           the counter decrements, and the first stopped commit after the
+           event takes its block's signature as the reference (none when the
+           block has no signature). A later signature within STOP_SIG of the
+           reference becomes the reference and clears the change count, and
+           one further away counts a change (up to 4). With the counter at
+           zero the wait ends when there is no reference or the count is 4.
+           An acquire entry clears the counter, the exponent, the clean
+           count, the wait flag and the reference.
     latch  the earlier rule: with trim moves on, a proposed state past 96
            trim LSBs sets the state and code of channels 2 to M to zero and
            stops the skew loop until the next acquire entry
@@ -471,7 +486,13 @@ class Runaway:
         self.hold = getattr(args, "stop_hold", STOP_HOLD_RESET)
         self.cap = getattr(args, "stop_cap", STOP_CAP_RESET)
         self.clean_lim = getattr(args, "stop_clean", STOP_CLEAN_RESET)
+        self.sig = getattr(args, "stop_sig", STOP_SIG_RESET)
         self.counter = 0
+        self.wait = False
+        self.first = False
+        self.ref = None
+        self.changes = 0
+        self.releases = []
         self.exponent = 0
         self.clean = 0
         self.latched = False
@@ -482,13 +503,30 @@ class Runaway:
         self.w = [0] * m
 
     def stopped(self):
-        return self.latched if self.rule == "latch" else self.counter > 0
+        return self.latched if self.rule == "latch" else self.counter > 0 or self.wait
 
-    def freeze(self):
-        """A commit that the stop freezes."""
+    def freeze(self, block, sigma):
+        """A commit that the stop freezes; sigma is the block's signature, or None."""
         self.stopped_commits += 1
-        if self.rule == "stop":
+        if self.rule != "stop":
+            return
+        if self.counter:
             self.counter -= 1
+        if self.first:
+            self.first = False
+            self.ref = sigma
+            self.changes = 0
+        elif sigma is not None and self.ref is not None:
+            if abs(sigma - self.ref) > self.sig:
+                self.changes = min(self.changes + 1, STOP_CHANGES)
+            else:
+                self.changes = 0
+                self.ref = sigma
+        release = self.ref is None or self.changes == STOP_CHANGES or self.sig == 0 or self.limit == 0
+        if self.counter == 0 and release:
+            self.wait = False
+        if not self.stopped():
+            self.releases.append(block)
 
     def relative(self, state_p, codes):
         base = state_p[0] - TRIM_STATE_LSB * codes[0]
@@ -529,6 +567,10 @@ class Runaway:
         if self.hold:
             self.exponent = min(self.exponent + 1, self.cap)
         self.clean = 0
+        self.wait = self.sig != 0 and self.counter != 0
+        self.first = True
+        self.ref = None
+        self.changes = 0
         return states
 
     def adapted(self, moved):
@@ -543,6 +585,9 @@ class Runaway:
 
     def acquire_entry(self):
         self.counter = self.exponent = self.clean = 0
+        self.wait = self.first = False
+        self.ref = None
+        self.changes = 0
         self.latched = False
 
 
@@ -712,6 +757,40 @@ def solve_double(d, r, counts, mu_k, m, n):
 
 def dt_from_state(state):
     return sat_int((state + 32) >> 6, DT_W)
+
+
+# SIGNATURE
+
+
+LOG = [math.floor(64 * math.log2(1 + (f + 0.5) / 64) + 0.5) for f in range(64)]
+
+
+def signature_log(x):
+    """λ(x) = 64·e + LOG[f], e the leading one of the integer x > 0 and f the six bits below it."""
+    e = x.bit_length() - 1
+    f = (x >> (e - 6)) & 63 if e >= 6 else (x << (6 - e)) & 63
+    return 64 * e + LOG[f]
+
+
+def signature(r, q1, exact):
+    """σ of a block from R'ss and Q_1, None when either is zero; 64·log2 in the double chain."""
+    if r == 0 or q1 == 0 or not (math.isfinite(r) and math.isfinite(q1)):
+        return None
+    if exact:
+        return signature_log(abs(int(r))) - signature_log(int(q1))
+    return 64.0 * math.log2(abs(r) / q1)
+
+
+def power_sum(y, good, acc_mask, m):
+    """Q_1 over the accumulated whole frames; y[0] is y(0) of the first frame."""
+    frames = (len(y) - 1) // m
+    body = y[1:].reshape(frames, m)
+    whole = good[1:].reshape(frames, m).all(axis=1) & acc_mask
+    first = body[whole, 0]
+    if first.dtype.kind in "iu":
+        # 16-bit samples over at most 2^16 frames fit 64 bits
+        return int(np.sum(first.astype(np.int64) ** 2))
+    return float(np.sum(first * first))
 
 
 # CORRECTION
@@ -884,15 +963,23 @@ def run(args):
         args.record = 65536 if args.five_tone else 4096
     sndr_every = getattr(args, "sndr_every", 0)
     references = {}
+    move = getattr(args, "move", None)
+    moved_tones = [(float(move[1]), tones[0][1], tones[0][2])] if move else None
     if sndr_every:
         zero = [0.0] * m
         # The references start on a multiple of 65536 samples, in phase with every record
         references["zero_skew"] = record_figures(args, coef, tones, zero, [0] * m, 1 << 16)
         references["bypass"] = record_figures(args, coef, tones, plant_delays(skew, [0] * m, inl), [0] * m, 1 << 16)
+        if move:
+            references["zero_skew_moved"] = record_figures(args, coef, moved_tones, zero, [0] * m, 1 << 16)
+            references["bypass_moved"] = record_figures(
+                args, coef, moved_tones, plant_delays(skew, [0] * m, inl), [0] * m, 1 << 16)
     worst = dict(d=0.0, r=0.0, step=0.0, d_ratio=0.0, r_ratio=0.0, step_ratio=0.0)
     bit_only = getattr(args, "bit_only", False)
     sndr_from = getattr(args, "sndr_from", 0)
     for block in range(len(plan)):
+        if move and block == int(move[0]):
+            tones = moved_tones
         last_mode = mode
         mode = plan[block]
         if mode == "acquire" and auto_track_from is not None and block >= auto_track_from:
@@ -925,6 +1012,8 @@ def run(args):
         good_win = good[offset : offset + frames * m + 1]
         d_bit, r_bit, counts = correlate(y_win, good_win, acc_mask, m, exact=False)
         step_bit = solve_bit(d_bit, r_bit, counts, args.mu_k, m, n)
+        sigma_bit = signature(r_bit, power_sum(y_win, good_win, acc_mask, m), exact=True)
+        sigma_double = None
 
         if bit_only:
             # Grid runs read the bit-accurate chain alone
@@ -962,6 +1051,7 @@ def run(args):
             y_closed_win = y_closed[offset : offset + frames * m + 1]
             d_closed, r_closed, counts_closed = correlate(y_closed_win, good_win, acc_mask, m, exact=True)
             step_closed = solve_double(d_closed, r_closed, counts_closed, args.mu_k, m, n)
+            sigma_double = signature(r_closed, power_sum(y_closed_win, good_win, acc_mask, m), exact=False)
 
         step_lim = getattr(args, "step_lim", STEP_LIM_RESET)
         clamped = [False] * m
@@ -988,7 +1078,7 @@ def run(args):
 
         # Commit of the bit-accurate chain
         if guard_bit.stopped():
-            guard_bit.freeze()
+            guard_bit.freeze(block, sigma_bit)
             trim_bit.frozen(mode)
         elif guard_bit.check(state_p, trim_bit.code, trim_en):
             state = guard_bit.event(block, trim_bit, state, trim_en)
@@ -1002,7 +1092,7 @@ def run(args):
 
         # Commit of the double chain
         if guard_double.stopped():
-            guard_double.freeze()
+            guard_double.freeze(block, sigma_double)
             trim_double.frozen(mode)
         elif guard_double.check(state_double_p, trim_double.code, trim_en):
             state_double = guard_double.event(block, trim_double, state_double, trim_en)
@@ -1054,6 +1144,8 @@ def run(args):
                 sample_bound=e,
                 mode=mode,
                 stop=guard_bit.counter if guard_bit.rule == "stop" else int(guard_bit.latched),
+                wait=guard_bit.wait,
+                sigma=sigma_bit,
                 gain=gain,
                 fig_bit=fig_bit,
                 fig_double=fig_double,
@@ -1063,7 +1155,7 @@ def run(args):
         moves=trim_bit.moves, end_stops=trim_bit.end_stops, reverse_blocks=trim_bit.reverse_blocks,
         reverse_moves=trim_bit.reverse_moves, jumps=trim_bit.jumps, reverse_jumps=trim_bit.reverse_jumps,
         dtsat=dtsat, clamps=clamps, events=trim_bit.events, run_stops=len(guard_bit.blocks),
-        run_blocks=guard_bit.blocks, stopped=guard_bit.stopped_commits,
+        run_blocks=guard_bit.blocks, stopped=guard_bit.stopped_commits, releases=guard_bit.releases,
         largest_w=guard_bit.largest / TRIM_STATE_LSB, settled=settle.settled, auto_track_from=auto_track_from,
     )
     worst["references"] = references
@@ -1195,12 +1287,16 @@ def grid_point(job):
         rows, worst, _ = run(args)
     refs = worst["references"]
     sndr = [row["fig_bit"][1] for row in rows if row["fig_bit"]]
+    trim = worst["trim"]
+    # Lowest SNDR from the commit of the first runaway event on, with --trace
+    after = [row["fig_bit"][1] for row in rows
+             if base.trace and row["fig_bit"] and trim["run_blocks"] and row["block"] >= trim["run_blocks"][0]]
     last = rows[-1]
     codes = last["code_bit"]
     # Effective residual of the digital correction: analog skew minus g·Δt
     resid = max(abs(t - last["gain"] * d) for t, d in zip(last["target_bit"], last["dt_bit"]))
-    trim = worst["trim"]
     tail = sndr[-10:]
+    moved = "zero_skew_moved" in refs
     return dict(
         k=k, set=set_name, final=sndr[-1], tail_min=min(tail), zero=refs["zero_skew"][1],
         bypass=refs["bypass"][1], codes=codes[1:], end_stops=trim["end_stops"], dtsat=trim["dtsat"],
@@ -1209,6 +1305,9 @@ def grid_point(job):
         reverse_moves=trim["reverse_moves"], reverse_blocks=trim["reverse_blocks"], resid=resid,
         gain=last["gain"], sndr=sndr, events=trim["events"],
         max_code=max(max(abs(c) for c in row["code_bit"]) for row in rows),
+        min_after=min(after) if after else None, releases=trim["releases"],
+        zero_moved=refs["zero_skew_moved"][1] if moved else None,
+        bypass_moved=refs["bypass_moved"][1] if moved else None,
     )
 
 
@@ -1220,7 +1319,7 @@ def run_grid(args):
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(grid_point, jobs))
     print(f"{'point':9} {'g':>5} {'final':>6} {'min10':>6} {'zero':>6} {'bypass':>6} {'resid T':>8}"
-          f"  codes        maxc  jumps rev  moves rev blk  end sat  |w|max stops first  verdict")
+          f"  codes        maxc  jumps rev  moves rev blk  end sat  |w|max stops first  minev  verdict")
     passed = 0
     for r in results:
         within = r["final"] >= r["zero"] - 3.0 and r["final"] >= r["bypass"]
@@ -1228,17 +1327,19 @@ def run_grid(args):
         verdict = ("within" if within else "MISS") + (" RUNAWAY" if runaway else "") + (" STOP" if r["stops"] else "")
         passed += within and not runaway
         first = r["stop_blocks"][0] if r["stop_blocks"] else "-"
+        low = f"{r['min_after']:6.2f}" if r["min_after"] is not None else "     -"
         print(f"k{r['k']:03d}_{r['set']} {r['gain']:5.3f} {r['final']:6.2f} {r['tail_min']:6.2f}"
               f" {r['zero']:6.2f} {r['bypass']:6.2f} {r['resid']:8.1e}"
               f"  {' '.join(f'{c:+3d}' for c in r['codes']):12} {r['max_code']:4d}"
               f"  {r['jumps']:5d} {r['reverse_jumps']:3d}  {r['moves']:5d} {r['reverse_moves']:3d}"
               f" {r['reverse_blocks']:3d}  {r['end_stops']:3d} {r['dtsat']:3d}"
-              f"  {r['largest_w']:6.1f} {r['stops']:5d} {first:>5}  {verdict}")
+              f"  {r['largest_w']:6.1f} {r['stops']:5d} {first:>5} {low}  {verdict}")
         if args.events:
             print("          moves (block, channel, move): "
                   + " ".join(f"({b},{c + 1},{v:+d})" for b, c, v in r["events"]))
             if r["stop_blocks"]:
-                print("          runaway events at blocks: " + " ".join(str(b) for b in r["stop_blocks"]))
+                print("          runaway events at blocks: " + " ".join(str(b) for b in r["stop_blocks"])
+                      + ", stops ended at blocks: " + (" ".join(str(b) for b in r["releases"]) or "-"))
         if args.trace:
             print("          SNDR by block: " + " ".join(f"{v:.1f}" for v in r["sndr"]))
     below = [r for r in results if r["final"] < r["bypass"] - 0.5]
@@ -1317,6 +1418,10 @@ def main():
     parser.add_argument("--stop-cap", type=int, default=STOP_CAP_RESET, help="STOP_CAP, largest stop exponent")
     parser.add_argument("--stop-clean", type=int, default=STOP_CLEAN_RESET,
                         help="STOP_CLEAN, clean adapting commits in a row that clear the exponent")
+    parser.add_argument("--stop-sig", type=int, default=STOP_SIG_RESET,
+                        help=f"STOP_SIG in 1/64 octave, 0 for the counter-only stop (reset {STOP_SIG_RESET})")
+    parser.add_argument("--move", nargs=2, type=float, metavar=("BLOCK", "FREQ"),
+                        help="from block BLOCK on, one tone at FREQ (fs) of the same amplitude and phase")
     parser.add_argument("--auto", action="store_true",
                         help="LOOP_CFG.AUTO: acquire enters track once the skew loop is settled or stopped")
     parser.add_argument("--settle-k", type=int, default=4, help="SETTLE_K of the skew settle window")
