@@ -1120,6 +1120,33 @@ blocks at μ = 1/16 without noise, s07 and s12 end at 21.2 and 22.8 dB
 (bypass 23.1 dB) with \|w_c\| at 45 and 46 trim LSBs, under either stop.
 These sweep points are listed as misses.
 
+The release rule removes the second runs. On the same grid with 400 track
+blocks (``--preset reverse --track-blocks 400``, every block estimating),
+every point without an event gives the same figures under both stops, and
+the six points with one differ as follows (SNDR in dB):
+
+=====================  =============  ================  ==============  ======
+Point                  Release rule   Counter stop      Counter stop    Bypass
+                       final          lowest after the  final
+                                      first event
+=====================  =============  ================  ==============  ======
+s07 at 252             23.11          16.50             23.11           23.11
+s12 at 252             23.11          15.51             23.11           23.11
+s11 at 251, noise      23.80          23.79             23.85           23.80
+s07 at 252, noise      23.11          16.49             23.11           23.11
+s09 at 252, noise      22.41          22.40             66.79           22.41
+s12 at 252, noise      23.10          15.49             23.10           23.11
+=====================  =============  ================  ==============  ======
+
+Under the release rule each of them has one event and stays at its bypass
+quality. s09 with noise shows the price: its loop ran away once in acquire,
+and when the counter stop lets it adapt again it settles at 66.79 dB with
+no second event. The release rule holds it at 22.41 dB until the input
+changes, and software that accepts second runs can set STOP_SIG to zero.
+When s07 with noise moves to 97/512 in block 200, σ steps from −352 to +49
+and the stop ends in block 203, at the fourth signature commit on the new
+tone, and the output reaches 67.12 dB against 67.18 dB at zero skew.
+
 RUN_LIM is set against the largest \|w_c\| of a loop that reads the right
 sign, which is one with no end stop and no saturation whose final SNDR is
 not below bypass. At the reset values (μ = 1/64, L = 8192, 150 acquire and
