@@ -109,6 +109,7 @@ class Harness {
   }
 
   void set_timeout(int64_t c) { timeout_ = c; }
+  void set_test_mode(bool on) { test_mode_ = on; }
   mth::Plant& plant() { return plant_; }
   int64_t now() const { return t_; }
 
@@ -129,7 +130,7 @@ class Harness {
     plant_.drive(t_, &in.valid, &in.data, &in.ovr);
 
     dut_->i_rst_n = in.rst_n;
-    dut_->i_test_mode = 0;
+    dut_->i_test_mode = test_mode_;
     dut_->i_valid = in.valid;
     for (int l = 0; l < lanes; ++l) {
       tbport::put(dut_->i_data, b_.in_w * l, b_.in_w, static_cast<uint64_t>(in.data[l]));
@@ -353,9 +354,15 @@ class Harness {
   void write_blocks(const std::string& name) const {
     const std::string path = out_ + "/" + name + ".blocks";
     std::ofstream f(path);
-    f << "time mode phase rollback frozen state code offset gain\n";
+    f << "time mode phase rollback frozen stopped sigma state code offset gain\n";
     for (const mth::BlockRecord& r : model_.blocks()) {
-      f << r.time << " " << r.mode << " " << r.phase << " " << r.rollback << " " << r.frozen;
+      f << r.time << " " << r.mode << " " << r.phase << " " << r.rollback << " " << r.frozen << " "
+        << r.stopped << " ";
+      if (r.signature) {
+        f << r.sigma;
+      } else {
+        f << "-";
+      }
       for (const int32_t v : r.state) f << " s" << v;
       for (const int32_t v : r.code) f << " c" << v;
       for (const int32_t v : r.offset) f << " o" << v;
@@ -729,6 +736,7 @@ class Harness {
   std::unique_ptr<Vmth_top> dut_;
   PortIn apb_;
   bool rst_n_ = false;
+  bool test_mode_ = false;
   int reset_run_ = 0;
   bool reset_seen_ = false;
   int64_t first_high_ = -1;
@@ -884,6 +892,9 @@ int run_case(const std::string& path, const std::string& root, const std::string
         need(3, 3);
         p.enable_trim(static_cast<int>(parse_int(w[1])), static_cast<uint64_t>(parse_int(w[2])));
         h.note_trim_model(static_cast<int>(parse_int(w[1])));
+      } else if (c == "test_mode") {
+        need(2, 2);
+        h.set_test_mode(parse_int(w[1]) != 0);
       } else if (c == "reset") {
         need(2, 2);
         h.reset(static_cast<int>(parse_int(w[1])));
