@@ -92,16 +92,30 @@ changed specification and interface documents worked cases through it
 (I1 to I7), and the fixes went into the specification before the RTL and
 the model were finished.
 
+Review of the stop release
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stop was changed again so that, with STOP_SIG not zero, it ends only
+when a signature of the input changes. At the same time the acquire phase
+counter was made to count frozen commits, and the trim latency got a floor. A
+reviewer with only the requirements and the changed specification and
+interface documents worked cases through these changes (J1 to J15).
+Running the first top-level cases of the release showed one more fault that
+the review had not found (J16).
+
 Findings without a covering test
 --------------------------------
 
-Six findings have no covering test: C9, D12, F8, G4, G6 and I4. Each is a
-limit that the specification states, or a margin, and its fix is none or a
-description. Parts of two more are not covered by a directed case:
+Eight findings have no covering test: C9, D12, F8, G4, G6, I4, J6 and J12.
+Each is a limit that the specification states, or a margin, and its fix is
+none or a description. Parts of three more are not covered by a directed
+case:
 
 * D6: the window mark of a clamped skew step (SETTLE_K = 0 is covered by
   seq_settle_k_zero_m4).
 * F6: the window clear at a rollback and at a change of mode.
+* J2: a runaway under persistent clipping at the top level (a clipped first
+  stopped commit is covered by unit_guard_m4, _m8 and _m16).
 
 Findings
 --------
@@ -275,7 +289,8 @@ Findings
      - medium
      - Only unfrozen blocks count towards settling and timeout. A timeout
        raises its flag and interrupt and stays in the phase, and track is
-       entered only after all three loops have settled.
+       entered only after all three loops have settled. The timeout count
+       was later changed by J10 and now takes frozen commits too.
      - plan_quiet_start.
    * - B4
      - An offset pattern that appears late freezes every loop for good.
@@ -942,3 +957,208 @@ Findings
      - CMD.CLR clears the counters and RUNS in its own cycle, and at the
        collision RUNS reads 1 while COUNT and EXP take the commit's values.
      - regs_stop_commit_m4.
+   * - J1
+     - The reference signature could come from a commit on another input
+       than the one that ran away.
+     - A stop of 8 commits in track with DUTY 0 on a tone at 301/4096 fs
+       (σ = −86) skips its first stopped commit, and the next block is
+       quiet. A tone at 97/512 fs (σ = 50) then arrives during the back-off,
+       and its first signature commit becomes the reference, so the stop
+       waits on the new input as if it were the one that ran away.
+     - high
+     - σ_ref is taken only at the first stopped commit after the event, whose
+       block was measured wholly with the event's set. When that commit is
+       not a signature commit the reference stays clear for the rest of the
+       stop, and the stop ends at its counter.
+     - guard_stop_wait_gap_m4 (the new tone during the back-off ends the stop
+       at its counter, and after a gap past the back-off at its fourth
+       block), guard_stop_wait_back_off_m4 (the reference from the first
+       stopped commit with DUTY 0 and 1, none from later quiet commits, and a
+       quiet first commit that leaves it clear), guard_stop_wait_quiet_m4 and
+       unit_guard_m4, _m8 and _m16.
+   * - J2
+     - Persistent clipping leaves a stop without signature commits.
+     - The clipped reason freezes only the offset and gain loops, so the skew
+       loop can run away under persistent clipping. No stopped commit then
+       reads σ, and a stop that waits for a change of σ never ends.
+     - medium
+     - A clipped block is not a signature commit, so the first stopped commit
+       leaves the reference clear and the stop ends at its counter, as with
+       STOP_SIG zero. The specification states it.
+     - unit_guard_m4, _m8 and _m16 (a clipped first stopped commit, then the
+       end at the counter), guard_stop_wait_back_off_m4 (the same with a
+       quiet first commit) and guard_stop_wait_quiet_m4 (a clipped block
+       counts no change). No top-level case runs away under persistent
+       clipping.
+   * - J3
+     - The log of the first proposal needed a divider or a wide search.
+     - A log of \|R'ss\|/Q_1 as fine as the compare needs takes a divider or
+       a wide search in every block, and the linear six-bit mantissa of the
+       first text read a quarter-bin move at 252/512 (12/64 octave) as 8.2 to
+       16.5 units.
+     - low
+     - λ(x) = 64·e + LOG[f], with e the position of the leading one, f the
+       six bits below it and LOG a 64-entry constant table generated beside
+       RECIP (rtl/mth_solve_tab_pkg.sv by scripts/gen_solve_tables.py).
+       σ = λ(\|R'ss\|) − λ(Q_1) is within 3 units of 64·log2 of the ratio at
+       any level.
+     - unit_guard_m4, _m8 and _m16 (LOG against its definition, σ for every
+       mantissa and over many levels), model_check (LOG, λ and σ against a
+       double reference) and guard_stop_wait_level_m4 (σ at −86 to −84 over
+       19 dB of level).
+   * - J4
+     - Noise of σ from block to block could end a stop on a stationary input.
+     - White noise varies σ by 2 to 4 units from block to block at L = 1024.
+       With the earlier reset STOP_SIG of 8 and one signature commit past it, a
+       stop on a stationary noisy tone can end, and the loop then runs away
+       again.
+     - high
+     - STOP_SIG resets to 16, and a change is four signature commits in a row
+       past the reference. For a Gaussian spread of 4 units a false change
+       then comes about once in 60,000 signature commits.
+     - guard_stop_wait_stationary_s07 (full suite), regs_stop_wait_m4 (an
+       unchanged tone keeps the stop waiting at COUNT 0),
+       guard_stop_wait_run_m4 (four in a row, a quiet block keeps the count
+       and a block of the old tone clears it) and unit_guard_m4, _m8 and
+       _m16.
+   * - J5
+     - Slow drift of the analog skew moves σ near fs/2.
+     - Near fs/2 a drift of about 0.7 trim LSB in r₃ − r₁ moves σ by 8 units,
+       so over a long stop a slow drift passes STOP_SIG against a reference
+       held from the event and ends the stop on a stationary tone.
+     - medium
+     - σ_ref takes σ at every signature commit within STOP_SIG of it, so the
+       reference follows slow changes and only a larger step counts.
+     - guard_stop_wait_glide_m4 (a tone that moves σ by 6 to 11 units a
+       block, 72 in all, keeps the stop waiting, and a step then ends it) and
+       unit_guard_m4, _m8 and _m16. No case drifts the plant skew itself.
+   * - J6
+     - A stop that ends in track fights a small drift limit.
+     - With DRIFT_LIM set, the loop restarts from zero relative correction
+       when the stop ends, so the static skew moves by up to the relative
+       skew before the loop settles. A DRIFT_LIM below that rolls the loop
+       back to the event's set at every window.
+     - medium
+     - None. DRIFT_LIM is off at reset, and the specification states the
+       effect.
+     - none
+   * - J7
+     - STOP_SIG or RUN_LIM set to zero could leave a wait that never ends.
+     - A stop waits at COUNT 0 on an unchanged tone, and software writes
+       STOP_SIG 0 or RUN_LIM 0. Only a change of σ cleared the wait flag, so
+       the skew loop stayed stopped with the release or the check turned off.
+     - low
+     - At a zero counter the wait flag clears and the stop ends when the
+       block's STOP_SIG or RUN_LIM is zero.
+     - regs_stop_wait_zero_m4 (both writes at COUNT 0, and STOP_SIG 0 during
+       the back-off ending the stop at its counter) and unit_guard_m4, _m8
+       and _m16.
+   * - J8
+     - The phase timeout text was ambiguous about which commits count.
+     - A factory load or rollback commit in an acquire phase. One sentence
+       advanced the phase counter at every commit after an estimation block,
+       and another said that such a commit advances no phase counter.
+     - low
+     - The sentence now excepts a commit that takes a factory load or a
+       rollback.
+     - unit_pwrseq_m4 and _m8, and seq_clip_acquire_m4 (no count for a load
+       commit or for the entry commit of an acquire request from acquire).
+   * - J9
+     - The compare that sets a phase timeout was ambiguous.
+     - A counter held at 0xFFFF with TIMEOUT 0xFFFF, and a TIMEOUT lowered
+       below the counter. The text set the flag when the counter reaches
+       TIMEOUT, which a compare of at least TIMEOUT meets at every later
+       commit in both cases.
+     - low
+     - The flag and the TIMEOUT cause are set at the commit whose increment
+       takes the counter to TIMEOUT, when the loop is not settled after that
+       commit's window. A saturated counter does not reach a TIMEOUT again,
+       and a TIMEOUT lowered below the counter is not reached in that phase.
+     - unit_pwrseq_m4 and _m8, seq_tout_quiet_m4 and seq_tout_det_m4 (the
+       flag at the TIMEOUT-th counted commit and not at the one before).
+   * - J10
+     - Counting only unfrozen commits (B3) let a frozen acquire phase last
+       for ever without a timeout.
+     - Under persistent clipping every acquire commit freezes the offset loop
+       as clipped, so the offset phase counter never advances and neither
+       TOFS nor TOUT is raised. A quiet input or a critical-frequency tone
+       does the same in any phase, and software is not told.
+     - medium
+     - Every acquire commit after an estimation block advances the phase
+       counter, frozen ones included, except one that takes a factory load
+       or a rollback and the first commit after an acquire entry. A timeout
+       raises its flag and interrupt and stays in the phase, and track still
+       needs all three loops settled.
+     - seq_clip_acquire_m4 (clipped), seq_tout_quiet_m4 (quiet),
+       seq_tout_det_m4 (det_odd) and plan_quiet_start.
+   * - J11
+     - The status of a stop that ends at its counter was not stated.
+     - A stop with STOP_SIG zero. The text did not say whether STOP_STAT.WAIT
+       sets at the event, or what SEQ_STATUS.STOP reads once the counter is
+       zero.
+     - low
+     - The wait flag sets only when STOP_SIG and the new counter are both not
+       zero, SEQ_STATUS.STOP shows a counter that is not zero or the wait
+       flag, and RUN_CFG.SIG says that a stop with SIG zero ends at its
+       counter.
+     - regs_stop_length_m4 (every stop with STOP_SIG 0 and WAIT clear) and
+       regs_stop_wait_m4 (its STOP_SIG 0 stop).
+   * - J12
+     - The I4 text did not cover a STOP_SIG other than zero.
+     - state_1 near +128 trim LSBs, code_1 = −64 and code_2 = +63 with
+       TRIM_EN clear and the reset STOP_SIG. The written state clips, and the
+       text said that the next adapting commit fires again, while the stop
+       now waits and no commit adapts on an unchanged input.
+     - low
+     - The specification states that with STOP_SIG not zero the loop waits at
+       that set until the input changes.
+     - none, a limit that the specification states
+   * - J13
+     - The reference skipped the first stopped commit when its block had
+       started before the event was committed.
+     - In acquire, and in track with DUTY 0, the first stopped commit reports
+       on the block in which the event was committed. The commit frame (at
+       most block frame 767, cycle 383) comes before that block's window
+       starts at cycle G = 512, so the block was measured wholly with the
+       event's set, and the skip only moved the reference to a later commit,
+       which can be on another input (J1).
+     - low
+     - The skip is removed.
+     - guard_stop_wait_back_off_m4 and regs_stop_wait_m4 (the reference from
+       the block in which the event was committed), and unit_guard_m4, _m8
+       and _m16.
+   * - J14
+     - RUN_CFG.SIG and STOP_STAT.WAIT lacked reset values and access.
+     - The register tables did not give them, so a reset read of RUN_CFG and
+       a write to STOP_STAT had no expected value.
+     - low
+     - The register map gives SIG (bits 23:19, reset 16) and WAIT (bit 15,
+       reset 0, read-only), and the register list and the CMD.CLR collision
+       name WAIT.
+     - regs_reset_default (RUN_CFG at reset, every RUN_CFG bit writable,
+       STOP_STAT read-only) and regs_header_check.
+   * - J15
+     - The reset trim latency of zero was below the causal minimum.
+     - With CONFIG.TLAT at its reset of 0 the commit frame is block frame 640,
+       but a code change reaches the ingress output at least
+       2·(2 + max DLY) frames after the code appears, 4 with every DLY zero.
+       The digital Δt then changes at least four frames before the analog
+       move lands, which no DAC can match.
+     - medium
+     - The block uses TRIM_LAT = max(CONFIG.TLAT, 2·(2 + max DLY)), so the
+       reset latency is 4 frames and the reset commit frame is block frame
+       644. CONFIG.TLAT reads back as written.
+     - trim_tlat_zero_m4 (CONFIG.TLAT 0, a floor of 4) and
+       trim_tlat_dly_default (CONFIG.TLAT 3 with a lane delay of 3, a floor
+       of 10).
+   * - J16
+     - The level loops moved σ past a fixed reference on a stationary tone.
+     - After an event of set s07 at 252/512 the gain loop settles again over
+       about ten blocks and moves σ by 31 in steps of 12 and less. The steps
+       add up past STOP_SIG, so against a reference held from the first
+       stopped commit the stop ended on an unchanged tone.
+     - high
+     - The reference follows every step up to STOP_SIG (the fix of J5), so
+       these steps are followed and the stop keeps waiting.
+     - guard_stop_wait_stationary_s07 and guard_stop_release_s07 (both full
+       suite).

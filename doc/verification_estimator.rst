@@ -178,8 +178,8 @@ trim_runaway_k252_*             m4       252/512 fs on the four CI sets with eve
                                          below bypass
 trim_track_noise_k252_s07       m4       252/512 fs with 0.5 LSB of noise on set
                                          s07, acquire then 120 track blocks at the
-                                         reset TRIM_CFG and RUN_CFG: runaway
-                                         events (STOP cause, no ROLL or DTSAT),
+                                         reset TRIM_CFG and RUN_CFG: one runaway
+                                         event (STOP cause, no ROLL or DTSAT),
                                          SNDR within 3 dB of the zero-skew figure
                                          with noise and at most 0.5 dB below
                                          bypass (full suite)
@@ -376,10 +376,9 @@ release. None of them is a mismatch between the RTL and the model.
   at a differentiator gain of 0.29.
 * trim_track_noise_k252_s07 (full suite). With 0.5 LSB of noise set s07
   reads the wrong sign at 252/512, as the double model's grid predicts for
-  it. The runaway stop returns the loop to zero relative correction at each
-  event and lets it adapt again after the stop, so the case is expected to
-  end near its bypass SNDR and far below its 3 dB figure. Its listed
-  figures were measured before the present stop.
+  it. The runaway stop returns the loop to zero relative correction at its
+  event and keeps it stopped while the tone stays, so the case ends at
+  23.11 dB against a bypass of 23.12 dB, far below its 3 dB figure.
 
 The s01 and s03 cases passed under the rule with halving and a reverse margin
 (s03 at 53.97 dB in plan_reverse_move_k252_s03, s01 within 3 dB), so the
@@ -426,13 +425,14 @@ Runaway stop
 ------------
 
 The runaway stop judges each channel's whole correction w_c relative to
-channel 1, with trim moves on or off, and lets the loop adapt again after
-a stop whose length doubles on repeated events. The double model's figures
+channel 1, with trim moves on or off, and lets the loop adapt again once
+the input has changed, or after a stop whose length doubles on repeated
+events when STOP_SIG is zero. The double model's figures
 for it, at the case parameters below, are those of the specification (Loop
 gain above the differentiator band). The cases above the band are:
 
-* trim_track_noise_k252_s07, where s07 runs away again after its first
-  stop, so the case sees more than one event
+* trim_track_noise_k252_s07, where s07 runs away once and its stop waits
+  on the unchanged tone
 * trim_track_noise_k251_s11, a code walk in track with a small Δt, which a
   check of the loop state alone does not see and the check of w_c stops
   within the track phase
