@@ -108,14 +108,7 @@ Findings without a covering test
 
 Eight findings have no covering test: C9, D12, F8, G4, G6, I4, J6 and J12.
 Each is a limit that the specification states, or a margin, and its fix is
-none or a description. Parts of three more are not covered by a directed
-case:
-
-* D6: the window mark of a clamped skew step (SETTLE_K = 0 is covered by
-  seq_settle_k_zero_m4).
-* F6: the window clear at a rollback and at a change of mode.
-* J2: a runaway under persistent clipping at the top level (a clipped first
-  stopped commit is covered by unit_guard_m4, _m8 and _m16).
+none or a description.
 
 Findings
 --------
@@ -487,8 +480,9 @@ Findings
      - Steps are scaled by the inverse step size before the compare, a clamped
        skew step marks the settle window (E2 replaced the count by the window),
        and SETTLE_K = 0 acts as one.
-     - est_five_tone_m4 and plan_quiet_start for the scaled steps. The clamp
-       mark and SETTLE_K = 0: none.
+     - est_five_tone_m4 and plan_quiet_start for the scaled steps,
+       seq_settle_clamp_m4 for the clamp mark and seq_settle_k_zero_m4 for
+       SETTLE_K = 0.
    * - D7
      - With HOLD = 0 the drift reference was never rebased after a rollback.
      - With HOLD = 0, z_ref was rebased only when a hold ended, so after one
@@ -637,8 +631,9 @@ Findings
      - medium
      - A load or rollback commit counts in no window and clears every window
        and settled flag. A change of mode clears every window.
-     - plan_settle_load_m4 and seq_settle_restart_m4 for the load. The rollback
-       and the change of mode: none.
+     - plan_settle_load_m4 and seq_settle_restart_m4 for the load, and
+       seq_settle_clear_m4 for a change of mode, a drift event and a runaway
+       event in the acquire skew phase.
    * - F7
      - The reset configuration does not guard a tone at an odd-k critical
        frequency in acquire.
@@ -988,8 +983,8 @@ Findings
      - unit_guard_m4, _m8 and _m16 (a clipped first stopped commit, then the
        end at the counter), guard_stop_wait_back_off_m4 (the same with a
        quiet first commit) and guard_stop_wait_quiet_m4 (a clipped block
-       counts no change). No top-level case runs away under persistent
-       clipping.
+       counts no change). guard_stop_clip_m4 runs away under persistent
+       clipping at the top level, and the counter ends the stop.
    * - J3
      - The log of the first proposal needed a divider or a wide search.
      - A log of \|R'ss\|/Q_1 as fine as the compare needs takes a divider or
