@@ -92,8 +92,9 @@ lies in 10 to 16, which the register file guarantees by clamping. Reset can
 return at any later cycle. The block configuration is free in every field,
 reserved mode codes included, and it is held for a whole block by the block
 timer itself. The trim latency is therefore any value from 0 to 127, fixed
-per block. The other wrappers assume only that reset is low in the first
-cycle.
+per block, so the proofs also cover latencies below the floor of
+2·(2 + max DLY) that mth_regs_config applies. The other wrappers assume
+only that reset is low in the first cycle.
 
 Cuts
 ~~~~
@@ -375,6 +376,11 @@ again, each on its own. The guard and handoff proofs passed by
 k-induction, and the duty, entry, order, commit and timer proofs passed
 after the sequencer change. mth_guard_bank did not change, so the
 bank row is that of the earlier run. The times are the SBY elapsed times.
+These runs came before the stop's release on a change of the input, the
+phase counter that counts frozen commits and the trim latency floor, which
+changed mth_guard_stop, mth_guard, mth_pwrseq and mth_pkg as well as the
+guard and handoff wrappers. No run of the proofs or of the random
+simulation on the present RTL is recorded here.
 
 =============================  ==================  ===================  ==========
 Property                       Wrapper             Result               Time
@@ -496,14 +502,15 @@ Not proved
   decisions (jumps, counts, hold-off, reverse moves and end stops). The
   handoff proof shows only how a move, once made, lands in state and code.
 * When a runaway event occurs and how long a stop lasts: the check of w_c
-  against RUN_LIM, the saturation test, the stop length, the exponent and
-  its cap, and the clean count. The guard proof shows what an event writes
-  and how the counter steps and clears, and the unit guard testbench checks
-  the rest against its reference.
-* The sequencer's stop rules (a stopped commit advancing the skew phase
-  counter, and track entry with the skew loop stopped). The duty and entry
-  proofs hold for any value of the stop input, which the order wrapper
-  ties low, but no property names these rules.
+  against RUN_LIM, the saturation test, the back-off length, the exponent
+  and its cap, the clean count, and the wait for a change of the input (the
+  wait flag, the signature, its reference and the change count). The guard
+  proof shows what an event writes and how the counter steps and clears, and
+  the unit guard testbench checks the rest against its reference.
+* The sequencer's stop rules (every frozen commit, a stopped one included,
+  advancing the phase counter, and track entry with the skew loop stopped).
+  The duty and entry proofs hold for any value of the stop input, which the
+  order wrapper ties low, but no property names these rules.
 * The c2 values and the rotation of the pending Δt set. The commit proof
   shows that the set is complete at the skew marker, not that its values
   are right.

@@ -106,7 +106,7 @@ Address                  Name         Access  Contents
 0x068                    TRIM_STAT    RO      end stop and reverse block per channel
 0x06C                    COUNT0       RO      freeze and clamp counters
 0x070                    COUNT1       RO      rollback and move counters
-0x074                    RUN_CFG      shadow  runaway limit and stop lengths
+0x074                    RUN_CFG      shadow  runaway limit, back-off and release
 0x078                    STOP_STAT    RO      stop counter, wait flag, exponent, runs
 0x07C                    reserved     none
 0x080 + 8·i              RESULT_LO    RO      bits 31:0 of block result i
@@ -206,7 +206,7 @@ OFS_PLAUS    15:0     OFS     largest plausible offset, output LSBs         128
 STEP_LIM     23:0     LIM     skew step limit, loop-state LSBs, 0 none      0x2_0000
 DRIFT_LIM    23:0     LIM     drift limit, loop-state LSBs, 0 off           0
 WINDOW_CFG   7:0      WIN     drift window WINDOW, blocks (0 acts as 1)     16
-WINDOW_CFG   15:8     HOLD    post-rollback hold, blocks                    8
+WINDOW_CFG   15:8     HOLD    hold after a drift event, blocks              8
 WINDOW_CFG   23:16    WAIT    acquire jump wait ACQ_WAIT: adapting blocks   8
                               since any channel's last jump
 TRIM_CFG     15:0     THR     track threshold TRIM_THR, Δt LSBs             512
@@ -220,7 +220,7 @@ SEQ_STATUS   6        SSKEW   skew loop settled                             0
 SEQ_STATUS   8        TOFS    offset phase timed out                        0
 SEQ_STATUS   9        TGAIN   gain phase timed out                          0
 SEQ_STATUS   10       TSKEW   skew phase timed out                          0
-SEQ_STATUS   12       HOLD    post-rollback hold counter not zero           0
+SEQ_STATUS   12       HOLD    hold counter not zero                         0
 SEQ_STATUS   13       EST     the current block estimates                   0
 SEQ_STATUS   14       STOP    skew loop stopped: stop counter not zero or   0
                               STOP_STAT.WAIT set
@@ -234,7 +234,7 @@ FREEZE_STAT  31:16    HITS    detector hits, bit 16 + k − 1 for k           0
 CLAMP_STAT   15:0     CLAMP   channel's step clamped at the last            0
                               estimation commit
 CLAMP_STAT   31:16    SAT     channel's loop state at its saturation        0
-TRIM_STAT    15:0     END     channel's last move shortened by an end    0
+TRIM_STAT    15:0     END     channel's last move shortened by an end       0
                               stop
 TRIM_STAT    31:16    REV     channel's last move blocked as a reverse      0
 COUNT0       15:0     FRZ     estimation commits with any allowed loop      0
@@ -247,11 +247,11 @@ RUN_CFG      7:0      LIM     runaway limit RUN_LIM, trim LSBs, 0 off       by t
                                                                             21, 104 for 23
                                                                             and 25, 96 for 27
                                                                             and 29, 88 for 31
-RUN_CFG      15:8     HOLD    stop length STOP_HOLD, estimation commits     64
+RUN_CFG      15:8     HOLD    back-off STOP_HOLD, estimation commits        64
 RUN_CFG      18:16    CAP     largest stop exponent STOP_CAP                4
 RUN_CFG      23:19    SIG     input change that ends a stop, STOP_SIG,      16
-                              1/64 octave of |R'ss|/Q_1, 0 off (a stop then
-                              ends at its counter)
+                              in 1/64 octave of \|R'ss\|/Q_1, 0 off
+                              (a stop then ends at its counter)
 RUN_CFG      31:24    CLEAN   adapting commits that clear the exponent,     255
                               STOP_CLEAN
 STOP_STAT    14:0     COUNT   stop counter, estimation commits left         0
@@ -356,10 +356,10 @@ COUNT1.ROLL, STOP_STAT     ROLL and RUNS count the event, COUNT and EXP take
 IRQ_RAW                    STOP set, ROLL and DTSAT not set by the event
 TRIM_STAT                  cleared
 CLAMP_STAT.SAT             follows the new loop states
-SEQ_STATUS.STOP            set when the stop length STOP_HOLD·2^min(exp,
+SEQ_STATUS.STOP            set when the back-off length STOP_HOLD·2^min(exp,
                            STOP_CAP) is not zero, clear at an acquire-entry
                            commit
-STOP_STAT.WAIT             set when STOP_SIG and the stop length are not
+STOP_STAT.WAIT             set when STOP_SIG and the back-off length are not
                            zero, clear at an acquire-entry commit
 =========================  ====================================================
 

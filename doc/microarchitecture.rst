@@ -566,8 +566,8 @@ The stop state changes only in the commit cycle, in this order:
    clears the reference and the change count, and sets ``first_r``.
    Otherwise, at a commit in which the skew loop adapts, the clean count
    steps when no code moves and the half-limit test of stage 3 passed, and
-   clears when not. A step that brings it to STOP_CLEAN or more clears the
-   exponent.
+   clears when not. When the count is then at STOP_CLEAN or more, the
+   exponent clears, so a STOP_CLEAN of zero clears it at every such commit.
 #. A factory load or an acquire entry clears all of them.
 
 ``first_r`` clears at every estimation commit, so idle blocks in track
@@ -769,14 +769,15 @@ Three events restart every loop's window:
   counts in no window and advances no phase counter,
 * a boundary that changes the block mode, which keeps the flags.
 
-Every counted commit of an acquire block advances the phase counter,
-whether the present phase's loop adapted or was frozen by clipping, a quiet
-input, a detector or the runaway stop, so a phase whose loop its input
-keeps frozen still times out. The counter stops at 0xFFFF. For the runaway
-stop, the automatic track entry accepts ``i_stop`` as well as the skew loop's
-settled flag, because a stopped loop never settles. With AUTO set, the
-skew phase therefore enters track once the offset and gain loops are
-settled again after the event.
+In acquire, every commit after an estimation block of the present mode and
+phase advances the phase counter, except at an acquire entry, a load or a
+rollback. It does so whether the present phase's loop adapted or was frozen
+by clipping, a quiet input, a detector or the runaway stop, so a phase whose
+loop its input keeps frozen still times out. The counter stops at 0xFFFF.
+For the runaway stop, the automatic track entry accepts ``i_stop`` as well
+as the skew loop's settled flag, because a stopped loop never settles. With
+AUTO set, the skew phase therefore enters track once the offset and gain
+loops are settled again after the event.
 
 The sums and the budget are neither reset nor cleared. A zero count makes
 the sweep read them as zero, which is how a restart and a window end clear

@@ -559,8 +559,9 @@ channel's correction away from its skew, in acquire through its jumps and
 digital state, and in track as a code that walks one LSB every TRIM_COUNT
 blocks while Δt stays small (see Loop gain above the differentiator band).
 The guard judges each channel by its whole correction relative to
-channel 1, stops such a loop for a while at zero relative correction, and
-then lets it adapt again.
+channel 1 and stops such a loop at zero relative correction. The stop lasts
+at least a back-off length, and with STOP_SIG not zero it also waits for a
+change of the input (see Release). The loop then adapts again.
 
 **Check.** At every commit in which the skew loop adapts, with TRIM_EN set
 or clear, the guard forms for each channel c = 2 to M::
@@ -648,7 +649,7 @@ relative correction.
 
 **Release.** A loop that ran away on a stationary input runs away again
 when it adapts again on the same input, so with STOP_SIG not zero the stop
-ends only when the input has changed. For a block with |R'ss| and Q_1
+ends only when the input has changed. For a block with \|R'ss\| and Q_1
 (the power sum of channel 1) both not zero, the guard forms the signature::
 
     λ(x)   = 64·e + LOG[f]     e the position of the leading one of x, f the
@@ -656,12 +657,12 @@ ends only when the input has changed. For a block with |R'ss| and Q_1
     LOG[f] = round( 64·log2(1 + (f + ½)/64) )       f = 0 to 63
     σ      = λ(|R'ss|) − λ(Q_1)
 
-σ is log2(|R'ss|/Q_1) in 1/64 octave to within 3 units at any level, and
+σ is log2(\|R'ss\|/Q_1) in 1/64 octave to within 3 units at any level, and
 for one tone \|R'ss\|/Q_1 ≈ 2·sin²θ, so σ follows the frequency of the
 input and not its level. LOG is a constant table like RECIP (LOG[0] = 1,
 LOG[63] = 64). A stopped commit is a signature commit when its block has no
 freeze reason other than ofs_implausible (no quiet, det_odd, det_even,
-rss_low, frames, clipped or hold) and |R'ss| and Q_1 are not zero. The stop
+rss_low, frames, clipped or hold) and \|R'ss\| and Q_1 are not zero. The stop
 keeps a reference σ_ref and a change count of 0 to 4.
 
 At every stopped commit, after the counter is decremented, in this order:
@@ -707,7 +708,7 @@ the output at its bypass quality. A tone that glides by less than STOP_SIG
 per commit is followed, so one that glides from above the band into it
 waits until the input changes faster or software requests acquire. σ is
 symmetric about fs/4 as R'ss is, so a tone that jumps from 252/512 to
-within half a bin of 4/512 does not end the stop when |r₃ − r₁| is below
+within half a bin of 4/512 does not end the stop when \|r₃ − r₁\| is below
 about 1.4 trim LSB. Other inputs end it early, and the loop can then run
 away again, stop again and double its back-off as under STOP_SIG zero.
 Under persistent clipping the first stopped commit is not a signature
@@ -1077,13 +1078,15 @@ both paths move alike, so it catches a walking code as well as a growing Δt.
 The earlier stop read the loop state alone, with TRIM_EN set, and held zero
 skew until the next acquire entry. At 251/512 with 0.5 LSB of noise it let
 set s11 walk channels 3 and 4 to codes 38 and 54 and end at 12.4 dB, 11.4 dB
-below bypass. The present stop has its first event there in the 29th track
-block, with codes 23, 15 and 33 and w_4 = −90 trim LSBs. After 64 stopped
-blocks the loop starts again from zero correction and ends at 23.85 dB
-against a bypass of 23.80 dB, with every code at 4.
+below bypass. The present check has its first event there in the 29th track
+block, with codes 23, 15 and 33 and w_4 = −90 trim LSBs. Under the counter
+stop (below) the loop starts again from zero correction after 64 stopped
+blocks and ends at 23.85 dB against a bypass of 23.80 dB, with every code
+at 4. The release rule keeps it stopped, with every code at 0, and it ends
+at the bypass figure of 23.80 dB.
 
-The table compares the earlier and the present stop on the 20 sets at the
-case parameters of trim_track_noise_k252_s07 (μ = 1/32, 48 acquire and 120
+The table compares the earlier stop and the counter stop on the 20 sets at
+the case parameters of trim_track_noise_k252_s07 (μ = 1/32, 48 acquire and 120
 track blocks, every track block estimating, ``--preset reverse
 --track-blocks 120``). SNDR figures are final and in dB. The zero-skew
 figure is 73.33 to 73.81 dB, and 67.04 to 67.10 dB with 0.5 LSB of noise.
@@ -1256,7 +1259,7 @@ block at μ = 1/64, which a threshold of 4096 never lets settle. In acquire, eve
 commit after an estimation block, except one that takes a factory load or a
 rollback, advances the phase counter, whether the present phase's loop
 adapted or was frozen (for any reason, the runaway stop included). The
-phase's timeout flag and the TIMEOUT cause are set at the commit whose
+phase's timeout flag and the TOUT cause are set at the commit whose
 increment takes the counter to TIMEOUT, when the phase's loop is not settled
 after that commit's window. A TIMEOUT of zero never times out, the counter
 stops at 0xFFFF and a saturated counter does not reach a TIMEOUT again, and
