@@ -707,9 +707,11 @@ Some inputs keep the stop longer than a user would expect, and each leaves
 the output at its bypass quality. A tone that glides by less than STOP_SIG
 per commit is followed, so one that glides from above the band into it
 waits until the input changes faster or software requests acquire. σ is
-symmetric about fs/4 as R'ss is, so a tone that jumps from 252/512 to
-within half a bin of 4/512 does not end the stop when \|r₃ − r₁\| is below
-about 1.4 trim LSB. Other inputs end it early, and the loop can then run
+symmetric about fs/4 as R'ss is, so a tone that jumps from 252/512 to its
+mirror 4/512 does not end the stop when \|r₃ − r₁\| is below about
+1.4 trim LSB. Near the mirror the tone's offset moves σ by about 46 units a
+bin, which adds to the skew's part or cancels it, so a tone a quarter of a
+bin off the mirror can end the stop or keep it waiting. Other inputs end it early, and the loop can then run
 away again, stop again and double its back-off as under STOP_SIG zero.
 Under persistent clipping the first stopped commit is not a signature
 commit, so the stop ends at its counter. A level loop that moves σ by more
