@@ -15,10 +15,15 @@ Severity follows what the failing case does:
 * low: documentation or margin only
 
 A covering test is a case in dv/tests/cases, a unit testbench configuration
-(``unit_CONFIGURATION``), a proof of ``make formal`` or an RTL assertion. It
-runs in the ci suite unless its row says otherwise. Where nothing covers a
-finding the row says "none", and where the fix is none the row gives the
-reason.
+(``unit_CONFIGURATION``), one of the self-checks model_check and
+regs_header_check, a proof of ``make formal`` or an RTL assertion. A check
+that the harness makes in every case, such as the lockstep comparison with
+the model or the handoff check, covers a finding only through the cases that
+reach it, and the row names them. A budget or a sweep figure is covered by
+a run of make synth, make pnr or make sweep outside CI, and its row says
+which RTL it ran on. A test runs in the ci suite unless its row says
+otherwise. Where nothing covers a finding the row says "none" and gives
+the reason, and where the fix is none the Fix column says why.
 
 Reviews
 -------
@@ -101,14 +106,23 @@ counter was made to count frozen commits, and the trim latency got a floor. A
 reviewer with only the requirements and the changed specification and
 interface documents worked cases through these changes (J1 to J15).
 Running the first top-level cases of the release showed one more fault that
-the review had not found (J16).
+the review had not found (J16), and a later case on the mirror frequency
+showed a wrong sentence in the specification (J17).
 
 Findings without a covering test
 --------------------------------
 
-Eight findings have no covering test: C9, D12, F8, G4, G6, I4, J6 and J12.
-Each is a limit that the specification states, or a margin, and its fix is
-none or a description.
+Six findings have no covering test: C9, D12, G4, G6, I4 and J12.
+None of them changed the design. C9 is a limit of the smallest step size,
+which the README lists, and no case runs the five-tone set at μ = 2^−15.
+D12 is a rounding margin that we accepted. The other four are limits that
+the specification states. G4 shows only with DRIFT_LIM set above the band,
+and no case runs it. No case reads back the clamp of G6, and I4 and J12
+need codes that software has loaded far apart with TRIM_EN clear.
+
+Parts of three covered findings are not run either. No case fills a settle
+window of 255 commits (F8) or changes a settle threshold in mid-window (F9),
+and synthesis and layout (A8) have not been run on the present RTL.
 
 Findings
 --------
@@ -186,8 +200,9 @@ Findings
      - medium
      - The loop state is 24 bits, and the skew stage gets the rounded 18-bit
        Δt.
-     - est_five_tone_m4 (89.03 dB), with every loop-state read compared with
-       the model.
+     - est_llog16_m4 (after two steps at μ = 2^−15 the loop states read 20,
+       −41 and 31 loop-state LSBs, less than one Δt LSB, and match the model)
+       and est_five_tone_m4 (89.03 dB).
    * - A7
      - A 23-tap differentiator is not accurate enough at 937/2048 fs for the
        five-tone target.
@@ -207,11 +222,10 @@ Findings
      - medium
      - make pnr lays out the M = 4 build unit by unit from one config and SDC,
        with sub-unit tops for units that are past the limit themselves.
-     - Outside CI. make synth MTH_BUILD=m4 gave 237,939 cells on an earlier
-       revision and has not finished on this one. make pnr has routed
-       mth_xcorr, mth_solve, mth_ingress, mth_deriv_lane, mth_correct_coef,
-       mth_pwrseq and mth_trim, and the other units are not laid out on this
-       revision.
+     - Outside CI, make synth MTH_BUILD=m4 and make pnr MTH_UNIT=<unit> for
+       every unit, whose figures the README gives. Both were last run before
+       the stop release (J1 to J16), which changed mth_guard, mth_pwrseq and
+       mth_regs, and have not been run on the present RTL.
    * - A9
      - o_valid did not account for samples that a gap zeroes after the
        rotation.
@@ -394,7 +408,7 @@ Findings
      - medium
      - None. The default k is 6, and the five-tone figure is measured at k = 6.
        The limit is among the known issues of the README.
-     - none
+     - none, because no case runs the five-tone set at μ = 2^−15
    * - C10
      - The reset values of STATUS.BMODE and CONFIG.X2EN disagreed between the
        interface and the package.
@@ -469,8 +483,9 @@ Findings
      - high
      - QUIET_THR resets to 256 output LSB² (about −63 dBFS of AC power), so a
        constant input freezes every loop.
-     - guard_quiet_dc_m4 (at the reset QUIET_THR), guard_dc_mid_block and
-       guard_zero_mid_block.
+     - guard_quiet_dc_m4 (at the reset QUIET_THR), and guard_dc_mid_block and
+       guard_zero_mid_block (a DC or zero input in mid-block with QUIET_THR
+       raised, every loop frozen).
    * - D6
      - The skew loop was judged settled on its raw step.
      - With SETTLE_SKEW = 4096 and a loop gain of 0.031 the loop settled at a
@@ -531,7 +546,7 @@ Findings
      - low
      - None. The band is 1/8 of an input LSB at 12 bits, and the quiet check
        now covers the constant-input case it fed.
-     - none
+     - none, because the band is accepted and nothing was changed
    * - D13
      - The gain spread of the 31-tap differentiator over the five tones is 2.3
        %, not under 1 %.
@@ -651,7 +666,10 @@ Findings
      - low
      - A design may limit each scaled step to ±(16·THR + 1) before adding it.
        The field is described as the window length.
-     - none
+     - plan_settle_peak_m4 (nearly every gain step past the peak bound) and
+       plan_settle_moving_m4 (steps up to the bound), whose settled flags
+       are compared with the model's exact sums. No case fills a window of
+       255 commits, which sets the sum widths of the microarchitecture.
    * - F9
      - Eight settle and quiet rules could be read two ways.
      - The step that is scaled, a load commit in a window, a timeout at a
@@ -662,8 +680,9 @@ Findings
      - Each is stated once in the specification (Freeze checks and Power
        sequencing).
      - seq_settle_restart_m4, seq_timeout_m4, seq_request_collision_m4,
-       plan_settle_k_change_m4, plan_settle_load_m4 and guard_quiet_gap_m4
-       against the model.
+       plan_settle_k_change_m4, plan_settle_load_m4, seq_settle_clear_m4 (a
+       change of mode in mid-window) and guard_quiet_gap_m4 against the
+       model. No case changes a threshold in mid-window.
    * - G1
      - Halving the last jump does not bound the acquire jumps above the band.
      - Channel 2 with a skew of 20 trim LSBs at 252/512 settles with trim off
@@ -702,7 +721,7 @@ Findings
      - medium
      - None. DRIFT_LIM is off at reset, and the specification states the bound
        below which it fights the track loop above the band.
-     - none
+     - none, because no case above the band sets DRIFT_LIM
    * - G5
      - Acquire and track use different thresholds above the band.
      - Acquire stops at \|τ\| < g and track moves at \|τ\| > g/2, so a channel
@@ -717,7 +736,9 @@ Findings
        and CLAMP is raised.
      - low
      - None. The specification states it.
-     - none
+     - none, because the cases that run μ = 1/16 near fs/2 (sweep_ci_k249,
+       trim_runaway_k252 and trim_acquire_halve_k249_m4) read neither the
+       clamp nor the settle flags
    * - G7
      - The notes proposed a change of the required stimulus near fs/2.
      - A dithered stimulus and smaller skew sets would meet the sweep limit
@@ -725,7 +746,8 @@ Findings
      - medium
      - The stimulus stays as required, and the sweep points that miss are
        listed as misses with their figures.
-     - sweep_ci_k249_s00 to s03, and make sweep outside CI (set s00 only).
+     - sweep_ci_k249_s00 to s03, and make sweep outside CI (the tables of
+       sets s00 to s03 in dv/sweep, made on the RTL before the stop release).
    * - G8
      - Six trim rules could be read two ways.
      - SINCE after a blocked move, SINCE with trim off, the COUNT of the first
@@ -734,7 +756,8 @@ Findings
        commit.
      - low
      - Each is stated once in the Trim handoff section of the specification.
-     - trim_end_stop_m4, trim_acquire_endstop_wait_m4, trim_track_latch_k249_m4
+     - trim_end_stop_m4, trim_acquire_endstop_wait_m4, trim_track_latch_k249_m4,
+       trim_count_zero_m4 (track with trim moves off, then the first moves)
        and the handoff check of every case that moves a code.
    * - H1
      - Off closed the estimator clock before the last cycles of the window
@@ -798,8 +821,11 @@ Findings
      - high
      - A stop lasts STOP_HOLD·2^exp estimation commits, the exponent doubling
        up to STOP_CAP and clearing after STOP_CLEAN clean commits, and the loop
-       then adapts again from zero relative correction (I1, I5).
-     - guard_stop_release_s07 (full suite), regs_stop_length_m4 and
+       then adapts again from zero relative correction (I1, I5). With
+       STOP_SIG not zero the stop now also waits for a change of the input
+       (J1 to J16).
+     - guard_stop_release_s07 (full suite, the failing case with the tone
+       moved to 97/512 and no register write), regs_stop_length_m4 and
        unit_guard_m4, _m8 and _m16.
    * - H5
      - The stop is not checked with trim moves off, which is the reset state.
@@ -886,9 +912,13 @@ Findings
      - The End stops and Track sections said Δt keeps the rest up to its
        saturation at ±128 trim LSBs.
      - low
-     - Both sections now say that with TRIM_EN set the stop acts at ±96 trim
-       LSBs.
-     - review of the text
+     - Both sections now say that the runaway stop acts first, once the whole
+       correction of a channel relative to channel 1 passes RUN_LIM. The
+       first text gave ±96 trim LSBs with TRIM_EN set, which H5 and H8
+       replaced.
+     - guard_stop_code_walk_m4 (trim moves on) and
+       guard_stop_trim_off_k252_s01 and _s03 (trim moves off), in which the
+       stop acts and DTSAT is never set.
    * - I1
      - A slow runaway cleared the back-off exponent before it fired, so the
        stops never grew.
@@ -928,7 +958,8 @@ Findings
      - low
      - The specification states the range that software owning the codes must
        keep, and that outside it the stops repeat with their back-off.
-     - none, a limit that the specification states
+     - none, because no case loads codes that far apart, a range that the
+       specification tells software to avoid
    * - I5
      - A stop could last longer than STOP_HOLD·2^STOP_CAP.
      - STOP_CAP lowered below the exponent, or events under a STOP_HOLD of
@@ -951,7 +982,9 @@ Findings
      - low
      - CMD.CLR clears the counters and RUNS in its own cycle, and at the
        collision RUNS reads 1 while COUNT and EXP take the commit's values.
-     - regs_stop_commit_m4.
+     - unit_regs_status_m4 and _m8 (CMD.CLR in the cycle of a runaway commit,
+       and at the counters' limits) and regs_stop_length_m4 (CMD.CLR away
+       from a commit clears RUNS).
    * - J1
      - The reference signature could come from a commit on another input
        than the one that ran away.
@@ -1036,7 +1069,10 @@ Findings
      - medium
      - None. DRIFT_LIM is off at reset, and the specification states the
        effect.
-     - none
+     - guard_stop_drift_lim_s07 (DRIFT_LIM of 4 trim LSBs set during a
+       stop of set s07, which ends on a move to 97/512, after which the loop
+       is rolled back and held every 14 blocks, 0.35 dB below its bypass
+       SNDR)
    * - J7
      - STOP_SIG or RUN_LIM set to zero could leave a wait that never ends.
      - A stop waits at COUNT 0 on an unchanged tone, and software writes
@@ -1107,7 +1143,7 @@ Findings
      - low
      - The specification states that with STOP_SIG not zero the loop waits at
        that set until the input changes.
-     - none, a limit that the specification states
+     - none, for the reason given under I4
    * - J13
      - The reference skipped the first stopped commit when its block had
        started before the event was committed.
@@ -1157,3 +1193,16 @@ Findings
        these steps are followed and the stop keeps waiting.
      - guard_stop_wait_stationary_s07 and guard_stop_release_s07 (both full
        suite).
+   * - J17
+     - The specification said that a tone within half a bin of the mirror
+       4/512 keeps a stop waiting when \|r₃ − r₁\| is below about 1.4 trim
+       LSB.
+     - Set s09 (r₃ − r₁ = −1.21 trim LSB) waits at 252/512 with σ = −478.
+       At 4/512 σ reads −492 and the stop waits, but at 30/4096, a quarter
+       of a bin below the mirror, σ reads −505, past STOP_SIG, and the stop
+       ends. Half a bin moves σ by about 22, which alone is past STOP_SIG.
+     - low
+     - The specification now says that the mirror itself keeps the stop
+       waiting and that a tone off the mirror moves σ by about 46 units a
+       bin, which can end the stop. The block and the model were right.
+     - guard_stop_mirror_s09 and guard_stop_mirror_quarter_bin_s09.
