@@ -541,273 +541,399 @@ also sets z_ref, so while no drift window closes every committed loop
 state lies within DRIFT_LIM of the loaded one. Bounds on converged values
 are set from the plant and from ``dv/scripts/double_model.py`` runs of the
 same stimulus. Every case of this list runs in the ci suite except
-guard_fs8_acquire_reset_m4, guard_fs16_reset_default and
-guard_stop_release_s07, which run in the full suite.
+guard_fs8_acquire_reset_m4, guard_fs16_reset_default,
+guard_stop_release_s07 and guard_stop_wait_stationary_s07, which run in the
+full suite.
 guard_quiet_dc_m4, guard_quiet_gap_m4 and guard_config_mid_block, like
 seq_timeout_m4 and seq_settle_restart_m4, write DET_CFG 0, because their
 channel means differ on a DC input and read as an even-k tone at the reset
 DET_THR.
 
-===============================  ==================================================
-Test                             Checks
-===============================  ==================================================
-plan_quiet_start                 silent input with QUIET_THR: twelve frozen commits
-                                 (FREEZE_STAT quiet, COUNT0) leave the offset phase
-                                 unsettled, and the tenth times it out (TOFS,
-                                 TOUT); after a 0.055 T skew
-                                 arrives the skew phase times out (TSKEW, TOUT) and
-                                 stays, track starts only after every loop settled,
-                                 and a 0.004 T drift limit rolls nothing back
-plan_offset_plausible            M = 8, ±40 LSB alternating offsets appearing in a
-                                 long hold under a −40 dBFS tone: det_even at k =
-                                 M, the offset loop runs in track, in the offset
-                                 phase and in the gain phase while the differences
-                                 are below OFS_PLAUS, and every loop freezes above
-                                 it in the gain phase, track and the offset phase
-                                 (which then never settles)
-plan_snapshot_after_hold         WINDOW 16, HOLD 8, drift limit 0.004 T and channel
-                                 2 walking 0.0004 T per block from a factory load:
-                                 repeated rollbacks, and every captured loop state
-                                 within the limit of the loaded one, so no window
-                                 that spans a hold reaches the snapshot
-plan_drift_static_skew           two track moves of channel 2 (code 0 to −2) inside
-                                 a window with the drift limit at one trim LSB: no
-                                 rollback, MOVE 2, readback code and loop state
-plan_factory_load_track          factory loads with codes into track, before and
-                                 during track, with a 0.002 T drift limit: no
-                                 rollback, codes and readback as loaded
-plan_reverse_move*               sweep points 249/512 and 252/512 on the seeded
-                                 skew sets, with no reverse move (written apart)
-plan_gain_track_fs16             M = 4, track at fs/16 with plant gains 1.01, 0.985
-                                 and 1.02: RB_GAIN within 1500 LSBs of 2^22/gain
-plan_gain_coupling               17/512 and 33/512 with 3 % gain mismatch, acquire
-                                 through the gain phase: gains within 2000 LSBs and
-                                 loop states within 0.002 T of the plant
-plan_offset_convergence          offsets on every channel (±48 offset LSBs of the
-                                 exact 256·(o_c − o_1)), then [0, +6, 0, −6] LSB under a
-                                 −40 dBFS tone: first commit frozen for gain and
-                                 skew by det_even at k = 2 with the first step
-                                 within 4 offset LSBs of 16·96/4, and the offsets
-                                 reached through all three phases
-guard_tone_fs8                   fs/8 (k = 1 of M = 4) after a load: det_odd
-                                 freezes every loop, FREEZE_STAT and HITS, DET
-                                 cause and ``o_irq``, codes and RB equal to the
-                                 factory set over six blocks, adaptation again
-                                 after the tone
-guard_tone_fs8_default           the same on M = 8, where fs/8 is even k = 2 and
-                                 the default OFS_PLAUS freezes the offset loop too
-guard_image_drift                five-tone set, then 373/2048 moved to 312/2048, in
-                                 track after a factory load: every captured loop
-                                 state within DRIFT_LIM of the load over 60 blocks
-guard_zero_mid_block             input falling to zero in the first window half:
-                                 quiet freeze of that block only, RB equal to the
-                                 loaded set, COUNT0
-guard_dc_mid_block               the same with input falling to a DC level
-guard_quiet_fs16_m4              track at 32/512 fs with channel 1 on the zero
-                                 crossings of group 0: not quiet at the reset
-                                 QUIET_THR, quiet above the mean AC power per
-                                 channel of the first half and not quiet below it
-                                 (FREEZE_STAT, COUNT0)
-guard_quiet_dc_m4                acquire at the reset QUIET_THR, every channel
-                                 falling to its own constant in the first window
-                                 half: quiet freeze of that block only, with the
-                                 spread of the channel means not counted as AC
-                                 power
-guard_overrange_burst            bursts of 10 to 200 cycles on channel 3 in either
-                                 window half: RESULT_CNT of every correlator, the
-                                 clipped freeze (offset and gain) and the frames
-                                 freeze (skew), COUNT0
-guard_config_mid_block           k_off, L and QUIET_THR written mid-block on DC
-                                 input: exact offset readback (in offset LSBs)
-                                 after each commit shows the latched values
-guard_quiet_dc_noise_m4          a DC level of ±8192.8 output LSBs with noise,
-                                 codes alternating, in the second window half:
-                                 quiet freeze of that block only (COUNT0)
-guard_quiet_gap_m4               exact DC with a one-cycle input gap in the
-                                 second window half (N_h below L/2): quiet
-                                 freeze, not clipped
-plan_offset_gain_one_m4          five tones, every plant gain 1.0 and plant
-                                 offsets half an output LSB from whole output
-                                 LSBs (−25.5, +23.5, −17.5), offset phase only:
-                                 every gain exactly 1.0, RB_OFFSET exactly −408,
-                                 376 and −280, so the fs/4 spur is within the
-                                 specification's bound for q = 1/16 LSB
-plan_offset_koff6_m4             the same, stepping k_off up to 6, and a KOFF
-                                 write of 9 reading 6
-plan_settle_k_change_m4          DC offset loop at k_off 6 with SETTLE_K 8 cut
-                                 to 4 while the window holds four commits: the
-                                 window ends at its sixth commit and settles on
-                                 its budget of six THR, above four THR
-plan_settle_load_m4              silent input with AUTO: a factory load after
-                                 the first commit of the skew window clears the
-                                 flags and windows, and track starts four
-                                 commits after the load on the loaded set
-seq_timeout_m4                   exact offset step sequence with TIMEOUT 8: TOFS
-                                 and TOUT at the eighth commit, the second settle
-                                 window above K·THR, the phase continuing,
-                                 settling at the end of the fourth window,
-                                 automatic track entry (TRACK, ``o_irq``); then
-                                 TIMEOUT 2 times out every phase in turn
-plan_gain_settle_k096,           the sweep's single tone at 96, 112 and 224/512 fs
-_k112, _k224                     with skew set s04 and every threshold, bound and
-                                 count at reset: the gain loop dithers with single
-                                 scaled steps above 256 and settles on its window
-                                 mean, acquire reaches its skew phase, and the SNDR
-                                 ends within 3 dB of the zero-skew reference of the
-                                 bit-accurate chain
-plan_settle_peak_m4              the stimulus of plan_gain_settle_k096 with the
-                                 gain threshold at 1: every window has steps past
-                                 the peak bound of 16 and must not settle, so the
-                                 gain phase holds for 30 blocks; SEQ_STATUS is read
-                                 at every boundary against the model
-plan_settle_moving_m4            gain errors of ±2·10⁻⁴ on channels 2 and 3 at
-                                 k_gain 8: the loop keeps moving with scaled steps
-                                 below the peak bound and with opposite signs on
-                                 the two channels, and no window settles it over
-                                 24 blocks; at k_gain 3 it reaches its optimum and
-                                 settles
-seq_request_collision_m4         a hold request at the boundary of an automatic
-                                 track entry wins, the same run without it enters
-                                 track, and an acquire request restarts the phases
-seq_off_acquire_m4               acquire to off and back: flags and code held in
-                                 off, BLOCK_COUNT, a capture pending through off,
-                                 acquire entry clearing the flags
-seq_duty_track_m4                DUTY 2 and then 3: SEQ_STATUS.EST and the BLK
-                                 cause in every block, the index counted from the
-                                 track entry, a repeated track request not an entry
-regs_reset_default               reset values of the loop and status registers,
-                                 RUN_CFG with RUN_LIM 104 on 23 taps, STOP_STAT
-                                 read-only, read-only writes ignored, reserved
-                                 word 0x07C
-regs_loop_pstrb_default          PSTRB on every loop register, field widths, the
-                                 KGAIN floor of 2, ten IRQ_EN bits
-regs_count_clear_m4              CMD.CLR away from a commit, in the commit cycle
-                                 (the field keeps only the increment) and after it
-regs_irq_guard_m4                DET, CLAMP and ROLL causes with IRQ_EN and
-                                 ``o_irq``, CLAMP_STAT, COUNT0 and COUNT1, the hold
-                                 and its end, a second rollback
-regs_irq_trim_m4                 DTSAT at the loop-state end (RB −2^23,
-                                 CLAMP_STAT.SAT) with RUN_LIM 0 and no STOP
-                                 cause, and END at code 63 (TRIM_STAT)
-regs_reset_loops_m4              reset alone in the window and in the settle
-                                 interval of running acquire blocks, with an access
-                                 in the first cycle after each
-seq_settle_k_zero_m4             silent input with SETTLE_K 0: each phase settles
-                                 on its first counted commit, then automatic track
-                                 entry
-trim_count_zero_m4               the stimulus of plan_drift_static_skew with
-                                 TRIM_COUNT 0: one move at each of the first two
-                                 commits after trim is enabled, both handoffs
-                                 checked
-guard_window_zero_m4             WINDOW 0 with STEP_LIM off: a walk of 0.0004 T per
-                                 block for 20 blocks never rolls back, and a jump
-                                 of 0.016 T rolls back to the set of the block
-                                 before
-guard_load_jump_m4               a factory load requested in the block whose
-                                 commit would roll back after a jump: no ROLL cause
-                                 or count, no hold, FREEZE_STAT zero, RB equal to
-                                 FACT; the commit after it rolls back
-guard_load_drift_m4              a factory load that lands on the commit at which
-                                 a drift walk would roll back: no rollback, no
-                                 hold, ADAPT zero; a rollback follows
-trim_load_hold_reverse_m4        a track move of −1, then a factory load in hold:
-                                 back in track, three +1 moves come every four
-                                 blocks, not after the 16-block reverse hold-off
-regs_fact_edge_default           a FACT write in block cycle 317 is taken by the
-                                 load and one in cycle 318 waits for the next
-                                 load, with the RB readback checked
-guard_runaway_load_m4            channel 3 loaded at the negative end of its loop
-                                 state with trim moves on: the first adapting
-                                 track commit is a runaway event with channel 1's
-                                 zero code and state on channels 2 to 4, STOP but
-                                 not ROLL or DTSAT, STOP_STAT with COUNT 64, and
-                                 the counter stepping down over frozen commits
-guard_stop_relative_m4           every code loaded at −30 and channel 1 off zero:
-                                 the event gives channels 2 to 4 channel 1's code
-                                 and state, the codes stay at −30
-guard_stop_code_walk_m4          a code walking one LSB per commit with the loop
-                                 state near zero and RUN_LIM 40: an event before
-                                 the end stop, every code back at channel 1's
-guard_stop_trim_off_k252_s01,    252/512 with TRIM_EN clear and no step limit, a
-_s03                             loop that would saturate: STOP before any DTSAT,
-                                 no code moved
-guard_stop_right_sign_m8_t15     RUN_LIM 120 at reset on 15 taps, a right-signed
-                                 loop at τ/g (about 104 trim LSBs) with TRIM_EN
-                                 clear runs in track without an event, and
-                                 RUN_LIM 96 stops it
-guard_stop_release_s07           the stimulus of trim_track_noise_k252_s07, then
-                                 the tone moves to 97/512 with no register write:
-                                 the stop ends, the loop adapts again and the
-                                 SNDR ends within 3 dB of zero skew (full suite)
-regs_stop_commit_m4              the register table of a runaway commit with a
-                                 clamped step, a factory load that meets an event
-                                 and one that meets a running stop
-regs_stop_irq_m4                 STOP cause and enable on ``o_irq``, ROLL clear at
-                                 a runaway event, and a drift event setting ROLL
-                                 but not STOP
-regs_stop_length_m4              RUN_LIM 88 at reset on 31 taps, stops of 2, 4,
-                                 8 and 8 with STOP_CAP 2, the exponent cleared by
-                                 STOP_CLEAN clean commits, no stop with STOP_HOLD
-                                 0, and CMD.CLR clearing RUNS
-seq_stop_acquire_entry_m4        an event at the commit of an acquire entry: its
-                                 set, STOP and RUNS, the counter clear and the
-                                 skew phase adapting at once
-seq_stop_auto_track_m4           AUTO with the skew loop stopped: track entry with
-                                 the TRACK cause once offset and gain settle
-                                 again, the stop held through it
-seq_stop_timeout_m4              stopped skew-phase commits advancing the phase
-                                 counter to TSKEW and TOUT with TIMEOUT 8
-guard_fs8_acquire_m4             fs/8 on M = 4 from reset in acquire with DET_THR
-                                 4096 and the skews of set s01: det_odd freezes
-                                 every commit, the offset phase holds, RB stays at
-                                 the reset set and the SNDR equals the bypass
-                                 figure of the plant formula
-guard_fs8_acquire_reset_m4       the same at the reset DET_THR for 140 blocks, SNDR
-                                 not below bypass (full suite)
-guard_fs16_reset_default         a clean tone at fs/16 on M = 8 with every register
-                                 at reset and acquire requested, SNDR not below
-                                 that of the plant's codes after 40 blocks (full
-                                 suite)
-seq_off_block_end_m4             off from the boundary after a track estimation
-                                 block, then track again: no BLK cause in off,
-                                 every count of the first block after off equal
-                                 to L, the BLK cause in every block, loop state
-                                 within 0.002 T of the plant skew
-seq_off_acquire_end_m4           the same from acquire, with the counts of the
-                                 first acquire block after off
-seq_clip_acquire_m4              persistent clipping in acquire with TIMEOUT 4:
-                                 every commit frozen as clipped, TOFS and TOUT at
-                                 the fourth frozen commit and not the third, the
-                                 phase held in offset with no second TOUT, no
-                                 count for the entry commit of an acquire request
-                                 from acquire or for a factory load commit, and a
-                                 track request leaves the phase with the skew loop
-                                 adapting
-seq_tout_quiet_m4                the input goes silent in the first gain block:
-                                 with TIMEOUT 6, TGAIN and TOUT at the sixth quiet
-                                 commit and not the fifth; AUTO enters track when
-                                 the tone returns, TGAIN kept; a quiet offset
-                                 phase with TIMEOUT 0 never times out
-seq_tout_det_m4                  an fs/8 tone from the first skew block freezes
-                                 every commit as det_odd: with TIMEOUT 5, TSKEW
-                                 and TOUT at the fifth commit, the first skew
-                                 commit (on the gain block) not counted, no track
-                                 entry while frozen, track once the tone moves
-trim_tlat_zero_m4                CONFIG.TLAT 0 with every DLY 0 and a DAC latency
-                                 of 4 frames: the block uses the floor of 4, the
-                                 handoff check passes, the jump codes equal those
-                                 of trim_acquire_wait_m4, and CONFIG reads back
-                                 as written
-trim_tlat_dly_default            CONFIG.TLAT 3 with lane 5 delayed by 3 and a DAC
-                                 latency of 10 frames: the floor of 10, the
-                                 handoff check, channel 2's code within 1 of its
-                                 skew, CONFIG and LANE_DLY0 read back as written
-regs_test_mode_m4                ``i_test_mode`` high from before reset through
-                                 bypass, acquire with jumps, track at DUTY 2,
-                                 hold, off and track again: lockstep clean with
-                                 every clock gate open (the gate wrapper's
-                                 assertion), RB_CODE of channel 2 within 2 of 10
-===============================  ==================================================
+=================================  ==================================================
+Test                               Checks
+=================================  ==================================================
+plan_quiet_start                   silent input with QUIET_THR: twelve frozen commits
+                                   (FREEZE_STAT quiet, COUNT0) leave the offset phase
+                                   unsettled, and the tenth times it out (TOFS,
+                                   TOUT); after a 0.055 T skew
+                                   arrives the skew phase times out (TSKEW, TOUT) and
+                                   stays, track starts only after every loop settled,
+                                   and a 0.004 T drift limit rolls nothing back
+plan_offset_plausible              M = 8, ±40 LSB alternating offsets appearing in a
+                                   long hold under a −40 dBFS tone: det_even at k =
+                                   M, the offset loop runs in track, in the offset
+                                   phase and in the gain phase while the differences
+                                   are below OFS_PLAUS, and every loop freezes above
+                                   it in the gain phase, track and the offset phase
+                                   (which then never settles)
+plan_snapshot_after_hold           WINDOW 16, HOLD 8, drift limit 0.004 T and channel
+                                   2 walking 0.0004 T per block from a factory load:
+                                   repeated rollbacks, and every captured loop state
+                                   within the limit of the loaded one, so no window
+                                   that spans a hold reaches the snapshot
+plan_drift_static_skew             two track moves of channel 2 (code 0 to −2) inside
+                                   a window with the drift limit at one trim LSB: no
+                                   rollback, MOVE 2, readback code and loop state
+plan_factory_load_track            factory loads with codes into track, before and
+                                   during track, with a 0.002 T drift limit: no
+                                   rollback, codes and readback as loaded
+plan_reverse_move*                 sweep points 249/512 and 252/512 on the seeded
+                                   skew sets, with no reverse move (written apart)
+plan_gain_track_fs16               M = 4, track at fs/16 with plant gains 1.01, 0.985
+                                   and 1.02: RB_GAIN within 1500 LSBs of 2^22/gain
+plan_gain_coupling                 17/512 and 33/512 with 3 % gain mismatch, acquire
+                                   through the gain phase: gains within 2000 LSBs and
+                                   loop states within 0.002 T of the plant
+plan_offset_convergence            offsets on every channel (±48 offset LSBs of the
+                                   exact 256·(o_c − o_1)), then [0, +6, 0, −6] LSB under a
+                                   −40 dBFS tone: first commit frozen for gain and
+                                   skew by det_even at k = 2 with the first step
+                                   within 4 offset LSBs of 16·96/4, and the offsets
+                                   reached through all three phases
+guard_tone_fs8                     fs/8 (k = 1 of M = 4) after a load: det_odd
+                                   freezes every loop, FREEZE_STAT and HITS, DET
+                                   cause and ``o_irq``, codes and RB equal to the
+                                   factory set over six blocks, adaptation again
+                                   after the tone
+guard_tone_fs8_default             the same on M = 8, where fs/8 is even k = 2 and
+                                   the default OFS_PLAUS freezes the offset loop too
+guard_image_drift                  five-tone set, then 373/2048 moved to 312/2048, in
+                                   track after a factory load: every captured loop
+                                   state within DRIFT_LIM of the load over 60 blocks
+guard_zero_mid_block               input falling to zero in the first window half:
+                                   quiet freeze of that block only, RB equal to the
+                                   loaded set, COUNT0
+guard_dc_mid_block                 the same with input falling to a DC level
+guard_quiet_fs16_m4                track at 32/512 fs with channel 1 on the zero
+                                   crossings of group 0: not quiet at the reset
+                                   QUIET_THR, quiet above the mean AC power per
+                                   channel of the first half and not quiet below it
+                                   (FREEZE_STAT, COUNT0)
+guard_quiet_dc_m4                  acquire at the reset QUIET_THR, every channel
+                                   falling to its own constant in the first window
+                                   half: quiet freeze of that block only, with the
+                                   spread of the channel means not counted as AC
+                                   power
+guard_overrange_burst              bursts of 10 to 200 cycles on channel 3 in either
+                                   window half: RESULT_CNT of every correlator, the
+                                   clipped freeze (offset and gain) and the frames
+                                   freeze (skew), COUNT0
+guard_config_mid_block             k_off, L and QUIET_THR written mid-block on DC
+                                   input: exact offset readback (in offset LSBs)
+                                   after each commit shows the latched values
+guard_quiet_dc_noise_m4            a DC level of ±8192.8 output LSBs with noise,
+                                   codes alternating, in the second window half:
+                                   quiet freeze of that block only (COUNT0)
+guard_quiet_gap_m4                 exact DC with a one-cycle input gap in the
+                                   second window half (N_h below L/2): quiet
+                                   freeze, not clipped
+guard_rss_low_m4                   RSS_THR 2 with the detectors off: a tone at
+                                   0.1 fs adapts the skew loop, and one at 2/512
+                                   fs, where \|R'ss\| is about 1.2·10⁻³ of channel
+                                   1's power, freezes it as rss_low
+plan_offset_gain_one_m4            five tones, every plant gain 1.0 and plant
+                                   offsets half an output LSB from whole output
+                                   LSBs (−25.5, +23.5, −17.5), offset phase only:
+                                   every gain exactly 1.0, RB_OFFSET exactly −408,
+                                   376 and −280, so the fs/4 spur is within the
+                                   specification's bound for q = 1/16 LSB
+plan_offset_koff6_m4               the same, stepping k_off up to 6, and a KOFF
+                                   write of 9 reading 6
+plan_settle_k_change_m4            DC offset loop at k_off 6 with SETTLE_K 8 cut
+                                   to 4 while the window holds four commits: the
+                                   window ends at its sixth commit and settles on
+                                   its budget of six THR, above four THR
+plan_settle_load_m4                silent input with AUTO: a factory load after
+                                   the first commit of the skew window clears the
+                                   flags and windows, and track starts four
+                                   commits after the load on the loaded set
+seq_timeout_m4                     exact offset step sequence with TIMEOUT 8: TOFS
+                                   and TOUT at the eighth commit, the second settle
+                                   window above K·THR, the phase continuing,
+                                   settling at the end of the fourth window,
+                                   automatic track entry (TRACK, ``o_irq``); then
+                                   TIMEOUT 2 times out every phase in turn
+seq_settle_restart_m4              DC input with channel 2 10 LSB high and every
+                                   SEQ_STATUS read against the model: the offset
+                                   phase until its loop settles, a factory load
+                                   that clears every settled flag and restarts
+                                   the windows in the same phase, SETTLE_K cut to
+                                   1 in mid-window, and the flags kept through
+                                   hold and cleared by an acquire request
+plan_gain_settle_k096,             the sweep's single tone at 96, 112 and 224/512 fs
+_k112, _k224                       with skew set s04 and every threshold, bound and
+                                   count at reset: the gain loop dithers with single
+                                   scaled steps above 256 and settles on its window
+                                   mean, acquire reaches its skew phase, and the SNDR
+                                   ends within 3 dB of the zero-skew reference of the
+                                   bit-accurate chain
+plan_settle_peak_m4                the stimulus of plan_gain_settle_k096 with the
+                                   gain threshold at 1: every window has steps past
+                                   the peak bound of 16 and must not settle, so the
+                                   gain phase holds for 30 blocks; SEQ_STATUS is read
+                                   at every boundary against the model
+plan_settle_moving_m4              gain errors of ±2·10⁻⁴ on channels 2 and 3 at
+                                   k_gain 8: the loop keeps moving with scaled steps
+                                   below the peak bound and with opposite signs on
+                                   the two channels, and no window settles it over
+                                   24 blocks; at k_gain 3 it reaches its optimum and
+                                   settles
+seq_request_collision_m4           a hold request at the boundary of an automatic
+                                   track entry wins, the same run without it enters
+                                   track, and an acquire request restarts the phases
+seq_off_acquire_m4                 acquire to off and back: flags and code held in
+                                   off, BLOCK_COUNT, a capture pending through off,
+                                   acquire entry clearing the flags
+seq_duty_track_m4                  DUTY 2 and then 3: SEQ_STATUS.EST and the BLK
+                                   cause in every block, the index counted from the
+                                   track entry, a repeated track request not an entry
+regs_reset_default                 reset values of the loop and status registers,
+                                   RUN_CFG with RUN_LIM 104 on 23 taps and STOP_SIG
+                                   16, every RUN_CFG bit writable, STOP_STAT
+                                   read-only, read-only writes ignored, reserved
+                                   word 0x07C
+regs_loop_pstrb_default            PSTRB on every loop register, field widths, the
+                                   KGAIN floor of 2, ten IRQ_EN bits
+regs_count_clear_m4                CMD.CLR away from a commit, in the commit cycle
+                                   (the field keeps only the increment) and after it
+regs_irq_guard_m4                  DET, CLAMP and ROLL causes with IRQ_EN and
+                                   ``o_irq``, CLAMP_STAT, COUNT0 and COUNT1, the hold
+                                   and its end, a second rollback
+regs_irq_trim_m4                   DTSAT at the loop-state end (RB −2^23,
+                                   CLAMP_STAT.SAT) with RUN_LIM 0 and no STOP
+                                   cause, and END at code 63 (TRIM_STAT)
+regs_reset_loops_m4                reset alone in the window and in the settle
+                                   interval of running acquire blocks, with an access
+                                   in the first cycle after each
+seq_settle_k_zero_m4               silent input with SETTLE_K 0: each phase settles
+                                   on its first counted commit, then automatic track
+                                   entry
+seq_settle_clear_m4                every threshold at its largest: an acquire offset
+                                   window of two commits cleared by the change to
+                                   track (the flags set at the fourth track commit),
+                                   a drift event at the third commit of a window
+                                   (flags cleared, set again at the fourth adapting
+                                   commit after the hold), flags kept through hold
+                                   with the window restarted, and a runaway event
+                                   in the acquire skew phase with AUTO (track at
+                                   the boundary after the fourth commit that
+                                   follows the event)
+seq_settle_clamp_m4                STEP_LIM 1 in the acquire skew phase with AUTO:
+                                   every step clamped (CLAMP_STAT, CLAMP cause),
+                                   no window settles, TSKEW and TOUT at the eighth
+                                   commit, and after STEP_LIM 0 the marked window
+                                   ends unsettled and the next one settles, with
+                                   track at the boundary after it
+trim_count_zero_m4                 the stimulus of plan_drift_static_skew with
+                                   TRIM_COUNT 0: one move at each of the first two
+                                   commits after trim is enabled, both handoffs
+                                   checked
+guard_window_zero_m4               WINDOW 0 with STEP_LIM off: a walk of 0.0004 T per
+                                   block for 20 blocks never rolls back, and a jump
+                                   of 0.016 T rolls back to the set of the block
+                                   before
+guard_load_jump_m4                 a factory load requested in the block whose
+                                   commit would roll back after a jump: no ROLL cause
+                                   or count, no hold, FREEZE_STAT zero, RB equal to
+                                   FACT; the commit after it rolls back
+guard_load_drift_m4                a factory load that lands on the commit at which
+                                   a drift walk would roll back: no rollback, no
+                                   hold, ADAPT zero; a rollback follows
+trim_load_hold_reverse_m4          a track move of −1, then a factory load in hold:
+                                   back in track, three +1 moves come every four
+                                   blocks, not after the 16-block reverse hold-off
+regs_fact_edge_default             a FACT write in block cycle 317 is taken by the
+                                   load and one in cycle 318 waits for the next
+                                   load, with the RB readback checked
+guard_runaway_load_m4              channel 3 loaded at the negative end of its loop
+                                   state with trim moves on: the first adapting
+                                   track commit is a runaway event with channel 1's
+                                   zero code and state on channels 2 to 4, STOP but
+                                   not ROLL or DTSAT, STOP_STAT with COUNT 64 and
+                                   WAIT (reset STOP_SIG), and the counter stepping
+                                   down over frozen commits with WAIT held
+guard_stop_relative_m4             every code loaded at −30 and channel 1 off zero:
+                                   the event gives channels 2 to 4 channel 1's code
+                                   and state, the codes stay at −30, and the stop
+                                   starts with COUNT 64 and WAIT
+guard_stop_code_walk_m4            a code walking one LSB per commit with the loop
+                                   state near zero and RUN_LIM 40, the rest of
+                                   RUN_CFG at reset: an event before the end stop,
+                                   every code back at channel 1's
+guard_stop_trim_off_k252_s01,      252/512 with TRIM_EN clear and no step limit, a
+_s03                               loop that would saturate: STOP before any DTSAT,
+                                   no code moved
+guard_stop_right_sign_m8_t15       RUN_LIM 120 and STOP_SIG 16 at reset on 15
+                                   taps, a right-signed loop at τ/g (about 104 trim
+                                   LSBs) with TRIM_EN clear runs in track without
+                                   an event, and RUN_LIM 96 stops it
+guard_stop_release_s07             the stimulus of trim_track_noise_k252_s07 with
+                                   the stop waiting at COUNT 0 after 121 track
+                                   blocks, then the tone moves to 97/512 with no
+                                   register write: the stop waits through the
+                                   commits on the first three blocks of the new
+                                   tone, the fourth ends it with a frozen commit,
+                                   the loop adapts again and the SNDR ends within
+                                   3 dB of zero skew (full suite)
+guard_stop_wait_stationary_s07     the same stimulus with the tone and noise kept:
+                                   an event in track with COUNT 64 and WAIT, the
+                                   stop still waiting at COUNT 0 260 blocks later
+                                   with one event and no ROLL or DTSAT, SNDR not
+                                   more than 0.5 dB below bypass (full suite)
+guard_stop_wait_back_off_m4        the reference from the first stopped commit
+                                   only: with DUTY 0 and with DUTY 1 it comes from
+                                   the tone, quiet commits through the back-off
+                                   take none, and the stop keeps waiting when the
+                                   tone returns. A quiet first stopped commit
+                                   leaves it clear and the counter ends the stop
+guard_stop_wait_gap_m4             a quiet gap past the back-off, then 97/512: the
+                                   fourth block of the new tone ends the stop and
+                                   channel 2's loop state reaches 0.003 T within
+                                   0.0005 T over 24 blocks. With STOP_HOLD 8 the
+                                   new tone during the back-off ends the stop at
+                                   the commit that takes the counter to zero
+guard_stop_wait_glide_m4           the tone gliding from 301/4096 to 471/4096 fs,
+                                   σ by 6 to 11 units a block and 72 in all: the
+                                   reference follows and the stop waits, and a
+                                   step to 97/512 ends it at the fourth block
+guard_stop_wait_level_m4           the tone at 301/4096 fs rising by 1 dB a block
+                                   from −20 to −1 dBFS: σ within STOP_SIG, the stop
+                                   waiting at COUNT 0 after its only event
+guard_stop_wait_quiet_m4           quiet blocks in the back-off and in the wait
+                                   neither take nor compare σ, a clipped block of a
+                                   new tone counts no change, and blocks frozen as
+                                   ofs_implausible only still count, the fourth
+                                   ending the stop
+guard_stop_wait_run_m4             four signature commits in a row: a quiet block
+                                   between the changes keeps the count, one block
+                                   of the old tone after three changes clears it,
+                                   and four more end the stop
+guard_stop_clip_m4                 a tone 1.3 times full scale from reset in track,
+                                   every commit clipped: with RUN_LIM 4 and STOP_SIG
+                                   16 an event sets COUNT 4 and WAIT, the clipped
+                                   first stopped commit leaves the reference clear,
+                                   the counter ends the stop (WAIT clear, EXP 1) and
+                                   the skew loop adapts again, and a second stop of
+                                   8 ends the same way
+guard_stop_glide_band_s07          the stop of guard_stop_wait_stationary_s07
+                                   waiting at COUNT 0, then the tone gliding from
+                                   252/512 to 224/512 fs, inside the band, in 32
+                                   steps of one block: σ climbs from −352 to −93
+                                   by 2 to 10 units a commit, the reference
+                                   follows and the stop waits with no new event,
+                                   SNDR from 0.5 dB below to 1 dB above bypass,
+                                   and a step to 97/512 ends it at the fourth
+                                   block
+guard_stop_mirror_s09              set s09 (r₃ − r₁ of −1.21 trim LSB) stopped in
+                                   track by RUN_LIM 8 with STOP_HOLD 4 and waiting
+                                   at 252/512 (σ = −478): a jump to the mirror
+                                   4/512 (σ = −492) keeps it waiting with no new
+                                   event, SNDR from 0.5 dB below to 1 dB above
+                                   bypass. With r₃ − r₁ of −3 trim LSB (σ = −461
+                                   at 252/512) the same jump ends it at the
+                                   fourth block
+guard_stop_mirror_quarter_bin_s09  the same stop, then a tone at 30/4096 fs, a
+                                   quarter of a bin below the mirror (σ = −505,
+                                   27 from the reference): the fourth block ends
+                                   the stop
+guard_stop_drift_lim_s07           the stop of guard_stop_wait_stationary_s07
+                                   waiting at COUNT 0, DRIFT_LIM set to 4 trim
+                                   LSBs, then 97/512: the fourth block ends the
+                                   stop, the sixth adapting commit is a drift
+                                   event (ROLL, not STOP) back to the event's set
+                                   with zero relative correction, the hold of 8
+                                   blocks follows, the same every 14 blocks, and
+                                   the SNDR is not more than 0.5 dB below bypass
+regs_stop_commit_m4                the register table of a runaway commit with a
+                                   clamped step and WAIT set, a factory load that
+                                   meets an event and one that meets a running stop
+                                   (counter, WAIT and exponent cleared, RUNS kept)
+regs_stop_irq_m4                   STOP cause and enable on ``o_irq``, ROLL clear at
+                                   a runaway event, and a drift event setting ROLL
+                                   but not STOP
+regs_stop_length_m4                RUN_LIM 88 and STOP_SIG 16 at reset on 31 taps,
+                                   then STOP_SIG 0 with WAIT clear: stops of 2, 4,
+                                   8 and 8 with STOP_CAP 2, each ending at its
+                                   counter, the exponent cleared by STOP_CLEAN
+                                   clean commits, no stop with STOP_HOLD 0, and
+                                   CMD.CLR clearing RUNS
+regs_stop_wait_m4                  RUN_LIM 4, STOP_HOLD 4 and STOP_SIG 16: COUNT 4
+                                   and WAIT at the event, the reference from the
+                                   first stopped commit (σ = −86), WAIT held at
+                                   COUNT 0 on the unchanged tone, three changes on
+                                   97/512 (σ = 50) and the fourth ending the stop
+                                   with a frozen commit, the next one adapting.
+                                   With STOP_SIG 0 the stop ends at its counter
+regs_stop_wait_clear_m4            a stop waiting at COUNT 0: a factory load clears
+                                   WAIT, the counter and the exponent but not RUNS,
+                                   the next commit adapts, and after a second event
+                                   an acquire request clears them at the commit in
+                                   the first acquire block
+regs_stop_wait_zero_m4             a stop waiting at COUNT 0: STOP_SIG 0 committed
+                                   ends it at the commit on the first block with
+                                   the new value, and RUN_LIM 0 ends a second stop
+                                   the same way. With STOP_HOLD 8, STOP_SIG 0
+                                   written while the counter runs keeps WAIT until
+                                   the counter reaches zero
+seq_stop_acquire_entry_m4          an event at the commit of an acquire entry: its
+                                   set, STOP and RUNS, the counter and WAIT clear
+                                   and the skew phase adapting at once
+seq_stop_auto_track_m4             AUTO with the skew loop stopped: track entry with
+                                   the TRACK cause once offset and gain settle
+                                   again, the stop and its WAIT held through it
+seq_stop_timeout_m4                stopped skew-phase commits advancing the phase
+                                   counter to TSKEW and TOUT with TIMEOUT 8
+guard_fs8_acquire_m4               fs/8 on M = 4 from reset in acquire with DET_THR
+                                   4096 and the skews of set s01: det_odd freezes
+                                   every commit, the offset phase holds, RB stays at
+                                   the reset set and the SNDR equals the bypass
+                                   figure of the plant formula
+guard_fs8_acquire_reset_m4         the same at the reset DET_THR for 140 blocks, SNDR
+                                   not below bypass (full suite)
+guard_fs16_reset_default           a clean tone at fs/16 on M = 8 with every register
+                                   at reset and acquire requested, SNDR not below
+                                   that of the plant's codes after 40 blocks (full
+                                   suite)
+seq_off_block_end_m4               off from the boundary after a track estimation
+                                   block, then track again: no BLK cause in off,
+                                   every count of the first block after off equal
+                                   to L, the BLK cause in every block, loop state
+                                   within 0.002 T of the plant skew
+seq_off_acquire_end_m4             the same from acquire, with the counts of the
+                                   first acquire block after off
+seq_clip_acquire_m4                persistent clipping in acquire with TIMEOUT 4:
+                                   every commit frozen as clipped, TOFS and TOUT at
+                                   the fourth frozen commit and not the third, the
+                                   phase held in offset with no second TOUT, no
+                                   count for the entry commit of an acquire request
+                                   from acquire or for a factory load commit, and a
+                                   track request leaves the phase with the skew loop
+                                   adapting
+seq_tout_quiet_m4                  the input goes silent in the first gain block:
+                                   with TIMEOUT 6, TGAIN and TOUT at the sixth quiet
+                                   commit and not the fifth; AUTO enters track when
+                                   the tone returns, TGAIN kept; a quiet offset
+                                   phase with TIMEOUT 0 never times out
+seq_tout_det_m4                    an fs/8 tone from the first skew block freezes
+                                   every commit as det_odd: with TIMEOUT 5, TSKEW
+                                   and TOUT at the fifth commit, the first skew
+                                   commit (on the gain block) not counted, no track
+                                   entry while frozen, track once the tone moves
+trim_tlat_zero_m4                  CONFIG.TLAT 0 with every DLY 0 and a DAC latency
+                                   of 4 frames: the block uses the floor of 4, the
+                                   handoff check passes, the jump codes equal those
+                                   of trim_acquire_wait_m4, and CONFIG reads back
+                                   as written
+trim_tlat_dly_default              CONFIG.TLAT 3 with lane 5 delayed by 3 and a DAC
+                                   latency of 10 frames: the floor of 10, the
+                                   handoff check, channel 2's code within 1 of its
+                                   skew, CONFIG and LANE_DLY0 read back as written
+regs_test_mode_m4                  ``i_test_mode`` high from before reset through
+                                   bypass, acquire with jumps, track at DUTY 2,
+                                   hold, off and track again: lockstep clean with
+                                   every clock gate open (the gate wrapper's
+                                   assertion), RB_CODE of channel 2 within 2 of 10
+=================================  ==================================================
 
 The changes of the specification to the offset format, the level-stage
 dither, the quiet check and the settle rule are covered as follows.
@@ -872,9 +998,10 @@ plan_quiet_start writes STEP_LIM 0, because its counts were derived without
 a step clamp.
 
 The runaway stop is covered by the cases below. guard_stop_release_s07,
-trim_track_noise_k252_s07 and trim_track_noise_k251_s11 run in the full
-suite and the others in the ci suite. The two trim_track_noise cases are
-described in the estimator verification note.
+guard_stop_wait_stationary_s07, trim_track_noise_k252_s07 and
+trim_track_noise_k251_s11 run in the full suite and the others in the ci
+suite. The two trim_track_noise cases are described in the estimator
+verification note.
 
 ==========================  ===============================================
 Rule                        Cases
@@ -888,13 +1015,52 @@ Zero relative write         guard_stop_relative_m4 (channel 1 off zero),
                             guard_runaway_load_m4,
                             guard_stop_trim_off_k252_s01, _s03 (codes kept)
 Stop length and back-off    regs_stop_length_m4, guard_runaway_load_m4,
-                            guard_stop_release_s07
+                            regs_stop_wait_m4, guard_stop_clip_m4 (a
+                            second stop of 8 with EXP 2)
 Clean count                 regs_stop_length_m4
+Wait flag at the event      regs_stop_wait_m4, guard_runaway_load_m4,
+                            regs_stop_length_m4 (clear with STOP_SIG 0)
+Reference at the first      guard_stop_wait_back_off_m4 (DUTY 0 and 1, a
+stopped commit only         quiet first commit), regs_stop_wait_m4,
+                            guard_stop_wait_gap_m4, guard_stop_clip_m4 (a
+                            clipped first commit)
+Signature commits only      guard_stop_wait_quiet_m4 (quiet, clipped and
+                            ofs_implausible blocks), guard_stop_wait_run_m4
+LOG table and σ             model_check (LOG, λ and σ against doubles),
+                            guard_stop_wait_level_m4 (σ over 19 dB of level)
+σ follows the frequency     guard_stop_wait_level_m4,
+and not the level           guard_stop_wait_glide_m4, guard_stop_release_s07
+Reference follows steps     guard_stop_wait_glide_m4,
+up to STOP_SIG              guard_stop_wait_stationary_s07,
+                            guard_stop_glide_band_s07
+Four changes in a row       guard_stop_wait_run_m4, regs_stop_wait_m4,
+                            guard_stop_wait_gap_m4, guard_stop_release_s07,
+                            guard_stop_glide_band_s07,
+                            guard_stop_mirror_s09,
+                            guard_stop_mirror_quarter_bin_s09,
+                            guard_stop_drift_lim_s07
+Changes in the back-off     guard_stop_wait_gap_m4 (STOP_HOLD 8)
+STOP_SIG or RUN_LIM zero    regs_stop_wait_zero_m4, regs_stop_wait_m4
+                            (STOP_SIG 0 at the event)
+No release on a stationary  guard_stop_wait_stationary_s07,
+input                       trim_track_noise_k252_s07, regs_stop_wait_m4
+Glide into the band         guard_stop_glide_band_s07 (σ from −352 to −93
+                            over 32 blocks, SNDR at bypass)
+Mirror about fs/4           guard_stop_mirror_s09 (a wait at 4/512 with
+                            r₃ − r₁ of −1.21 trim LSB, a release with −3),
+                            guard_stop_mirror_quarter_bin_s09 (a release a
+                            quarter of a bin off the mirror)
+Stop end with DRIFT_LIM     guard_stop_drift_lim_s07 (a rollback to the
+                            event's set every 14 blocks)
+Persistent clipping ends    guard_stop_clip_m4 (two stops under a tone at
+the stop at its counter     1.3 times full scale)
 Acquire-entry order         seq_stop_acquire_entry_m4
+Load and acquire entry      regs_stop_wait_clear_m4, regs_stop_commit_m4
+clear a waiting stop
 AUTO and timeout            seq_stop_auto_track_m4, seq_stop_timeout_m4
 Register outcomes           regs_stop_commit_m4, regs_stop_length_m4 (RUNS
-                            and CMD.CLR), regs_reset_default (STOP_STAT
-                            read-only)
+                            and CMD.CLR), regs_reset_default (RUN_CFG.SIG
+                            at 16, STOP_STAT read-only)
 STOP cause                  regs_stop_irq_m4, regs_irq_trim_m4 (none with
                             RUN_LIM 0)
 RUN_LIM reset per taps      regs_reset_default (23 taps),
@@ -905,7 +1071,11 @@ RUN_LIM reset per taps      regs_reset_default (23 taps),
 unit_guard_m4, _m8 and _m16 check the same rules at the unit against the
 testbench's reference, with directed blocks for the limit in both signs,
 the saturation test, both event sets, a code walk, the stop length, the
-clean count, an event at an acquire entry and a load during a stop.
+clean count, an event at an acquire entry and a load during a stop. They
+also check the LOG table and σ against their definitions, and the release
+with a clipped or quiet first stopped commit, steps of exactly STOP_SIG,
+four changes in a row, changes in the back-off, STOP_SIG or RUN_LIM zero,
+track with DUTY above zero, and the clears by a load and an acquire entry.
 
 Requirements map
 ----------------
@@ -919,11 +1089,18 @@ a row names it only when nothing else checks the item. A row that says
 "not tested" gives the reason.
 
 A row for a target also gives the measured figure and the command that
-measured it. The figures are those of the README's Measured results, which
-are for release 1.0 (rtl/ tree 6c8f910) unless the row names an earlier
-revision. ``make test`` runs the ci cases, and a full-suite case is run on
-its own with ``python3 dv/run_tests.py --suite full NAME``. Where the README
-has no figure, the row says "not measured" and why.
+measured it. The release RTL is rtl/ tree ddb5746. It adds the stop's
+release on a change of the input, the phase counter that counts frozen
+commits and the floor of the trim latency to rtl/ tree 6c8f910, whose stop
+ended at its counter. ``make test``, ``make formal``, ``make coverage``,
+``make mutants``, ``make sweep``, ``make power``, ``make synth``, ``make
+pnr`` and ``make gls`` have not been run on the release RTL. Their rows say
+so and give the figures of tree 6c8f910, or of the earlier revision they
+name. ``make test`` runs the ci cases. The full-suite cases that a row
+gives a figure for, and the ci cases guard_stop_glide_band_s07,
+guard_stop_mirror_s09 and guard_stop_drift_lim_s07, were run on the
+release RTL one at a time with ``python3 dv/run_tests.py NAME``, with
+``--suite full`` for a full-suite case (see Status).
 
 Estimator and builds
 ~~~~~~~~~~~~~~~~~~~~
@@ -981,10 +1158,13 @@ Estimator and builds
        table but m4_t23, which runs est_five_tone_m4_t23 (IN_W 14 on m8_t15
        and m16_t19, 13 on m4_w13 and m8_t27)
      - check_bypass, check_latency, lockstep with factory coefficients
-   * - Differentiator with CSD coefficients, usable to 0.45 fs
+   * - Differentiator with CSD coefficients and no general multiplier,
+       usable to 0.45 fs
      - unit deriv configurations
      - bit-exact against the formula, and tones from 0.01 to 0.46 fs within
-       the largest relative error of the Differentiator coefficients document
+       the largest relative error of the Differentiator coefficients
+       document. That no general multiplier is used is a property of the
+       RTL source, not a test
    * - Optional x'' stage
      - hold_factory_VARIANT, hold_factory_nox2_default, reset_x2_gated_m4,
        unit skew and skew_nox2 configurations
@@ -1067,8 +1247,9 @@ Loops, guard, trim and sequencing
      - CLAMP_STAT, CLAMP cause, COUNT0
    * - Windowed drift limit
      - plan_snapshot_after_hold, plan_drift_static_skew, guard_image_drift,
-       guard_window_zero_m4
-     - COUNT1 rollbacks, RB within DRIFT_LIM of the loaded set
+       guard_window_zero_m4, guard_stop_drift_lim_s07
+     - COUNT1 rollbacks, RB within DRIFT_LIM of the loaded set, and after a
+       stop that ends in track RB equal to the event's set
    * - Last-good snapshot, exact rollback and its interrupt
      - regs_irq_guard_m4, plan_snapshot_after_hold, guard_window_zero_m4,
        mth_formal_guard, mth_formal_bank
@@ -1085,7 +1266,8 @@ Loops, guard, trim and sequencing
        trim_track_latch_k249_m4
      - expect_trim, COUNT1 moves, ``check_reverse``
    * - Δt drops by the nominal step on the frame where the analog change lands
-     - commit_even_*, commit_odd_* (TLAT 5 to 33), every case whose codes
+     - commit_even_*, commit_odd_* (TLAT 5 to 33), trim_tlat_zero_m4,
+       trim_tlat_dly_default (the latency floor), every case whose codes
        move, mth_formal_handoff, mth_formal_commit
      - handoff check and both proofs
    * - End stop holds and flags
@@ -1105,10 +1287,10 @@ Loops, guard, trim and sequencing
      - SEQ_STATUS.EST and the BLK cause in every block, and progress proved
    * - Idle estimator, solver and guard logic kept from toggling
      - not tested
-     - the harness sees the ports only, the clock gates are not proved, and
-       ``make power``, which would show the gated units' activity, fails
-       while mth_guard_det, the level stage and 14 of the 16 differentiator
-       lanes have not been replayed
+     - the harness sees the ports only, and the clock gates are not proved.
+       unit_clk_gate checks the gate wrapper alone. ``make power``, whose
+       replays count the clock pulses of every gated unit, has not been run
+       on the release RTL
    * - APB4, shadow sets committed only at block boundaries
      - regs_*, regs_collisions_default, mth_formal_commit
      - read values and the collision table, and the commit frame proved
@@ -1134,79 +1316,94 @@ Targets
    * - Bypass five-tone SFDR of 26.4 dB within 1 dB, M = 4
      - sfdr_fivetone_m4
      - ``sfdr 8192 25.4 27.4``
-     - 26.43 dB (``make test``)
+     - not measured on the release RTL. 26.43 dB on tree 6c8f910 (``make
+       test``)
    * - Five-tone SFDR of 85 dB within 512 blocks of reset, M = 4
      - est_five_tone_m4, est_five_tone_ofs_m4
      - ``sfdr 65536 85 200`` after 510 boundaries
-     - 89.03 and 89.97 dB at block 510, through the offset, gain and skew
-       phases into track (``make test``)
+     - not measured on the release RTL. 89.03 and 89.97 dB at block 510 on
+       tree 6c8f910, through the offset, gain and skew phases into track
+       (``make test``)
    * - Five-tone SFDR on the 23-tap M = 4 build (reported)
      - est_five_tone_m4_t23 (full suite)
      - the same line, a known failure
-     - 81.84 dB at block 510 (``python3 dv/run_tests.py --suite full
-       est_five_tone_m4_t23``)
+     - 81.84 dB at block 510 on the release RTL (``python3
+       dv/run_tests.py --suite full est_five_tone_m4_t23``)
    * - Single-tone sweep, every eighth k on four sets, within 3 dB of zero
        skew, never below bypass
      - sweep_ci_* (112 cases)
      - ``bypass_sndr`` against the plant formula, ``sndr`` from the
        zero-skew reference less 3 dB with ``above_bypass``
-     - 112 of 112 within, 71.50 to 73.98 dB, 249/512 included, every point
-       at least 11.44 dB above its bypass SNDR (``make test``)
+     - not measured on the release RTL. On tree 6c8f910 112 of 112 within,
+       71.50 to 73.98 dB, 249/512 included, every point at least 11.44 dB
+       above its bypass SNDR (``make test``)
    * - The same at coherent tones with every register at reset
      - plan_gain_settle_k096, _k112, _k224
      - skew phase reached, ``sndr`` from the zero-skew reference less 3 dB
-     - 94.34, 77.65 and 93.44 dB (``make test``)
+     - not measured on the release RTL. 94.34, 77.65 and 93.44 dB on tree
+       6c8f910 (``make test``)
    * - The same above the differentiator band, 249 and 252/512
      - trim_runaway_k252_*, plan_reverse_move_k249_*, _k252_*
      - the same lines, with a bypass margin of 0.5 dB at 252/512, no end
        stop and no saturation in trim_runaway_k252_*, ``check_reverse`` in
        plan_reverse_move_*
-     - no end stop and no saturation in trim_runaway_k252_*, with s00 and
-       s02 within (73.17 and 73.40 dB), s01 at 62.07 dB and s03 at
-       24.91 dB (0.04 dB below bypass). 7 of 8 plan_reverse_move cases
-       within (72.60 to 74.88 dB) and k252_s03 at 25.05 dB. Three known
-       failures (``make test``)
+     - not measured on the release RTL. On tree 6c8f910 no end stop and no
+       saturation in trim_runaway_k252_*, with s00 and s02 within (73.17
+       and 73.40 dB), s01 at 62.07 dB and s03 at 24.91 dB (0.04 dB below
+       bypass). 7 of 8 plan_reverse_move cases within (72.60 to 74.88 dB)
+       and k252_s03 at 25.05 dB. Three known failures (``make test``)
    * - The same with 0.5 LSB of noise, not more than 0.5 dB below bypass
      - trim_track_noise_k252_s07, trim_track_noise_k251_s11 (full suite)
      - ``sndr ... above_bypass 0.5``, and for k252_s07 also the zero-skew
        limit, a known failure
-     - 23.11 dB, 0.01 dB below bypass, and 23.79 dB against a bypass of
-       23.80 dB (``python3 dv/run_tests.py --suite full
-       trim_track_noise_k252_s07 trim_track_noise_k251_s11``)
+     - on the release RTL 23.11 dB against a bypass of 23.12 dB, and
+       23.79 dB against a bypass of 23.80 dB (``python3 dv/run_tests.py
+       --suite full trim_track_noise_k252_s07``, then the same with
+       trim_track_noise_k251_s11)
    * - The same on 20 sets at 249 to 252/512 in the double model
      - ``dv/scripts/double_model.py --grid`` (outside CI)
      - none more than 0.5 dB below bypass, no end stop and no saturation
-     - none, the worst s12 at 252/512 with 0.5 LSB of noise, 0.30 dB
-       below (``python3 dv/scripts/double_model.py --grid --k 249 250 251
-       252 --sets s00 … s19 --preset reverse --track-blocks 120 --noise 0``
-       and ``--noise 0.5``)
+     - with the release rule and 400 track blocks, the six points with an
+       event end at their bypass figure or 0.01 dB below it, and every
+       other point as under the counter stop. With 120 track blocks the
+       counter stop left none more than 0.5 dB below bypass, the worst s12
+       at 252/512 with 0.5 LSB of noise, 0.30 dB below (``python3
+       dv/scripts/double_model.py --grid --k 249 250 251 252 --sets s00 …
+       s19 --preset reverse --track-blocks 400``, and ``--track-blocks
+       120 --stop-sig 0``, each with ``--noise 0`` and ``--noise 0.5``).
+       The model is not the RTL, and its figures are those of the
+       specification (Loop gain above the differentiator band)
    * - Full grid, 252 frequencies with 20 sets, misses listed
      - ``make sweep``, ``make sweep-summary``
      - the set tables in dv/sweep (see Full sweep)
-     - 937 of 940 judged points of sets s00 to s03 within, none below
-       bypass. Misses at 252/512 on s01 (59.70 dB) and s03 (24.98 dB) and
-       at 56/512 on s02 (68.40 dB), listed with their reasons in the
-       README's Known issues (``make sweep MTH_SETS="s00 s01 s02 s03"``,
-       ``make sweep-summary``). Sets s04 to s19 are not measured, because a
-       set takes about 15 minutes on five cores and they have not been run
+     - not measured on the release RTL. The tables of sets s00 to s03 in
+       dv/sweep are of tree 6c8f910, with 937 of 940 judged points within
+       and none below bypass. They miss at 252/512 on s01 (59.70 dB) and
+       s03 (24.98 dB) and at 56/512 on s02 (68.40 dB), listed with their
+       reasons in the README's Known issues (``make sweep MTH_SETS="s00 s01
+       s02 s03"``, ``make sweep-summary``). Sets s04 to s19 have not been
+       run on any revision
    * - Fixed latency of at most 24 cycles
      - every bypass_VARIANT, regs_dly_m4
      - check_latency (LAT 15 to 22), DLY_MAX of 2 on the M = 4 builds
-     - 20 cycles on the default build and 22 on M = 4 with 31 taps, lane
-       delays limited to 2 (``make test``, bypass_default, bypass_m4 and
-       regs_dly_m4)
+     - not measured on the release RTL. On tree 6c8f910 20 cycles on the
+       default build and 22 on M = 4 with 31 taps, lane delays limited to 2
+       (``make test``, bypass_default, bypass_m4 and regs_dly_m4)
    * - Power of estimator, solver, guard and trim at most 10 % in track at
        duty 1/16, from OpenSTA ``report_power`` on the routed netlist with
        the five-tone VCD
      - ``make power``
-     - the share of the first seven instances of the Power table
-     - not measured. ``make power`` fails while mth_guard_det, the level
-       stage and 14 of the 16 differentiator lanes have not been replayed,
-       and it was not run on release 1.0. The replays of earlier RTL give a
-       share of 8.0 % over the units replayed (README, Known issues)
+     - the estimator, solver, guard and trim rows of the Units table under
+       Power over the sum of every instance
+     - not measured on the release RTL
 
 Correctness and proofs
 ~~~~~~~~~~~~~~~~~~~~~~
+
+The proofs and the random simulation of ``make formal`` were last run on
+tree 6c8f910 and have not been run on the release RTL. Its changes since
+reach mth_guard_stop, mth_guard, mth_pwrseq and mth_pkg and the guard and
+handoff wrappers (Formal proofs, Results).
 
 .. list-table::
    :header-rows: 1
@@ -1221,11 +1418,17 @@ Correctness and proofs
      - model_check, commit_even_*, commit_odd_*
      - plant samples within 0.5 LSB of a direct evaluation, and the trim
        DAC model with an INL of up to half a trim LSB at TLAT 5 to 33
+   * - Sub-ADCs, trim DACs and the downstream DDC as testbench models
+     - dv/plant, every case
+     - the plant models the sub-ADCs and the trim DACs. There is no DDC
+       model. The harness takes every output sample into the lockstep
+       comparison and the records of spectrum.py, and it never holds the
+       stream, which has no backpressure
    * - SFDR and SNDR computed with NumPy from coherent records
      - every case with an ``sfdr`` or ``sndr`` line, sfdr_fivetone_m4
      - spectrum.py on the recorded samples (see Spectrum rule), and the
        reference paper's bypass figure reproduced, 26.43 dB against 26.4 dB
-       (``make test``)
+       on tree 6c8f910 (``make test``, not run on the release RTL)
    * - Per-block d, R'ss and Δt equal the bit-accurate model
      - every case that reads RESULT or RB registers
      - lockstep of those reads. The model's Δt also enters every output
@@ -1244,7 +1447,8 @@ Correctness and proofs
      - every case whose codes move
      - handoff check. A move within three boundaries of a LOAD write is
        counted as ``handoffs_skipped`` and not checked. Within the bound at
-       every checked handoff of every case (``make test``)
+       every checked handoff of every ci case on tree 6c8f910 (``make
+       test``, not run on the release RTL)
    * - Handoff alignment
      - mth_formal_handoff, mth_formal_commit
      - unbounded proofs at M = 4 (``make formal``)
@@ -1304,13 +1508,14 @@ Corner cases and reset
      - guard_fs8_acquire_reset_m4, guard_fs16_reset_default (both
        full suite)
      - ``sndr`` not below the bypass figure of the plant. Held at 46.09 and
-       72.23 dB, equal to bypass (``python3 dv/run_tests.py --suite full
-       guard_fs8_acquire_reset_m4 guard_fs16_reset_default``)
+       72.23 dB on the release RTL, each equal to its bypass figure
+       (``python3 dv/run_tests.py --suite full guard_fs8_acquire_reset_m4``,
+       then the same with guard_fs16_reset_default)
    * - Image-coincident set, 373/2048 moved to 312/2048, drift limits hold
      - guard_image_drift
-     - RB within DRIFT_LIM of the loaded set over 60 blocks. The case starts
-       from a factory load close to the converged set, not from a converged
-       run
+     - RB within DRIFT_LIM of the loaded set over 60 blocks. Not tested
+       after convergence: the case starts from a factory load close to the
+       converged set, not from a converged run
    * - Input falling to zero or to DC in mid-block
      - guard_zero_mid_block, guard_dc_mid_block, guard_quiet_dc_m4,
        guard_quiet_gap_m4
@@ -1337,8 +1542,8 @@ Corner cases and reset
    * - Off entered at the boundary after an estimation block
      - seq_off_block_end_m4 (track), seq_off_acquire_end_m4 (acquire)
      - RESULT_CNT equal to L in the first estimation block after off, and
-       the loop state within 0.002 T of the plant skew. Both pass on
-       release 1.0 (``make test``)
+       the loop state within 0.002 T of the plant skew. Both passed in
+       ``make test`` on tree 6c8f910, not run on the release RTL
    * - Reset alone, in mid-traffic, and an access in the first cycle after it
      - reset_traffic_default, regs_reset_loops_m4, est_reset_mid_block,
        reset_m16
@@ -1375,16 +1580,29 @@ Rules of the specification
      - guard_load_jump_m4, guard_load_drift_m4
      - no ROLL cause or count, no hold, ADAPT zero, RB equal to FACT
    * - Factory load and runaway event, or a running stop, at one commit
-     - regs_stop_commit_m4
-     - no STOP cause or RUNS count, STOP_STAT COUNT and EXP cleared
+     - regs_stop_commit_m4, regs_stop_wait_clear_m4
+     - no STOP cause or RUNS count, STOP_STAT COUNT, WAIT and EXP cleared
    * - Runaway event at the commit of an acquire entry
      - seq_stop_acquire_entry_m4
-     - STOP and RUNS set, SEQ_STATUS.STOP clear, the skew loop adapting
+     - STOP and RUNS set, SEQ_STATUS.STOP and STOP_STAT.WAIT clear, the skew
+       loop adapting
    * - RUN_LIM of 0 turns the check off, STOP_HOLD of 0 gives no stop
      - regs_irq_trim_m4, regs_stop_length_m4
      - DTSAT with no STOP cause, events with STOP_STAT.COUNT at zero
+   * - STOP_SIG or RUN_LIM of 0 ends a waiting stop at a zero counter
+     - regs_stop_wait_zero_m4, regs_stop_wait_m4
+     - STOP_STAT.WAIT and SEQ_STATUS.STOP clear at the commit on the first
+       block with the new value, the next commit adapting, and no WAIT at an
+       event with STOP_SIG 0
+   * - Hardware increment and CMD.CLR in one cycle
+     - regs_count_clear_m4, unit_regs_status_m4, _m8
+     - COUNT0 keeps only the increment at the top level. RUNS reading 1
+       after a runaway commit, with STOP_STAT.COUNT, WAIT and EXP taking the
+       commit's values, is checked at the unit only
    * - Other collisions of the interface specification
-     - regs_collisions_default, seq_request_collision_m4, regs_count_clear_m4
+     - regs_collisions_default, regs_fact_edge_default, regs_pstrb_default
+       (CTRL with byte 0 disabled), seq_request_collision_m4,
+       guard_config_mid_block, est_config_boundary, reset_traffic_default
      - the outcome of each row
    * - LLOG, KOFF, KGAIN and DLY clamps, ROT modulo LANES
      - regs_pstrb_default, plan_offset_koff6_m4, regs_loop_pstrb_default,
@@ -1405,12 +1623,54 @@ Rules of the specification
        120 for 31, 23 and 15 taps). With trim moves off none on 31 and 23
        taps (81.4 and 93.5), and one set on 15 taps (126.2 against 120),
        listed in the README's Known issues
-   * - A stop ends by itself and the loop adapts again with no register
-       write
-     - guard_stop_release_s07 (full suite), regs_stop_length_m4
-     - ``sndr`` within 3 dB of zero skew after the tone moves to 97/512.
-       67.15 dB against a limit of 64.10 dB (``python3 dv/run_tests.py
-       --suite full guard_stop_release_s07``)
+   * - A stop ends when the input changes, and the loop adapts again with
+       no register write
+     - guard_stop_release_s07 (full suite), regs_stop_wait_m4,
+       guard_stop_wait_gap_m4, guard_stop_wait_run_m4
+     - the stop ends at the fourth signature commit of the new tone, and
+       ``sndr`` within 3 dB of zero skew after the tone moves to 97/512:
+       67.14 dB on the release RTL against a limit of 64.10 dB (``python3
+       dv/run_tests.py --suite full guard_stop_release_s07``)
+   * - A stop on a stationary input keeps waiting
+     - guard_stop_wait_stationary_s07 (full suite), guard_stop_wait_level_m4,
+       guard_stop_wait_glide_m4
+     - STOP_STAT at COUNT 0 with WAIT and one event, SEQ_STATUS.STOP set, and
+       in the full-suite case ``sndr`` not more than 0.5 dB below bypass:
+       23.11 dB on the release RTL against a bypass of 23.12 dB (``python3
+       dv/run_tests.py --suite full guard_stop_wait_stationary_s07``)
+   * - A tone that glides from above the band into it by less than
+       STOP_SIG per commit keeps the stop waiting
+     - guard_stop_glide_band_s07
+     - STOP_STAT at COUNT 0 with WAIT and no new event while σ climbs from
+       −352 to −93 in 32 steps, and ``sndr`` from 0.5 dB below to 1 dB
+       above bypass at 224/512: 24.14 dB on the release RTL against a
+       bypass of 24.14 dB (``python3 dv/run_tests.py
+       guard_stop_glide_band_s07``). A step to 97/512 then ends the stop at
+       the fourth block
+   * - A jump from 252/512 to the mirror 4/512 keeps the stop waiting while
+       \|r₃ − r₁\| is below about 1.4 trim LSB, and a tone off the mirror
+       moves σ by about 46 units a bin
+     - guard_stop_mirror_s09, guard_stop_mirror_quarter_bin_s09
+     - with r₃ − r₁ of −1.21 trim LSB σ reads −478 and then −492, the stop
+       waits with no new event, and ``sndr`` lies from 0.5 dB below to 1 dB
+       above bypass: 57.80 dB on the release RTL against a bypass of
+       57.80 dB (``python3 dv/run_tests.py guard_stop_mirror_s09``). With
+       −3 trim LSB the same jump ends the stop at the fourth block, and so
+       does a tone a quarter of a bin below the mirror (σ = −505)
+   * - With DRIFT_LIM set, a stop that ends in track restarts from zero
+       relative correction, and a DRIFT_LIM below the relative skew rolls
+       the loop back to the event's set at every window
+     - guard_stop_drift_lim_s07
+     - DRIFT_LIM of 4 trim LSBs against relative skews of −18.4 and +14.2
+       trim LSBs: a drift event (ROLL, not STOP) at the sixth adapting
+       commit after the stop ends, RB equal to the event's set during the
+       hold, the same every 14 blocks, and ``sndr`` not more than 0.5 dB
+       below bypass: 31.07 dB on the release RTL against a bypass of
+       31.42 dB (``python3 dv/run_tests.py guard_stop_drift_lim_s07``)
+   * - Codes that software keeps past the stated range with TRIM_EN clear
+     - not tested
+     - a range that the specification tells software to avoid (design
+       review I4 and J12), so no case loads codes that far apart
    * - Counters and the phase counter stop at 0xFFFF
      - unit_regs_status_m4, _m8, unit_pwrseq_m4, _m8
      - FRZ, CLMP, ROLL and MOVE hold at 0xFFFF and RUNS at 255 over further
@@ -1428,15 +1688,20 @@ Rules of the specification
      - the handoff check with the DAC model at the floor (4 and 10 frames),
        CONFIG.TLAT read back as written
    * - Every clock gate open while ``i_test_mode`` is high
-     - regs_test_mode_m4
+     - regs_test_mode_m4, unit_clk_gate
      - lockstep through every mode with ``i_test_mode`` high, and the clock
-       gate wrapper's assertion that the gate is open in test mode
+       gate wrapper's assertion that the gate is open in test mode. The unit
+       bench checks the wrapper's gated clock against the enable, reset and
+       test mode latched in the low phase
 
 Sign-off checks
 ~~~~~~~~~~~~~~~
 
-The CI figures come from one ``bash .ci/run`` of release 1.0 in a fresh
-clone, on 8 cores shared with one unit layout.
+Of these checks only ``make format-check`` has been run on the release
+RTL. The CI figures below come from one ``bash .ci/run`` of tree 6c8f910 in a fresh
+clone, on 8 cores shared with one unit layout, and the synthesis, layout
+and gate-level figures from runs on tree 6c8f910 and earlier trees
+(README, Measured results).
 
 .. list-table::
    :header-rows: 1
@@ -1449,54 +1714,61 @@ clone, on 8 cores shared with one unit layout.
    * - Verilator -Wall and slang on each shipped build, every waiver with
        a reason
      - ``make lint``
-     - the five builds with a source list, waivers in
-       scripts/lint_waivers.vlt
-     - clean (57 s together with ``make elab``)
+     - the five builds with a source list, waivers next to the code they
+       cover and package-wide ones in scripts/lint_waivers.vlt
+     - not measured on the release RTL. Clean on tree 6c8f910 (57 s
+       together with ``make elab``)
    * - No unintended latch, combinational loop, undriven or multiply
        driven net
      - ``make elab``
      - Yosys on the five builds, and slang on the synthesis view
-     - clean
+     - not measured on the release RTL. Clean on tree 6c8f910
    * - Self-checking unit and top-level tests, directed and random on fixed
        seeds, with gaps, overrange and reset under traffic, from random
        initial state, with assertions on
      - ``make test``
      - every ci case and the ci unit configurations, models built with
        ``--assert``, so an RTL assertion fails its case
-     - 260 passed, 0 failed, 3 known failures, 1281 s
+     - not measured on the release RTL. On tree 6c8f910 260 passed,
+       0 failed, 3 known failures, 1281 s
    * - CI in about half an hour
      - ``bash .ci/run``
      - wall time of every stage
-     - 38 min 58 s, missed (README, Known issues)
+     - not measured on the release RTL. 38 min 58 s on tree 6c8f910,
+       missed (README, Known issues)
    * - 90 % of the lines and branches of the RTL, every exclusion with a
        reason, and the cover points
      - ``make coverage``
      - see Coverage
-     - 97.2 % of lines, 98.1 % of branches, 21 of 21 cover points
+     - not measured on the release RTL. On tree 6c8f910 97.2 % of lines,
+       98.1 % of branches, 21 of 21 cover points
    * - Proofs at M = 4, each property also run as concurrent SVA
      - ``make formal``
      - status PASS for every proof, and the random simulation clean
-     - 8 proofs unbounded and 2,000,000 simulated cycles clean, 446 s
+     - not measured on the release RTL. On tree 6c8f910 8 proofs
+       unbounded and 2,000,000 simulated cycles clean, 446 s
    * - One-line RTL faults, every one killed or proved equivalent, at most
        two waived
      - ``make mutants MUTANT_UNITS=ci``
      - see Mutation testing
-     - 65 rows, 61 killed, 4 proved equivalent (m37, m39 and m63 with eqy,
-       m44 with mcy), none waived, 533 s
+     - not measured on the release RTL. On tree 6c8f910 65 rows, 61 killed,
+       4 proved equivalent (m37, m39 and m63 with eqy, m44 with mcy), none
+       waived, 533 s
    * - Full-size design synthesized and timed at 320 MHz, APB4 on the same
        clock
      - ``make synth``, ``make synth MTH_BUILD=m4``
      - setup slack before placement at WC
-     - default build 568,629 cells and +380.0 ps. M = 4 354,399 cells and
-       +435.3 ps, no failing endpoint
+     - not measured on the release RTL. On tree 6c8f910 the default build
+       has 568,629 cells and +380.0 ps, and M = 4 354,399 cells and
+       +435.3 ps, with no failing endpoint
    * - Every net routed, no router DRC violation, no negative setup or hold
        slack at WC and BC, with minimum and maximum delays on every port
      - ``make pnr MTH_UNIT=<unit>``
      - one unit at a time at M = 4 (see the README), syn/constraints.sdc
        with ``-min`` and ``-max`` input and output delays
-     - 0 unrouted and 0 DRC on every unit. The worst setup slack is
-       +111.8 ps at WC and the worst hold slack +4.9 ps at BC, both in
-       mth_regs
+     - not measured on the release RTL. On the trees the README names, 0
+       unrouted and 0 DRC on every unit, the worst setup slack +111.8 ps at
+       WC and the worst hold slack +4.9 ps at BC, both in mth_regs
    * - Every timing exception with a reason
      - syn/constraints.sdc
      - review of the file
@@ -1506,18 +1778,19 @@ clone, on 8 cores shared with one unit layout.
        control output known, and passes one top-level test
      - ``make gls``
      - see Gate-level simulation
-     - pass on the M = 4 netlist, with reset from X, 47 valid bypass
-       output cycles at LAT 22 and the ID, BUILD and CTRL reads
+     - not measured on the release RTL. Pass on the M = 4 netlist of tree
+       6c8f910, with reset from X, 47 valid bypass output cycles at LAT 22
+       and the ID, BUILD and CTRL reads
    * - RTL formatted with Verible
      - ``make format-check``
      - ``verible-verilog-format --verify`` on every file of rtl/
-     - not measured, because the target is not a stage of ``.ci/run`` and
-       no run on release 1.0 is recorded
+     - clean on the release RTL
    * - Every design review finding covered by a test or a run
      - the design review's Findings table
      - a covering test named in every row
-     - not met for C9, D12, F8, G4, G6 and I4 and for parts of D6 and F6,
-       each a limit that the specification states or a margin
+     - not met for C9, D12, G4, G6, I4 and J12, each a limit that the
+       specification or the README states or an accepted margin (design
+       review, Findings without a covering test)
    * - A check that cannot run fails
      - dv/run_tests.py, dv/formal/run_formal.sh, dv/coverage.py,
        ``make gls``, ``make power``
@@ -1567,8 +1840,10 @@ Build      Cells        Cycles  Compile  Simulation  Result
 M = 4      346,863      80      40 s     82 s        pass
 =========  ===========  ======  =======  ==========  ======
 
-The row is the netlist of release 1.0, run on a machine shared with layout
-jobs. Simulation costs about one second per cycle. The x'' stage runs on a gated clock,
+The row is the netlist of the first cut of release 1.0, run on a machine
+shared with layout jobs. The netlist of tree 6c8f910 (354,399 cells) also
+passed, and ``make gls`` has not been run on the release RTL. Simulation
+costs about one second per cycle. The x'' stage runs on a gated clock,
 so a zero-delay run of a correcting mode could race it; we have not run the
 netlist with timing, in a mode other than bypass or with APB writes.
 
@@ -1578,7 +1853,8 @@ Open points
 * A trim DAC that applies a code TRIM_LAT frames after the frame leaving
   ingress in the cycle the code appears is causal only when the affected
   sample has not been taken yet, that is for TRIM_LAT of 2·(2 + max DLY) or
-  more. The plant needs TRIM_LAT of 4 or more with no delays.
+  more. The block floors TRIM_LAT there whatever CONFIG.TLAT holds, and the
+  plant's DAC model needs a latency of 4 or more.
 * The subtracted x'' term is right for derivatives at the nominal instant,
   which holds when the neighbours of a sample are close to their nominal
   instants. When every channel has the same skew, as after the uniform
@@ -1592,74 +1868,42 @@ Open points
 Status
 ------
 
-After the runaway stop was specified again, ``bash .ci/run`` in a fresh
-clone with an empty HOME ran the ci suite with the new cases: 260 passed,
-0 failed and 3 known failures (trim_runaway_k252_s01 and _s03 and
+Neither the ci suite nor ``bash .ci/run`` has been run on the release RTL
+(rtl/ tree ddb5746). The cases below were run on it one at a time with
+``python3 dv/run_tests.py --build DIR NAME``, with ``--suite full`` for the
+full-suite cases. The first four are ci cases of the runaway stop.
+
+=================================  =============  ==============================
+Case                               Result         Figure
+=================================  =============  ==============================
+guard_stop_glide_band_s07          pass           SNDR 24.14 dB, bypass 24.14 dB
+guard_stop_mirror_s09              pass           SNDR 57.80 dB, bypass 57.80 dB
+guard_stop_mirror_quarter_bin_s09  pass           stop ended at the fourth block
+guard_stop_drift_lim_s07           pass           SNDR 31.07 dB, bypass 31.42 dB
+guard_stop_release_s07             pass           SNDR 67.14 dB, limit 64.10 dB
+guard_stop_wait_stationary_s07     pass           SNDR 23.11 dB, bypass 23.12 dB
+trim_track_noise_k252_s07          known failure  SNDR 23.11 dB, bypass 23.12 dB
+trim_track_noise_k251_s11          pass           SNDR 23.79 dB, bypass 23.80 dB
+guard_fs8_acquire_reset_m4         pass           SNDR 46.09 dB, bypass 46.09 dB
+guard_fs16_reset_default           pass           SNDR 72.23 dB, bypass 72.23 dB
+est_five_tone_m4_t23               known failure  SFDR 81.84 dB, limit 85 dB
+=================================  =============  ==============================
+
+Each known failure missed only the figure line that it is listed for, at
+the listed figure. The bypass and hold_factory cases of m4_t15, m8_t27 and
+m16_t19, the unit configurations of the full suite and every other ci case
+were not run on the release RTL. ``make format-check`` is clean on it.
+
+On the earlier tree 6c8f910, after the runaway stop was specified again, ``bash .ci/run`` in a fresh clone with an
+empty HOME ran the ci suite with the new cases: 260 passed, 0 failed and 3
+known failures (trim_runaway_k252_s01 and _s03 and
 plan_reverse_move_k252_s03, each on its SNDR line only). The full-suite
-cases of the stop were run on their own with ``python3 dv/run_tests.py
---suite full guard_stop_release_s07 trim_track_noise_k251_s11
-trim_track_noise_k252_s07``: two passed and trim_track_noise_k252_s07 was a
-known failure on its SNDR line, 0.01 dB below bypass. The rest of the full
-suite was not run on this revision. The paragraphs below record earlier
-runs.
+cases of the stop were run on their own on that tree: guard_stop_release_s07
+and trim_track_noise_k251_s11 passed, and trim_track_noise_k252_s07 was a
+known failure on its SNDR line, 0.01 dB below bypass.
 
-The ci suite was run with ``python3 dv/run_tests.py --suite ci -j 6`` on the
-RTL, model and cases of this release, on 8 cores shared with synthesis and
-layout runs: 197 passed, 0 failed and 8 known failures, in about 15 min of
-wall time. ``bash .ci/run`` in a fresh clone then ran the ci suite with the
-guard_det unit configurations added: 203 passed, 0 failed and 8 known
-failures. The full suite was not run.
-
-Every case of this note passed. The known failures that ran are the
-estimation and sweep cases of the estimator verification note above the
-differentiator's band. model_check passed, and the bypass five-tone case
-measured 26.43 dB.
-
-Not run: lint of the harness sources, any stimulus with TRIM_LAT below 4,
-and BLOCK_COUNT past its wrap.
-
-The cases added with the requirements map were run on their own against the
-RTL of this release with ``python3 dv/run_tests.py -j 1 NAME``, not in a
-whole suite. seq_settle_k_zero_m4, trim_count_zero_m4, guard_window_zero_m4,
-guard_load_jump_m4, guard_fs8_acquire_m4, seq_clip_acquire_m4 and
-est_llog16_m4 passed. guard_fs8_acquire_reset_m4, guard_fs16_reset_default
-and trim_track_noise_k252_s07 miss their SNDR and bypass figures and are
-reported as known failures. seq_off_block_end_m4 and seq_off_acquire_end_m4
-fail with a mismatch between the RTL and the model (RESULT_CNT 2030 and 2012
-against 1024 in the first estimation block after off), which the
-known-failure list cannot excuse, so the ci suite fails until the RTL or the
-specification changes.
-
-After DET_THR's reset value moved to 1024, the affected cases were run with
-``python3 dv/run_tests.py -j 3 NAMES`` on 8 shared cores, not in a whole
-suite:
-
-* guard_fs8_acquire_reset_m4 and guard_fs16_reset_default passed, each at its
-  bypass SNDR (46.09 and 72.23 dB)
-* every guard and regs case, model_check and regs_header_check passed.
-  guard_quiet_dc_m4, guard_quiet_gap_m4 and guard_config_mid_block first
-  failed on a FREEZE_STAT with det_even set, and passed once they wrote
-  DET_CFG 0, as did seq_timeout_m4 and seq_settle_restart_m4
-* est_five_tone_m4 and est_five_tone_ofs_m4 passed at 89.03 and 89.97 dB
-  with no frozen block
-* the 112 sweep_ci cases passed (71.50 to 73.98 dB) with no frozen block
-* 44 more ci cases that enter acquire on the m4 and default builds, and
-  plan_gain_coupling, ran with no new failure. seq_off_block_end_m4 and
-  seq_off_acquire_end_m4 failed with the RESULT_CNT mismatch above
-
-Not run: est_single_tone_m16, the ci cases that never enter acquire or
-track, and the full suite.
-
-The model and the cases then followed three changes of the specification:
-the offset's four fractional bits, the quiet check on every channel and the
-settle windows. Every case, the new ones included, was run against the model
-alone, in a harness build that takes the model's outputs in place of the
-RTL's (a scratch build outside the repository). All of them passed except
-the listed known failures, whose figures stayed within 1 dB of their lines.
-Against the RTL of this release the cases that write an offset, adapt the
-offset loop, judge settling or read the quiet check mismatch, which is
-expected until the RTL follows the same changes, so the figures above are
-those of the earlier release.
+Lint of the harness sources and BLOCK_COUNT past its wrap have not been
+run on any revision.
 
 Coverage
 --------
@@ -1726,9 +1970,10 @@ mth_guard else arms          the else arm of the conditional operator in
 Results
 ~~~~~~~
 
-On release 1.0, ``make coverage`` in the ``bash .ci/run`` of the Status
-section took the data of ``make test`` in the same clone and ran in 9 s. It
-gave 97.2 % of lines, 98.1 % of branches and 21 of 21 cover points. The
+``make coverage`` has not been run on the release RTL. On tree 6c8f910 it
+ran in the ``bash .ci/run`` of the Status section, took the data of ``make
+test`` in the same clone and ran in 9 s. It gave 97.2 % of lines, 98.1 % of
+branches and 21 of 21 cover points. The
 per-file figures of that run were not kept. The table, the arms and the
 cover points below are from the first runs of the target on an earlier
 RTL.
@@ -1785,12 +2030,15 @@ mth_guard.sv          503   WINDOW of 0 read as 1
 ====================  ====  ===========================================
 
 seq_settle_k_zero_m4, trim_count_zero_m4 and guard_window_zero_m4 were
-added since for the last three arms. Coverage has not been run with them.
+added since for the last three arms. The coverage run on tree 6c8f910
+included them, but its per-file figures were not kept, so which of the ten
+arms it hit is not recorded.
 
-The test plan's cover points are cover properties at the end of four units,
-and the target fails when one is never hit. A second run with them in place
-(``make coverage``, 473 s on the shared machine) gave the same line and
-branch figures and hit all 16.
+The test plan's cover points are cover properties at the end of the units,
+and the target fails when one is never hit. A second run with the 16 below
+in place (``make coverage``, 473 s on the shared machine) gave the same
+line and branch figures and hit all 16. The RTL has gained cover points
+since (21 on tree 6c8f910), which the table does not list.
 
 ==================  ===================================================
 Unit                Cover points
@@ -1811,8 +2059,11 @@ too large to lay out whole, so we measure it one layout unit at a time. Every
 unit instance of mth_top gets the activity of its own ports in the five-tone
 case, replayed into the routed netlist of its unit, and OpenSTA
 ``report_power`` then works from the activity of every net of that netlist
-rather than from propagated estimates. ``make power`` runs the whole chain
-and writes build/power/summary.txt.
+rather than from propagated estimates. ``make power`` runs the chain for
+every unit whose result is not yet current, writes one table per layout unit
+to dv/power/results/<unit>.txt and combines the tables in
+dv/power/summary.txt. Both are generated files and are committed, so a run
+on another machine replays only what is missing (see Tables).
 
 =========================  ====================================================
 Part                       Contents
@@ -1820,9 +2071,9 @@ Part                       Contents
 dv/power/power_tb.cpp      driver of mth_top with the plant and APB, no model,
                            converging run and recorded run
 dv/power/unit_power.py     unit instances, trace configuration, per-instance
-                           stimulus and replay bench, summary table
-dv/power/run_power.sh      RTL run, replay builds and runs, one OpenSTA run per
-                           instance
+                           stimulus and replay bench, unit tables and summary
+dv/power/run_power.sh      choice of the units to replay, RTL run, replay
+                           builds and runs, one OpenSTA run per instance
 syn/power.tcl              design, parasitics, VCD annotation and report_power
                            of one unit
 =========================  ====================================================
@@ -1841,7 +2092,7 @@ Instance under mth_top             Layout unit         Group
 =================================  ==================  ========================
 u_xcorr                            mth_xcorr           estimator
 u_gainoff                          mth_gainoff         estimator
-u_guard_det                        mth_guard_det       estimator
+u_guard_det                        mth_guard_det       guard
 u_solve                            mth_solve           solver
 u_guard (with its state bank)      mth_guard           guard
 u_trim                             mth_trim            trim
@@ -1856,12 +2107,14 @@ u_deriv.g_lane[0..7].u_lane        mth_deriv_lane      rest of the block
 g_deriv2.u_deriv2.g_lane[0..7]     mth_deriv_lane_x2   rest of the block
 =================================  ==================  ========================
 
-The share is the sum of the first seven rows (the estimator, solver, guard
-and trim logic together with the sequencer that gates their clocks) over the
-sum of all instances. The sum leaves out the wiring between the units, the
-clock tree above them, the three clock gates of mth_top, the level, x' and
-sideband delay lines and output register that mth_correct keeps around its
-three parts, and the input and history registers of both mth_deriv.
+The share is the sum of the estimator, solver, guard and trim rows over the
+sum of all instances. The sequencer, which gates their clocks, is listed
+apart in the summary and is not in the share. The sum leaves out the wiring
+between the units, the clock tree above them, the three clock gates of
+mth_top, the level, x' and sideband delay lines and output register that
+mth_correct keeps around its three parts, the active set, commit selection
+and sideband pipe of u_correct.u_skew, and the input and history registers
+of both mth_deriv.
 
 Recorded run
 ~~~~~~~~~~~~
@@ -1914,45 +2167,60 @@ clock tree and flop clock pins of a gated unit would count at 320 MHz.
 
 A missing routed netlist, a replay that fails or writes no VCD, an OpenSTA run
 that fails or reports fewer fields, an unannotated pin or an output mismatch
-each fail ``make power``. The table still lists the instances that ran.
+each fail ``make power``. The summary still lists the instances that ran.
+
+Tables
+~~~~~~
+
+Unit layouts take hours in all, and build/ is not kept from one machine to
+the next, so every result is kept as a generated table. The first line of
+each names the command, the generator and the rtl/ tree in the form that
+dv/scripts/sweep.py uses. ``make power`` proceeds as follows:
+
+* A unit whose table was made on the current rtl/ tree and case, with every
+  instance counted, is skipped. POWER_RERUN=1 replays it anyway.
+* Every other unit with a routed netlist in POWER_PNR_DIR is replayed,
+  unless the layout records another rtl/ tree than the current one, and its
+  table is written with a row per instance (total, internal, switching and
+  leakage power in mW, the window and the replay fields). A row that did not
+  count gives its reason. Units without a usable netlist do not stop the
+  others.
+* The port trace is built and run again only when the rtl/ tree, the case
+  file, the testbench or the traced ports changed, because it is
+  deterministic in them.
+* The summary step, also run alone as ``make power-summary``, reads every
+  unit's table and fails, naming the unit, while a table is missing, was made
+  on another rtl/ tree, lacks an instance or a header line, or has a row that
+  did not count, and when the tables come from different windows. It still
+  writes dv/power/summary.txt with the rows it has and a FAIL line for each
+  failure, and the tables already written stay in place.
+
+``make pnr MTH_UNIT=<unit>`` in the same way writes syn/results/pnr_<unit>.txt
+with the cells, unrouted nets, router DRC count, setup and hold slack at WC
+and BC, and the wall time of the layout, tagged with the rtl/ tree at the
+start of the run. syn/pnr_table.py parses build/pnr/<unit>/summary.txt for
+it and fails on a line it does not know. The wall time is the sum of the
+Elapsed time lines of the flow's step logs. The script can be run by hand on
+an existing layout folder, and it then records the rtl/ tree of the checkout
+it runs in unless ``--rtl-tree`` gives another::
+
+    python3 syn/pnr_table.py --summary build/pnr/<unit>/summary.txt \
+      --unit <unit> --command "make pnr MTH_UNIT=<unit>" \
+      --out syn/results/pnr_<unit>.txt
 
 Result
 ~~~~~~
 
-We ran ``make power`` with the three unit layouts that existed when this
-note was written. mth_trim and mth_pwrseq were laid out from the RTL of this
-note, and mth_xcorr from an earlier revision whose ports and outputs matched
-the RTL in every window cycle. Each of the three replays matched in all
-139,264 window cycles, and every cell pin took its activity from the VCD.
-OpenSTA read the SPEF of all three.
+The share is not measured on the release RTL, because ``make power`` has
+not been run on it.
 
-==========  ==========  ==========  ==========  ==========  =======  ======
-Instance    Total (mW)  Internal    Switching   Leakage     Clock    Pins
-==========  ==========  ==========  ==========  ==========  =======  ======
-u_xcorr     0.2025      0.0913      0.0542      0.0570      6.48 %   78,989
-u_trim      0.0165      0.0082      0.0021      0.0061      6.69 %   9,039
-u_pwrseq    0.0411      0.0306      0.0072      0.0033      100 %    7,457
-==========  ==========  ==========  ==========  ==========  =======  ======
-
-The clock column is the share of window cycles in which the unit's clock
-pulsed. The estimator clock was open in 9,025 cycles (one estimation block of
-8,704 cycles and the work on its result) and the guard and trim clock in
-9,319.
-
-The share is not measured yet, and ``make power`` fails, for three reasons:
-
-* 25 of the 28 instances have no routed netlist (mth_regs, mth_ingress, the
-  three parts of mth_correct, the sixteen differentiator lanes, mth_solve,
-  mth_gainoff, mth_guard_det and mth_guard).
-* The x'' lanes cannot use the mth_deriv_lane layout. syn/config.mk lays the
-  lane out for the x' stage (XW = 18, ports i_ahead and i_behind of 270
-  bits), while the x'' lanes have XW = 19 (285 bits). They need a layout of
-  their own.
-* mth_pwrseq does not lay out with syn/config.mk as it stands. Its 1,568
-  ports need a die perimeter of 150.5 µm, and at CORE_UTILIZATION = 45 the
-  die has 98.3 µm (PPL-0024 in io placement). The figure above comes from a
-  layout with CORE_UTILIZATION = 15 given on the make command line (1,681
-  cells, no DRC, setup slack +54.7 ps WC, hold +72.8 ps WC and +9.0 ps BC).
+Earlier runs replayed subsets of the units on earlier RTL, each with every
+window cycle matching the RTL outputs and every cell pin annotated from the
+VCD. In the first of them (mth_xcorr, mth_trim and mth_pwrseq) the
+estimator clock was open in 9,025 of the 139,264 window cycles (one
+estimation block of 8,704 cycles and the work on its result) and the guard
+and trim clock in 9,319. These runs did not cover every unit and gave no
+share.
 
 Not measured: gate-level glitches (the replay is zero delay), the BC corner,
 and any case other than the five-tone track window. The earlier figure on the

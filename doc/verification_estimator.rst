@@ -178,8 +178,9 @@ trim_runaway_k252_*             m4       252/512 fs on the four CI sets with eve
                                          below bypass
 trim_track_noise_k252_s07       m4       252/512 fs with 0.5 LSB of noise on set
                                          s07, acquire then 120 track blocks at the
-                                         reset TRIM_CFG and RUN_CFG: one runaway
-                                         event (STOP cause, no ROLL or DTSAT),
+                                         reset TRIM_CFG and RUN_CFG: a runaway
+                                         event (STOP cause, no ROLL or DTSAT)
+                                         and the stop still waiting at the end,
                                          SNDR within 3 dB of the zero-skew figure
                                          with noise and at most 0.5 dB below
                                          bypass (full suite)
@@ -283,63 +284,23 @@ double_model.py, trim included, as a closed loop on the subset.
 Full grid
 ~~~~~~~~~
 
-``make sweep`` runs ``python3 dv/scripts/sweep.py --full``, which writes
-every k from 1 to 252 with the 20 sets as cases under build/sweep/cases,
-builds m4 under build/sweep/top and runs MTH_JOBS points at a time (the
-number of cores unless given). ``--k`` and ``--sets`` restrict the grid, and
-``make sweep MTH_SETS="s00 s01"`` runs some sets only, so the grid can be run
-over several sessions. Every run merges its points into one table per set in
-build/sweep/results and rewrites build/sweep/results.txt from every set run
-so far. That file names the sets run and not run, counts the points of each
-set with the source revision they ran on, lists the misses and gives one row
-per point:
-
-==========  ==========================================================
-Column      Content
-==========  ==========================================================
-k, f/fs     tone frequency
-set         skew set
-SNDR        calibrated SNDR over 4096 samples
-ref         zero-skew SNDR of the bit-accurate chain
-bypass      bypass SNDR measured at the start of the run
-result      within, miss, or excluded (within two bins of k·fs/8)
-reason      why a point missed
-==========  ==========================================================
-
-A point that fails for any reason is a miss with its reason, never a skip.
-The reasons are an SNDR below the 3 dB limit, an SNDR below bypass, a phase
-that never reached skew (with the phase acquire was left in after the
-case's 40 blocks) and any other failure of the run, such as a mismatch with
-the model, a crash or a time-out, with the runner's text. The script exits
-non-zero when a point of the run missed.
+``make sweep`` runs the whole grid, every k from 1 to 252 with the 20 sets,
+on the m4 build with the case parameters of the subset, and keeps one table
+per set in dv/sweep (verification note, Full sweep). A point that fails for
+any reason is a miss with its reason, never a skip. The reasons are an SNDR
+below the 3 dB limit, an SNDR below bypass, a phase that never reached skew
+(with the phase acquire was left in after the case's 40 blocks) and any
+other failure of the run, such as a mismatch with the model, a crash or a
+time-out, with the runner's text. The run fails when a judged point missed.
 
 Results
 -------
 
-``python3 dv/run_tests.py --suite ci -j 6 --build DIR`` on the RTL and model
-of this release, on a machine shared with synthesis and layout runs, gave
-197 passed, 0 failed and 8 known failures. Every case ran to its end without
-a lockstep mismatch.
-
-===========================================  ==========================================
-Measurement                                  Result
-===========================================  ==========================================
-five-tone SFDR, m4 (31 taps), block 510      86.08 dB (85 dB required), 31 trim
-                                             handoffs within the DAC bound
-five-tone SFDR, m4_t23, block 510            81.65 dB (reported); the largest spur is
-                                             the image of 937/2048 at fs/4 − f
-sweep subset, 112 points                     108 within 3 dB (72.05 to 73.93 dB),
-                                             241/512 included; 249/512 misses on all
-                                             four sets (5.41 to 10.93 dB)
-reverse moves at 249/512, four sets          72.65 to 73.64 dB, no code moved back
-reverse moves at 252/512, four sets          5.87 to 11.59 dB (known failures)
-single tone, default and m16                 within the double-model bound
-track at 32/512 fs, m4                       RB 337868, −678149, 503671 against plant
-                                             335544, −671089, 503316
-clipping tone at zero skew, m4               RB −672, 0, 672 (2048 allowed)
-trim end stop, m4                            channel 2 at code −64, END and o_irq as
-                                             specified, loop state 1166011
-===========================================  ==========================================
+The measured figures of these cases are given in the requirements map of
+the verification note, with the RTL revision each was measured on. On tree
+6c8f910 every ci case of this note ran in the ci suite of ``bash .ci/run``
+with no mismatch between the RTL and the model, and every one passed except
+the known failures below.
 
 The five-tone run of the double model with trim (``double_model.py``, 500
 blocks) settles at a residual of 2.8·10⁻⁵ T without noise and 3.5·10⁻⁶ T
@@ -350,8 +311,9 @@ Known failures
 --------------
 
 The failures below are listed in dv/tests/known_failures.txt with their
-figures, which are those of the model under the trim handoff rules of this
-release. None of them is a mismatch between the RTL and the model.
+figures. None of them is a mismatch between the RTL and the model. The
+figures of est_five_tone_m4_t23 and trim_track_noise_k252_s07 were measured
+on the release RTL and the others on tree 6c8f910.
 
 * est_five_tone_m4_t23 reaches 81.84 dB. The 23-tap differentiator's error
   near 0.46 fs leaves an image of the 937/2048 tone (now at 3fs/4 − f), as
@@ -366,8 +328,8 @@ release. None of them is a mismatch between the RTL and the model.
   +7.6 trim LSBs, to code +14 together with channel 2, so its bracket never
   holds its skew and the codes end at 5, 6 and −1. Neither case reaches an
   end stop or a saturated loop state. The reverse-move case stays 0.10 dB
-  above its bypass SNDR, and the runaway case ends 0.04 dB below it, so it
-  is listed for its bypass figure as well.
+  above its bypass SNDR, and the runaway case ends 0.04 dB below it, inside
+  its bypass margin of 0.5 dB.
 * trim_runaway_k252_s01 (62.07 dB, 34.51 dB above bypass). The first jumps
   (+18, −14 and +18 codes) leave residual differences between adjacent
   channels past ε/θ (8.1 trim LSBs), so channel 3 reads the wrong sign at
@@ -411,15 +373,8 @@ five-tone SFDR, m4, block 510                89.03 dB
 five-tone SFDR, m4_t23, block 510            81.84 dB
 ===========================================  ==========================================
 
-Five trim cases were also run against the RTL of this release, which still
-follows the earlier rule. trim_track_latch_k249_m4 passed, because its REVL
-blocks fall within the old margin. The other four mismatch at the first
-commit where the rules differ: trim_acquire_wait_m4 and
-trim_acquire_halve_k249_m4 where channel 3 jumps on its own count after
-another channel's jump, trim_end_stop_m4 at a jump of channel 3 that the
-shared wait holds back, and trim_acquire_endstop_wait_m4 where the END cause
-is set again at the commit after a jump cut to zero. This is expected until
-the RTL follows the revised rule.
+The RTL has since followed the revised rule, and on tree 6c8f910 every
+trim case ran in the ci suite with no mismatch with the model.
 
 Runaway stop
 ------------
@@ -433,11 +388,24 @@ gain above the differentiator band). The cases above the band are:
 
 * trim_track_noise_k252_s07, where s07 runs away once and its stop waits
   on the unchanged tone
+* guard_stop_wait_stationary_s07, the same stimulus with an earlier track
+  entry, where the stop must still wait about four back-off lengths after
+  its only event
 * trim_track_noise_k251_s11, a code walk in track with a small Δt, which a
   check of the loop state alone does not see and the check of w_c stops
   within the track phase
 * guard_stop_release_s07, the s07 stimulus followed by a tone inside the
   band, after which the stop must end and the loop reach the 3 dB figure
+* guard_stop_glide_band_s07, the s07 stop followed by a tone that glides
+  into the band in steps that the reference follows, where the stop must
+  keep waiting at the bypass figure until a step to 97/512 ends it
+* guard_stop_mirror_s09 and guard_stop_mirror_quarter_bin_s09, set s09
+  stopped at 252/512, where a jump to the mirror 4/512 must keep the stop
+  waiting, and a tone a quarter of a bin off the mirror, or the same jump
+  with r₃ − r₁ of −3 trim LSB, must end it
+* guard_stop_drift_lim_s07, the s07 stop with a DRIFT_LIM of 4 trim LSBs,
+  where the loop that adapts again after a move to 97/512 must be rolled
+  back to the event's set at every window
 * guard_stop_trim_off_k252_s01 and _s03, with trim moves off and no step
   limit, where the check must act before the state saturates
 * guard_stop_right_sign_m8_t15, a loop on 15 taps that reads the right
@@ -446,29 +414,19 @@ gain above the differentiator band). The cases above the band are:
 
 The bypass margin of the 251 and 252/512 cases allows for a loop that a
 stop returns to zero relative correction and that then ends just under its
-bypass figure (s12 by 0.3 dB in the double model). The other stop cases
-are in the verification note.
-
-CI cost
--------
-
-The ci suite above took about 15 min of wall time at six jobs on the shared
-machine, with est_five_tone_m4 the longest test (205 s). On an idle
-eight-core machine it is expected to take less, which was not measured.
+bypass figure (s12 by 0.3 dB in the double model under a stop that ends
+at its counter). The guard_stop cases above and the other stop cases are
+described in the verification note.
 
 Not run
 -------
 
-The full sweep (``make sweep``, 252 frequencies with 20 sets) was not run;
-at about 20 s per point it needs several hours. The chain of sweep.py ran
-on 56 points of the subset (k = 9 to 233) with the final settings. The
-cases of the present runaway stop were not run against the RTL for this
-note, and the figures under Results and Known failures were measured
-before it.
-
-The bypass check was added after the ci run above. With it, sweep_ci_k009_s00,
-sweep_ci_k121_s00, sweep_ci_k249_s00 to s03 and the eight plan_reverse_move
-cases were run. The other sweep cases were regenerated but not run again.
-Their calibrated SNDR in that run (72.05 dB or more) is well above the
-bypass SNDR that sweep.py computes for them (at most 62.22 dB, at 9/512 on
-s00).
+The full sweep has tables for sets s00 to s03 on tree 6c8f910 and none on
+the release RTL, and sets s04 to s19 have not been run (verification note,
+Requirements map). The chain of sweep.py ran on 56 points of the subset
+(k = 9 to 233) with the final settings. Of the cases in the table of
+Top-level cases only est_five_tone_m4_t23, trim_track_noise_k252_s07 and
+trim_track_noise_k251_s11 were run on the release RTL. Of the guard_stop
+cases under Runaway stop, guard_stop_trim_off_k252_s01, _s03 and
+guard_stop_right_sign_m8_t15 were not run on it, and the others were
+(verification note, Status).
