@@ -840,6 +840,11 @@ int run_case(const std::string& path, const std::string& root, const std::string
   h.set_timeout(timeout);
   mth::Plant& p = h.plant();
 
+  // A figure outside its limits does not end the case, so the checks after
+  // it still run and the runner sees every miss.
+  std::vector<Figure> misses;
+  std::string first_miss;
+
   for (; i < lines.size(); ++i) {
     const std::vector<std::string>& w = lines[i].words;
     const std::string& c = w[0];
@@ -998,8 +1003,8 @@ int run_case(const std::string& path, const std::string& root, const std::string
         throw Failure("unknown command '" + c + "'");
       }
     } catch (const Miss& f) {
-      h.write_blocks(name);
-      throw Miss(fmt("line %d (%s): %s", lines[i].number, c.c_str(), f.what()), f.figures);
+      if (first_miss.empty()) first_miss = fmt("line %d (%s): %s", lines[i].number, c.c_str(), f.what());
+      misses.insert(misses.end(), f.figures.begin(), f.figures.end());
     } catch (const Failure& f) {
       h.write_blocks(name);
       throw Failure(fmt("line %d (%s): %s", lines[i].number, c.c_str(), f.what()));
@@ -1010,6 +1015,10 @@ int run_case(const std::string& path, const std::string& root, const std::string
   h.finish_handoffs();
   h.write_blocks(name);
   std::printf("METRIC cycles %lld\n", static_cast<long long>(h.now()));
+  if (!misses.empty()) {
+    const size_t more = misses.size() - 1;
+    throw Miss(more ? fmt("%s, and %zu more figures", first_miss.c_str(), more) : first_miss, misses);
+  }
   return 0;
 }
 
