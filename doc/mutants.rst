@@ -6,8 +6,10 @@ checking that a test fails. Each bug (a mutant) changes one line and is
 applied to a copy of the repository under ``build/mutants/<id>/``. The RTL in
 ``rtl/`` is never changed, and no mutant reaches the product.
 
-The mutants are listed in ``dv/mutants/mutants.tsv``, which is committed
-before any of them is run.
+The mutants are listed in ``dv/mutants/mutants.tsv``. The rows come from
+the seeded draw below, so the set does not depend on which mutants a test
+kills. Rows m73 to m78 were run before they were committed, and the draw
+command under Drawing reproduces them exactly.
 
 Table
 -----
@@ -18,7 +20,7 @@ Column     Contents
 id         ``m`` and a two-digit number, never reused
 unit       the unit that owns the file
 file       the RTL file, relative to the repository
-line       the line number when the row was drawn
+line       the line of the old text in the present RTL
 old        the line as it stands in the RTL, without indentation
 new        the line with the fault
 operator   the fault operator
@@ -166,13 +168,33 @@ lines of m02, m23, m25 and m32 stayed in mth_regs.sv with the same text, and
 those rows got their new line numbers. The unit column stays mth_regs, which
 owns every mth_regs_* file.
 
+A seventh draw took its rows from the lines of the stop release, which
+added the wait flag and the reference signature to mth_guard_stop
+(``--seed 21 --per-class 3 --since 05d73d5``). It added m73 to m78:
+
+=====  ==============  ==========================  ==============================
+Row    Unit            File                        Test
+=====  ==============  ==========================  ==============================
+m73    mth_guard       mth_guard_stop.sv           tests:regs_stop_wait_m4
+m74    mth_guard       mth_guard_stop.sv           unit:guard_m4
+m75    mth_guard       mth_guard_stop.sv           unit:guard_m4
+m76    mth_guard       mth_guard_stop.sv           unit:guard_m4
+m77    mth_guard       mth_guard_stop.sv           unit:guard_m4
+m78    mth_guard       mth_guard_stop.sv           proof: mth_proof_guard_stop.sby
+=====  ==============  ==========================  ==============================
+
+m78 survived the guard unit testbench and is proved equivalent (Stop
+miter, below). The changes since the sixth draw moved the lines of eleven
+older rows (m05, m40, m42, m43, m47, m48, m67 and m69 to m72), which got
+their present line numbers. Every row's line now holds its old text.
+
 Running
 -------
 
 ``make mutants`` runs every row, and ``make mutants MUTANT_UNITS=ci`` runs the
 rows of the units listed in ``dv/mutants/ci_units.txt``. A unit is listed
-once its own tests pass and each of its rows is killed or waived. One row
-runs per core (``-j`` changes this).
+once its own tests pass and each of its rows is killed, proved or waived.
+One row runs per core (``-j`` changes this).
 
 Every test named by the selected rows also runs on an unchanged copy, because
 a kill only means something when the same test passes without the fault.
@@ -181,7 +203,8 @@ line (or at its only occurrence in the file), replaces it and lints the copy
 with Verilator. It then runs the row's test in the copy, which keeps its own
 builds under ``build/mutants/<id>/build``. The known-failure list is emptied
 in every copy, so a failing test always counts as failing. The outcome of
-each row is written to ``build/mutants/results.tsv``.
+each row is written to ``build/mutants/results.tsv``. ``--build`` puts the
+copies, the compiler cache and the results in another folder.
 
 The baseline runs beside the rows instead of before them. A row whose test
 does not pass on the unchanged copy is reported as ``bad-test`` once both
@@ -234,9 +257,9 @@ No row is waived. Two rows were waived before. m28 is now killed by the
 assertion a_rounded (below), and m46 left the table when the half-sum
 accumulators of mth_gainoff it mutated were removed.
 
-Four rows are proved equivalent. These are deliberate test bugs like the
+Five rows are proved equivalent. These are deliberate test bugs like the
 others, and the proofs show that no test can catch them. m37, m39 and m63 are
-proved with eqy, and m44 with mcy.
+proved with eqy, and m44 and m78 with mcy.
 
 Equivalence runs
 ~~~~~~~~~~~~~~~~
@@ -361,6 +384,95 @@ ran a bounded check of 14 steps on each. With m51's fault, a_same_outputs
 fails at step 3. Without a_track_after_entry, and with the four invariants
 taken out, a_same_outputs fails at step 8.
 
+Stop miter
+~~~~~~~~~~
+
+m78 drops ``o_stop`` from ``stopped`` in mth_guard_stop, so every
+estimation commit is handled as a commit of a stopped loop. The row is
+proved with mcy in the same way as m44, with
+``dv/mutants/proofs/mth_proof_guard_stop.mcy``, its SymbiYosys file and the
+miter ``mth_proof_guard_stop``.
+
+The fault acts only at an estimation commit while the stop is idle, that
+is with the counter at zero and the wait flag clear. There the mutant may
+take a reference signature, let it follow or count a change, and the
+unchanged stop does none of these. The counter, the exponent, the clean
+count and the wait flag take the same values in both, because the wait
+flag is already clear. The stop starts again only at an event, and the
+event clears the reference, its valid bit and the change count in both.
+The one remaining path is the change flag (``changed_r``), which the
+signature stages form from the reference after each decision. The block
+timer puts the decision in block cycle DECIDE_CYCLE (300) and the commit in
+block cycle COMMIT_CYCLE − 2 (318) of every block, so the flag read at a
+commit was always formed after the previous commit.
+
+The row therefore needs the block timer. With ``i_decide`` and
+``i_commit`` free in every cycle, a commit can read a flag formed from the
+reference that only the mutant took before the event, and the wait then
+ends at a different commit. A bounded check of that miter (abc bmc3) finds
+the wait flags apart at step 14, with a decision in every cycle and
+commits in a row.
+
+The miter runs the mutated stop and the unchanged one, renamed
+``mth_guard_stop_gold``, on the same inputs at M = 4. Decision and commit
+come from mth_ingress as mth_top connects them, and every other input is
+free in every cycle, the block configuration included (LLOG is not
+limited). Reset
+is low in the first cycle and free after it. Both copies power up in the
+same state, which can be any state, so the registers without reset (the
+check operands and the signature stages) start at any value. The miter
+compares every output of the two stops in every cycle.
+
+In mth_top the guard runs on the gated control clock. mth_pwrseq opens it
+while the estimator clock is on and from each decision until two cycles
+after the commit (``decided_r``). The cycles it drops fall between a commit
+and the next decision, where no signature stage is busy and no commit or
+proposal strobe (``i_base``, ``i_diff``) comes, so the stop would only hold
+its state in them. The miter therefore runs on the ungated clock, as the
+handoff proof does.
+
+These invariants make the comparison inductive, and they are proved with
+it (k-induction, smtbmc with yices, depth 3, limit 900 s):
+
+* the timer invariants of the handoff proof (Formal proofs, Invariants),
+  counted from the boundary output, with the signature stages busy exactly
+  in block cycles 301 to 307,
+* every register of the two stops is equal except the reference, its valid
+  bit, the change count, the signature difference (``delta_r``) and the
+  change flag,
+* while ``o_stop`` is high the reference, its valid bit and the change
+  count are equal,
+* while ``o_stop`` is high the difference is equal in block cycles 307 to
+  318, and the change flag in 308 to 318.
+
+We ran the row with the other new rows (Status, below). It was proved in
+13 s of wall-clock time. The same flow was run twice with a change, and
+neither passed:
+
+=========================================  ===============================
+Change                                     Result
+=========================================  ===============================
+m75's fault in place of m78's              differs (induction fails)
+m78 with free decision and commit          differs (induction fails)
+=========================================  ===============================
+
+The second run left out the invariants that place the signature stages,
+the difference and the change flag by block cycle, since they refer to the
+timer.
+
+A depth of 3 ends long before the first commit in block cycle 318, and
+m75's fault needs a second commit, which comes at least 512 cycles after
+the first. No bounded check with the timer reaches it in practice. abc
+bmc3 on m75's fault got to step 76 in 27 minutes and was stopped.
+
+An eqy run of the same pair came first. It kept the stop's control
+registers, the signature difference and stages and the whole timer inside
+the partitions, and abc pdr ran past its 600 s limit on the ``o_stop`` and
+``o_stop_count`` partitions, so that run was dropped for the miter.
+
+Rows killed by an assertion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 m28 changes the rounding add of the x'' stage input (IN_SHIFT = 3) into a
 subtraction. floor((x − 4)/8) is exactly floor((x + 4)/8) − 1, so every
 history sample drops by 1, the pair differences cancel the offset and o_xd
@@ -378,15 +490,31 @@ disabled, so the assertion fires in that test.
 Status
 ------
 
-The table has 65 rows (m01 to m72 without m07, m09, m14, m15, m19, m36 and
-m46). The six rows of the runaway stop change were run on their own first
+The table has 71 rows (m01 to m78 without m07, m09, m14, m15, m19, m36 and
+m46), and every unit is listed in ``dv/mutants/ci_units.txt``. After the
+stop release and the line updates we ran every row in the working tree, two
+rows at a time::
+
+  python3 scripts/mutants.py run --units ci -j 2
+
+Its 28 baseline tests passed. 66 rows were killed and 5 proved (m37, m39
+and m63 with eqy, m44 and m78 with mcy), and none was waived, in 1665 s of
+wall-clock time on 8 cores shared with other jobs. ccache was not
+installed. Before it, the six new rows ran on their own
+(``--only m73 m74 m75 m76 m77 m78 -j 2``, 110 s): m73 was killed by
+tests:regs_stop_wait_m4, m74 to m77 by unit:guard_m4, and m78 was proved.
+The eleven rows with new line numbers then ran on their own as well
+(``--only m05 m40 m42 m43 m47 m48 m67 m69 m70 m71 m72 -j 2``), and all
+eleven were killed by their tests, in 249 s.
+
+The six rows of the runaway stop change had been run on their own first
 (``--only m67 m68 m69 m70 m71 m72 -j 2``): all six killed, m67, m70 and m72
 by the guard unit testbench, m68, m69 and m71 by the assertions of
-mth_pwrseq and mth_regs_status in their top-level cases. Every unit is listed in ``dv/mutants/ci_units.txt``. On release 1.0,
-``make mutants MUTANT_UNITS=ci`` ran every row in a fresh clone, on 8 cores
-shared with layout and power jobs: 55 killed and 4 proved (m37, m39 and m63
-with eqy, m44 with its SymbiYosys miter), none waived, in 495 s. The
-paragraphs below record earlier runs.
+mth_pwrseq and mth_regs_status in their top-level cases. On release 1.0,
+``make mutants MUTANT_UNITS=ci`` ran every row of that time in a fresh
+clone, on 8 cores shared with layout and power jobs: 55 killed and 4 proved
+(m37, m39 and m63 with eqy, m44 with its SymbiYosys miter), none waived, in
+495 s. The paragraphs below record earlier runs.
 
 After the changes to the correction stages, the differentiator lanes, the
 offset loop state, the quiet check, the detector lanes and the KOFF limit,
@@ -452,5 +580,4 @@ above are set by the load. A run of the same rows before the trim check was
 split into its m39 and m63 files also proved all four (797 s).
 
 Not run: mutants of the top level, the packages and the generated tables,
-the unit-test configurations other than the ones named in the table, a
-full run of every row after these changes.
+and the unit-test configurations other than the ones named in the table.
