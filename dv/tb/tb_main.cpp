@@ -1,6 +1,7 @@
 // Top-level harness: plant, RTL and model in lockstep, driven by a case file.
 #include <cctype>
 #include <cmath>
+#include <complex>
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
@@ -13,6 +14,7 @@
 #include <vector>
 
 #include "Vmth_top.h"
+#include "ddc.h"
 #include "mth_model.h"
 #include "mth_plant.h"
 #include "tb_port.h"
@@ -439,6 +441,83 @@ class Harness {
     if (!misses.empty()) throw Miss(text, misses);
   }
 
+  // Carrier-to-image ratio and in-band SNDR of the output after the DDC. The
+  // carrier is the one plant tone in the DDC band. A record taken in bypass
+  // is kept as the reference of a later image_fall check at the same centre.
+  void ddc_spectrum(double centre, int n, double cir_low, double cir_high, double sndr_low,
+                    double sndr_high, double fall, const std::string& name) {
+    if (n < 64 || (n & (n - 1)) != 0) throw Failure("the DDC record length is not a power of two");
+    mth::Ddc ddc(centre);
+    double carrier = NAN;
+    for (const mth::Tone& tn : plant_.tones()) {
+      const double base = tn.freq - centre - std::floor(tn.freq - centre + 0.5);
+      if (std::fabs(base) > ddc.band()) continue;
+      if (!std::isnan(carrier)) throw Failure("more than one tone in the DDC band");
+      carrier = base;
+    }
+    if (std::isnan(carrier)) throw Failure("no tone in the DDC band");
+    if (fall > 0.0 && (std::isnan(ddc_bypass_cir_) || ddc_bypass_centre_ != centre ||
+                       ddc_bypass_carrier_ != carrier)) {
+      throw Failure("no DDC record in bypass at this centre and carrier before this check");
+    }
+
+    const bool bypass = model_.block_mode() == mth::kBypass;
+    const int64_t count = int64_t{n + ddc.settle()} * ddc.decimation();
+    record_.clear();
+    recording_ = true;
+    while (static_cast<int64_t>(record_.size()) < count) cycle();
+    recording_ = false;
+    std::vector<std::complex<double>> baseband;
+    for (int64_t i = 0; i < count; ++i) {
+      std::complex<double> y;
+      if (ddc.push(static_cast<double>(record_[i]), &y)) baseband.push_back(y);
+    }
+    baseband.erase(baseband.begin(), baseband.begin() + ddc.settle());
+    baseband.resize(n);
+
+    const std::string path = out_ + "/" + name + fmt(".%d.ddc", ++ddc_records_);
+    {
+      std::ofstream f(path);
+      for (const std::complex<double>& y : baseband) f << fmt("%.17g %.17g\n", y.real(), y.imag());
+      if (!f) throw Failure("cannot write " + path);
+    }
+
+    mth::DdcFigures figures;
+    try {
+      const double image = mth::ddc_image(ddc, carrier + centre, b_.m);
+      figures = mth::ddc_figures(ddc, baseband, carrier, image);
+    } catch (const std::runtime_error& e) {
+      throw Failure(e.what());
+    }
+    std::printf("DDC centre %.6f fs, carrier %+.6f fs (bin %d), image %+.6f fs (bin %d) of %d\n",
+                centre, figures.carrier, figures.carrier_bin, figures.image, figures.image_bin, n);
+    std::printf("DDC response at the carrier %.2f dB\n", 20.0 * std::log10(ddc.response(carrier)));
+    std::printf("METRIC ddc_cir_db %.2f\n", figures.cir_db);
+    std::printf("METRIC ddc_sndr_db %.2f\n", figures.sndr_db);
+
+    std::vector<Figure> misses;
+    std::string text;
+    auto judge = [&](const char* what, double value, double low, double high) {
+      if (value >= low && value <= high) return;
+      text += fmt("%s%s %.2f dB outside %.2f to %.2f dB", text.empty() ? "" : ", ", what, value,
+                  low, high);
+      misses.push_back({"ddc", std::round(value * 100.0) / 100.0, low, high});
+    };
+    judge("DDC carrier-to-image ratio", figures.cir_db, cir_low, cir_high);
+    judge("DDC in-band SNDR", figures.sndr_db, sndr_low, sndr_high);
+    if (fall > 0.0) {
+      const double gained = figures.cir_db - ddc_bypass_cir_;
+      std::printf("METRIC ddc_image_fall_db %.2f\n", gained);
+      judge("DDC image fall from bypass", gained, fall, 200.0);
+    }
+    if (bypass && model_.block_mode() == mth::kBypass) {
+      ddc_bypass_cir_ = figures.cir_db;
+      ddc_bypass_centre_ = centre;
+      ddc_bypass_carrier_ = carrier;
+    }
+    if (!misses.empty()) throw Miss(text, misses);
+  }
+
   // SNDR of the uncorrected output. Every sample of the record is compared
   // with the plant as well as with the model, and the figure must agree with
   // the case's own computation of it.
@@ -754,6 +833,10 @@ class Harness {
   int64_t ideal_skipped_ = 0;
   bool recording_ = false;
   double bypass_sndr_ = NAN;
+  double ddc_bypass_cir_ = NAN;
+  double ddc_bypass_centre_ = NAN;
+  double ddc_bypass_carrier_ = NAN;
+  int ddc_records_ = 0;
   std::vector<int32_t> record_;
   std::string hint_;
   std::vector<int> last_codes_ = std::vector<int>(MTH_M, 0);
@@ -990,6 +1073,17 @@ int run_case(const std::string& path, const std::string& root, const std::string
         need(4, 4);
         h.bypass_spectrum(static_cast<int>(parse_int(w[1])), parse_real(w[2]), parse_real(w[3]),
                           name);
+      } else if (c == "ddc") {
+        // "ddc FC N CIR_LOW CIR_HIGH SNDR_LOW SNDR_HIGH [image_fall DB]"
+        need(7, 9);
+        double fall = 0.0;
+        if (n > 7) {
+          if (n != 9 || w[7] != "image_fall") throw Failure("unknown option '" + w[7] + "'");
+          fall = parse_real(w[8]);
+          if (fall <= 0.0) throw Failure("image_fall takes a positive margin");
+        }
+        h.ddc_spectrum(parse_real(w[1]), static_cast<int>(parse_int(w[2])), parse_real(w[3]),
+                       parse_real(w[4]), parse_real(w[5]), parse_real(w[6]), fall, name);
       } else if (c == "expect_trim") {
         need(3, 3);
         h.expect_trim(ch(w[1]) + 1, static_cast<int>(parse_int(w[2])));
