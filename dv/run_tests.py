@@ -8,8 +8,10 @@ import itertools
 import os
 import queue
 import re
+import signal
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 from pathlib import Path
@@ -19,6 +21,9 @@ DV = ROOT / "dv"
 BUILD = ROOT / "build" / "dv"
 CASES = DV / "tests" / "cases"
 KNOWN = DV / "tests" / "known_failures.txt"
+DURATIONS = DV / "tests" / "durations.txt"
+DURATIONS_COMMAND = ("python3 dv/run_tests.py --suite ci --coverage build/coverage "
+                     "--durations dv/tests/durations.txt")
 UNIT_RUNNER = DV / "unit" / "run_unit.py"
 
 # Unit configurations of the ci suite: every xcorr_solve and guard one and one deriv
@@ -40,6 +45,7 @@ TB_SOURCES = [
     DV / "model" / "mth_est_model.cpp",
     DV / "model" / "mth_loop_model.cpp",
     DV / "plant" / "mth_plant.cpp",
+    DV / "plant" / "ddc.cpp",
 ]
 TB_HEADERS = [
     DV / "tb" / "tb_port.h",
@@ -48,6 +54,7 @@ TB_HEADERS = [
     DV / "model" / "mth_loop_model.h",
     DV / "model" / "mth_deriv_coef.h",
     DV / "plant" / "mth_plant.h",
+    DV / "plant" / "ddc.h",
 ]
 
 # Folder of the coverage builds and data, when the models are instrumented
@@ -55,17 +62,59 @@ COVERAGE = None
 COVERAGE_SCRIPT = DV / "coverage.py"
 CXX_OPT = "-O1"
 
+# Checks that need no model run below the priority of the model builds,
+# because every case waits for its model.
+BACKGROUND = ["nice", "-n", "10"]
+
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--build", "-O3", "--assert",
     "--x-assign", "unique", "--x-initial", "unique",
     # Lint is checked on its own; the testbench build must not stop on it.
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    # By default Verilator joins its output into one file per build job, and
+    # the few large files of the M = 16 build then compile for many minutes.
+    "--output-groups", "0",
 ]
 
 
 def shown(path):
     """Path for a message, relative to the repository when it is inside."""
     return path.relative_to(ROOT) if ROOT in path.parents else path
+
+
+# CPU seconds of the processes that the current worker's task has run
+ACCOUNT = threading.local()
+
+
+def run_process(cmd, timeout=None, cwd=None):
+    """Runs a command with its output captured and adds its CPU time, its own
+    children included, to the account of the calling worker."""
+    with tempfile.TemporaryFile("w+", errors="replace") as out, \
+            tempfile.TemporaryFile("w+", errors="replace") as err:
+        process = subprocess.Popen(cmd, stdout=out, stderr=err, cwd=cwd)
+        expired = threading.Event()
+
+        # A direct kill, because Popen.kill could reap the process before wait4
+        def expire():
+            expired.set()
+            try:
+                os.kill(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, expire) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        if timer:
+            timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        ACCOUNT.cpu = getattr(ACCOUNT, "cpu", 0.0) + usage.ru_utime + usage.ru_stime
+        if expired.is_set():
+            raise subprocess.TimeoutExpired(cmd, timeout)
+        out.seek(0)
+        err.seek(0)
+        return subprocess.CompletedProcess(cmd, process.returncode, out.read(), err.read())
 
 
 def variant_args(name):
@@ -167,15 +216,15 @@ def model_check():
     out.mkdir(parents=True, exist_ok=True)
     binary = out / "model_check"
     sources = [DV / "model" / "mth_model_check.cpp"] + TB_SOURCES[1:]
-    cmd = ["g++", "-O2", "-std=c++17", "-Wall", "-Wextra"]
+    cmd = BACKGROUND + ["g++", "-O2", "-std=c++17", "-Wall", "-Wextra"]
     cmd += [f"-I{DV / d}" for d in ("model", "plant")]
     cmd += [str(f) for f in sources] + ["-o", str(binary)]
-    res = subprocess.run(cmd, capture_output=True, text=True)
+    res = run_process(cmd)
     if res.returncode != 0:
         (out / "build.log").write_text(res.stdout + res.stderr)
         return False, "model self-check does not compile", "", None
     start = time.monotonic()
-    res = subprocess.run([str(binary)], capture_output=True, text=True, timeout=600)
+    res = run_process([str(binary)], timeout=600)
     (out / "model_check.log").write_text(res.stdout + res.stderr)
     lines = [l for l in res.stdout.splitlines() if l.strip()]
     if res.returncode == 0 and lines and lines[-1] == "PASS":
@@ -194,20 +243,21 @@ def regs_header_check():
     sources = [DV / "tb" / "regs_header_check.cpp"]
     sources += [DV / "model" / f"{name}.cpp" for name in ("mth_model", "mth_model_coef",
                                                           "mth_est_model", "mth_loop_model")]
-    cmd = ["g++", "-O1", "-std=c++17", "-Wall", "-Wextra", f"-I{DV / 'model'}", f"-I{header.parent}"]
+    cmd = BACKGROUND + ["g++", "-O1", "-std=c++17", "-Wall", "-Wextra", f"-I{DV / 'model'}",
+                        f"-I{header.parent}"]
     cmd += [str(f) for f in sources] + ["-o", str(binary)]
     try:
-        res = subprocess.run(["gcc", "-fsyntax-only", "-x", "c", "-std=c99", "-Wall", "-Wextra",
-                              "-Werror", str(header)], capture_output=True, text=True)
+        res = run_process(["gcc", "-fsyntax-only", "-x", "c", "-std=c99", "-Wall", "-Wextra",
+                           "-Werror", str(header)])
         if res.returncode != 0:
             (out / "build.log").write_text(res.stdout + res.stderr)
             return False, f"{shown(header)} does not compile as C (log {shown(out / 'build.log')})", "", None
-        res = subprocess.run(cmd, capture_output=True, text=True)
+        res = run_process(cmd)
         if res.returncode != 0:
             (out / "build.log").write_text(res.stdout + res.stderr)
             return False, f"header check does not compile (log {shown(out / 'build.log')})", "", None
         start = time.monotonic()
-        res = subprocess.run([str(binary)], capture_output=True, text=True, timeout=300)
+        res = run_process([str(binary)], timeout=300)
     except (OSError, subprocess.TimeoutExpired) as e:
         return False, f"header check did not run: {e}", "", None
     log = out / "regs_header_check.log"
@@ -243,11 +293,11 @@ def run_unit(name, wall_limit):
     """Builds and runs one unit configuration with the unit runner."""
     log = BUILD / "out" / f"unit_{name}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
-    cmd = [sys.executable, str(UNIT_RUNNER), "--build", str(BUILD / "unit"), "--only", name,
-           "--workers", "1"]
+    cmd = BACKGROUND + [sys.executable, str(UNIT_RUNNER), "--build", str(BUILD / "unit"),
+                        "--only", name, "--workers", "1"]
     start = time.monotonic()
     try:
-        res = subprocess.run(cmd, capture_output=True, text=True, timeout=wall_limit)
+        res = run_process(cmd, timeout=wall_limit)
     except subprocess.TimeoutExpired:
         return False, f"no result within {wall_limit} s", "", None
     log.write_text(res.stdout + res.stderr)
@@ -375,10 +425,8 @@ def run_case(name, path, binary, wall_limit):
     log = out / f"{name}.log"
     start = time.monotonic()
     try:
-        res = subprocess.run(
-            [str(binary), str(path), "--root", str(ROOT), "--out", str(out)],
-            capture_output=True, text=True, timeout=wall_limit,
-        )
+        res = run_process([str(binary), str(path), "--root", str(ROOT), "--out", str(out)],
+                          timeout=wall_limit)
     except subprocess.TimeoutExpired:
         return False, f"no result within {wall_limit} s", "", None
     text = res.stdout + res.stderr
@@ -400,7 +448,7 @@ def run_case(name, path, binary, wall_limit):
 
 
 def case_weight(path, durations):
-    """Expected run time of a case, from its last run or else from its watchdog limit."""
+    """Expected run time of a case, from the durations table or else from its watchdog limit."""
     if path.stem in durations:
         return durations[path.stem]
     limit = 200000
@@ -416,25 +464,39 @@ def case_weight(path, durations):
 
 
 def read_durations():
+    """CPU seconds of each test from the committed table, and the lines that are not valid."""
     durations = {}
-    path = BUILD / "durations.txt"
+    errors = []
+    if not DURATIONS.exists():
+        return durations, errors
+    for number, line in enumerate(DURATIONS.read_text().splitlines(), start=1):
+        words = line.split("#")[0].split()
+        if not words:
+            continue
+        try:
+            if len(words) != 2:
+                raise ValueError
+            durations[words[0]] = float(words[1])
+        except ValueError:
+            errors.append(f"{shown(DURATIONS)} line {number}: needs a test name and its CPU seconds")
+    return durations, errors
+
+
+def write_durations(path, cpu, known_tests):
+    """Merges the CPU seconds of this run into the table at path, leaving out tests that are gone."""
+    table = {}
     if path.exists():
         for line in path.read_text().splitlines():
-            words = line.split()
+            words = line.split("#")[0].split()
             if len(words) == 2:
-                try:
-                    durations[words[0]] = float(words[1])
-                except ValueError:
-                    pass
-    return durations
-
-
-def write_durations(durations, seconds):
-    merged = read_durations()
-    merged.update(seconds)
-    path = BUILD / "durations.txt"
+                table[words[0]] = words[1]
+    table.update({name: f"{value:.1f}" for name, value in cpu.items()})
+    table = {name: value for name, value in table.items() if name in known_tests}
+    header = (f"# CPU seconds of each test, generated by dv/run_tests.py with\n"
+              f"# {DURATIONS_COMMAND}\n"
+              f"# The runner starts the longest tests first.\n")
     path.parent.mkdir(parents=True, exist_ok=True)
-    path.write_text("".join(f"{name} {value:.1f}\n" for name, value in sorted(merged.items())))
+    path.write_text(header + "".join(f"{name} {table[name]}\n" for name in sorted(table)))
 
 
 class Scheduler:
@@ -445,6 +507,7 @@ class Scheduler:
         self.lock = threading.Lock()
         self.results = {}
         self.seconds = {}
+        self.cpu = {}
         self.order = itertools.count()
         self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
         for thread in self.threads:
@@ -458,6 +521,7 @@ class Scheduler:
             _, _, name, function, args = self.queue.get()
             if function is None:
                 return
+            ACCOUNT.cpu = 0.0
             start = time.monotonic()
             try:
                 result = function(*args)
@@ -466,6 +530,7 @@ class Scheduler:
             with self.lock:
                 self.results[name] = result
                 self.seconds[name] = time.monotonic() - start
+                self.cpu[name] = ACCOUNT.cpu
 
     def finish(self):
         # Stop entries sort after every task
@@ -473,7 +538,7 @@ class Scheduler:
             self.queue.put((float("inf"), next(self.order), "", None, ()))
         for thread in self.threads:
             thread.join()
-        return self.results, self.seconds
+        return self.results, self.seconds, self.cpu
 
 
 def update_record(ran, verdicts):
@@ -498,7 +563,7 @@ def main():
     ap = argparse.ArgumentParser(description="Build and run the top-level tests")
     ap.add_argument("tests", nargs="*", help="test names, all of the suite when empty")
     ap.add_argument("--suite", choices=("ci", "full"), default="ci")
-    ap.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 4)
+    ap.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)) or 4)
     ap.add_argument("--wall-limit", type=int, default=900, help="seconds per test")
     ap.add_argument("--cases", type=Path, default=CASES, help="folder of the case files")
     ap.add_argument("--build", type=Path, default=BUILD, help="folder for builds and logs")
@@ -506,6 +571,8 @@ def main():
                     help="build the models with coverage and keep each case's data in this folder")
     ap.add_argument("--fast-build", action="store_true",
                     help="compile the models at -O0, which builds faster and runs slower")
+    ap.add_argument("--durations", type=Path,
+                    help="merge the CPU seconds of the tests that ran into this table")
     args = ap.parse_args()
     BUILD = args.build.resolve()
     if args.coverage:
@@ -551,27 +618,33 @@ def main():
         else:
             variants.setdefault(build, []).append(name)
 
+    durations, duration_errors = read_durations()
+    if duration_errors:
+        failures["durations_table"] = "; ".join(duration_errors)
+
     # STANDALONE CHECKS
     # They need no model, so they keep the cores busy while the models build.
-    durations = read_durations()
+    # One missing from the durations table starts first.
     scheduler = Scheduler(args.jobs)
     if not args.tests or "model_check" in args.tests:
-        scheduler.submit("model_check", 1e6, model_check)
+        scheduler.submit("model_check", durations.get("model_check", 1e6), model_check)
     if not args.tests or "regs_header_check" in args.tests:
-        scheduler.submit("regs_header_check", 1e6, regs_header_check)
+        scheduler.submit("regs_header_check", durations.get("regs_header_check", 1e6),
+                         regs_header_check)
     for unit in units:
-        scheduler.submit(f"unit_{unit}", 1e6, run_unit, unit, args.wall_limit)
+        name = f"unit_{unit}"
+        scheduler.submit(name, durations.get(name, 1e6), run_unit, unit, args.wall_limit)
 
     # MODEL BUILDS
-    # The variant with the most cases gets a compile job per core, because its
-    # cases decide when the run ends. The others get a quarter of that each.
-    ordered = sorted(variants, key=lambda v: (-len(variants[v]), v))
+    # One at a time with a compile job per core, largest case time first, so
+    # that no model is still building when the other cases run out.
+    expected = {v: sum(case_weight(cases[name], durations) for name in variants[v]) for v in variants}
+    ordered = sorted(variants, key=lambda v: (-expected[v], v))
     stamps = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(ordered))) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=1) as pool:
         futures = {}
-        for index, v in enumerate(ordered):
-            jobs = args.jobs if index == 0 else max(2, args.jobs // 4)
-            futures[pool.submit(build_variant, v, jobs)] = v
+        for v in ordered:
+            futures[pool.submit(build_variant, v, args.jobs)] = v
         for fut in concurrent.futures.as_completed(futures):
             v = futures[fut]
             binary, err = fut.result()
@@ -586,10 +659,14 @@ def main():
                     (COVERAGE / "data" / f"{name}.dat").unlink(missing_ok=True)
                 scheduler.submit(name, case_weight(cases[name], durations), run_case,
                                  name, cases[name], binary, args.wall_limit)
-    results, seconds = scheduler.finish()
+    results, seconds, cpu = scheduler.finish()
     for name, reason in failures.items():
         results[name] = (False, reason, "", None)
-    write_durations(durations, {n: s for n, s in seconds.items() if n in cases})
+    if args.durations and case_dir == CASES.resolve():
+        configs, _ = unit_configs("full")
+        tests = {path.stem for path in CASES.glob("*.case")} | {"model_check", "regs_header_check"}
+        tests |= {f"unit_{name}" for name in configs or []}
+        write_durations(args.durations.resolve(), cpu, tests)
 
     known, known_errors = read_known(case_dir)
     for number, error in enumerate(known_errors):
@@ -599,6 +676,8 @@ def main():
     for name in sorted(results):
         ok, detail, metrics, _ = results[name]
         extra = f" [{metrics}]" if metrics else ""
+        # Worker time of the test, its build excluded
+        took = f" ({seconds[name]:.1f} s)" if name in seconds and not ok else ""
         why = excuse(name, results[name], known)
         if ok and name in known:
             passed += 1
@@ -611,12 +690,17 @@ def main():
         elif why:
             known_count += 1
             verdicts[name] = "known"
-            print(f"KNOWN  {name}: {detail} ({why})")
+            print(f"KNOWN  {name}{took}: {detail} ({why})")
         else:
             failed += 1
             verdicts[name] = "fail"
             listed = " (listed as a known failure of another check or figure)" if name in known else ""
-            print(f"FAIL   {name}: {detail}{listed}{extra}")
+            print(f"FAIL   {name}{took}: {detail}{listed}{extra}")
+
+    # The longest tests decide the end of a run, so they are listed together
+    longest = sorted(cpu, key=cpu.get, reverse=True)[:10]
+    if longest:
+        print("longest (CPU): " + ", ".join(f"{name} {cpu[name]:.0f} s" for name in longest))
 
     # Coverage record, for the default case folder only
     if COVERAGE and case_dir == CASES.resolve():

@@ -38,7 +38,8 @@ UNITS = [
     "mth_pwrseq",
 ]
 TIMEOUT_S = 1800
-JOBS = os.cpu_count() or 4
+# The cores this process may run on, which .ci/run narrows while the proofs run
+JOBS = len(os.sched_getaffinity(0)) or 4
 
 # Control logic: a line that names state, a counter, an enable or a flag.
 CONTROL_WORDS = {
@@ -476,6 +477,8 @@ def run_one(row):
 
 
 def run(args):
+    global BUILD
+    BUILD = args.build.resolve()
     rows = read_table()
     if args.units == "ci":
         if not CI_UNITS.exists():
@@ -502,6 +505,11 @@ def run(args):
     tests = sorted({r["test"] for r in rows if r["test"].startswith(("unit:", "tests:"))})
     copy = make_copy("baseline")
 
+    def unchanged(test):
+        begin = time.time()
+        outcome, note = run_test(test, copy)
+        return outcome, note, time.time() - begin
+
     def mutant(row):
         begin = time.time()
         if row["test"] == "waived":
@@ -519,15 +527,15 @@ def run(args):
         futures = {}
         for _, _, name, row in sorted(tasks, key=lambda task: task[:3]):
             if row is None:
-                futures[pool.submit(run_test, name, copy)] = (name, None)
+                futures[pool.submit(unchanged, name)] = (name, None)
             else:
                 futures[pool.submit(mutant, row)] = (name, row)
         for future in concurrent.futures.as_completed(futures):
             name, row = futures[future]
             if row is None:
-                outcome, note = future.result()
+                outcome, note, seconds = future.result()
                 baseline[name] = outcome
-                print(f"baseline {name:36s} {outcome} {note}", flush=True)
+                print(f"baseline {name:36s} {outcome} {seconds:6.1f} s  {note}", flush=True)
                 continue
             outcome, note, seconds = future.result()
             results[name] = outcome
@@ -569,6 +577,8 @@ def main():
     run_parser.add_argument("--units", default="all", help="all, ci or a comma-separated list")
     run_parser.add_argument("--only", nargs="*", help="row ids")
     run_parser.add_argument("-j", "--jobs", type=int, default=JOBS, help="mutants run at once")
+    run_parser.add_argument("--build", type=Path, default=BUILD,
+                            help="folder of the copies, the compiler cache and the results")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
