@@ -122,7 +122,7 @@ need codes that software has loaded far apart with TRIM_EN clear.
 
 Parts of three covered findings are not run either. No case fills a settle
 window of 255 commits (F8) or changes a settle threshold in mid-window (F9),
-and synthesis and layout (A8) have not been run on the present RTL.
+and not every unit has been laid out on the present RTL (A8).
 
 Findings
 --------
@@ -223,9 +223,10 @@ Findings
      - make pnr lays out the M = 4 build unit by unit from one config and SDC,
        with sub-unit tops for units that are past the limit themselves.
      - Outside CI, make synth MTH_BUILD=m4 and make pnr MTH_UNIT=<unit> for
-       every unit, whose figures the README gives. Both were last run before
-       the stop release (J1 to J16), which changed mth_guard, mth_pwrseq and
-       mth_regs, and have not been run on the present RTL.
+       every unit, whose figures the README gives. On the release RTL,
+       make synth MTH_BUILD=m4 and the layouts of mth_guard, mth_pwrseq and
+       mth_regs, which the stop release changed, have been run. The other
+       units were last laid out before the stop release.
    * - A9
      - o_valid did not account for samples that a gap zeroes after the
        rotation.

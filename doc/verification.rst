@@ -23,7 +23,9 @@ dv/tb                    harness: APB4 driver, stream driver, cycle watchdog,
                          checks, record writer
 dv/plant                 tones at skewed instants, channel gain and offset,
                          quantization with overrange, noise, gaps, overrange
-                         bursts, lane misalignment, trim DAC with INL
+                         bursts, lane misalignment, trim DAC with INL,
+                         downstream DDC (NCO, CIC and FIR decimation, in
+                         double precision)
 dv/model/mth_model.*     bit-accurate model of the block (ingress, block timer,
                          register file, level stage, differentiators, skew stage,
                          coefficient bank, trim codes)
@@ -200,6 +202,13 @@ expect_trim C V              ``o_trim_code`` of channel C must be V
 expect_irq V                 ``o_irq`` must be V in the present cycle
 check_reverse on|off         no track move may reverse the channel's previous
                              move while on
+ddc FC N CL CH SL SH         take the output through the DDC centred on FC
+                             (in fs), record N baseband samples and require
+                             CL <= carrier-to-image ratio <= CH and
+                             SL <= in-band SNDR <= SH
+ddc ... image_fall D         also require that the ratio is at least D dB
+                             above that of a DDC record taken in bypass
+                             earlier in the run at the same centre
 ===========================  =================================================
 
 The harness prints ``METRIC name value`` lines for measured figures and ends
@@ -253,6 +262,45 @@ of the record length. The signal bins are exactly the tone bins. Bin 0 is
 excluded. Every other bin up to N/2 is noise and distortion. SFDR is the
 strongest signal bin over the strongest other bin, and SNDR is the sum of the
 signal bins over the sum of the other bins.
+
+Downstream DDC
+~~~~~~~~~~~~~~
+
+We model the DDC that follows the block as its user would build it. An NCO
+mixes the real output stream down by the centre frequency, a CIC of order 6
+decimates by 4, and a 31-tap half-band FIR with a Blackman window decimates
+by 2 more, all in double precision. The CIC is applied as its impulse
+response, because its integrators would drift in floating point. The output
+is complex at fs/8, and the band is a quarter of that rate either side of
+zero (±fs/32). The droop is 0.40 dB at 9/512 fs from the centre and 1.26 dB
+at the band edge, and it is the same on both sides of zero.
+
+The carrier is the one plant tone in the band. Its image is the one line of
+the mismatch spurs, at k·fs/M ± f, that falls in the band, which makes a
+centre on a mirror axis j·fs/(2M) the usual choice. The carrier-to-image
+ratio is the carrier bin over the image bin of a coherent record, and the
+in-band SNDR is the carrier bin over every other bin in the band.
+
+In bypass the expected ratio comes from the plant formula
+20·log10(\|H_0\|/\|H_j\|), with
+H_k = (1/M)·Σ_c g_c·exp(j2π·f·τ_c)·exp(−j2π·k(c−1)/M), and we allow 0.1 dB
+for the quantization line in the image bin. After calibration the case's
+SNDR limit bounds every spur, so the ratio must reach it, and the image must
+fall from bypass by the same margin as the error power. A ``ddc`` figure
+outside its limits fails the case, and no known-failure line can excuse it.
+
+=====================  ===================================================
+Case                   Check
+=====================  ===================================================
+ddc_bypass_m4          set s01 skews and gain errors, tones at 73, 137 and
+                       201/512 with the DDC on fs/8, fs/4 and 3fs/8: 45.08,
+                       34.32 and 37.59 dB against the formula's 45.13,
+                       34.33 and 37.58 dB
+ddc_acquire_k201_s01   sweep_ci_k201_s01 from reset at 3fs/8: 37.54 dB in
+                       bypass (formula 37.54 dB), 115.99 dB after acquire,
+                       a fall of 78.45 dB against 41.30 dB, in-band SNDR
+                       82.64 dB against 70.41 dB
+=====================  ===================================================
 
 Running
 -------
@@ -1419,11 +1467,12 @@ handoff wrappers (Formal proofs, Results).
      - plant samples within 0.5 LSB of a direct evaluation, and the trim
        DAC model with an INL of up to half a trim LSB at TLAT 5 to 33
    * - Sub-ADCs, trim DACs and the downstream DDC as testbench models
-     - dv/plant, every case
-     - the plant models the sub-ADCs and the trim DACs. There is no DDC
-       model. The harness takes every output sample into the lockstep
-       comparison and the records of spectrum.py, and it never holds the
-       stream, which has no backpressure
+     - dv/plant, every case; ddc_bypass_m4, ddc_acquire_k201_s01
+     - the plant models the sub-ADCs and the trim DACs, and the DDC model
+       takes the output stream in the ddc cases (see Downstream DDC). The
+       harness takes every output sample into the lockstep comparison and
+       the records, and it never holds the stream, which has no
+       backpressure
    * - SFDR and SNDR computed with NumPy from coherent records
      - every case with an ``sfdr`` or ``sndr`` line, sfdr_fivetone_m4
      - spectrum.py on the recorded samples (see Spectrum rule), and the
