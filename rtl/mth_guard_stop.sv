@@ -153,6 +153,7 @@ module mth_guard_stop
   logic ref_valid_nxt;
   logic [CHANGES_W-1:0] changes_r;
   logic [CHANGES_W-1:0] changes_nxt;
+  logic sig_off;  // STOP_SIG or RUN_LIM zero
   logic release_now;  // counter zero and nothing left to wait for
 
   // ZERO RELATIVE CORRECTION
@@ -289,13 +290,7 @@ module mth_guard_stop
   assign sig_commit = stopped && i_sig_clean && sigma_valid_r;
   assign count_low = (count_r[STOP_CNT_W-1:1] == '0);
 
-  // The wait ends at a zero counter once the stop has no reference, has
-  // seen four changes in a row, or is no longer enabled.
-  always_comb begin
-    logic sig_off;
-    sig_off = (i_stop_sig == '0) || (i_run_lim == '0);
-    release_now = count_low && (!ref_valid_nxt || changes_nxt == CHANGES_END || sig_off);
-  end
+  assign sig_off = (i_stop_sig == '0) || (i_run_lim == '0);
 
   // A stopped loop cannot run away, so an event never meets a running stop.
   always_comb begin
@@ -307,6 +302,7 @@ module mth_guard_stop
     ref_valid_nxt = ref_valid_r;
     changes_nxt = changes_r;
     first_nxt = first_r;
+    release_now = 1'b0;
     if (i_commit) begin
       if (i_est && count_r != '0) begin
         count_nxt = count_r - STOP_CNT_W'(1);
@@ -332,6 +328,10 @@ module mth_guard_stop
         first_nxt = 1'b0;
       end
 
+      // The wait ends at a zero counter once the stop has no reference, has
+      // seen four changes in a row, or is no longer enabled. It reads the
+      // reference after this commit's update, so it is formed in this block.
+      release_now = count_low && (!ref_valid_nxt || changes_nxt == CHANGES_END || sig_off);
       if (stopped && release_now) begin
         wait_nxt = 1'b0;
       end
