@@ -10,9 +10,11 @@ the bulk of each channel's skew to its analog trim DAC and keeps the fine
 residual digital. The RTL is SystemVerilog for ASAP7.
 
 This is release 1.0 of the block, and its ID register reads 0x4D54_4810.
-No test case now ends more than 0.5 dB below its bypass quality, and the
-runaway stop returns the skew loop to work without software. The sign-off
-items listed first under Known issues remain open before tape-out.
+It is not ready for tape-out. The items listed first under Known issues
+block it: the power share and the full sweep grid are not measured, not
+every unit is laid out on this RTL, and above the differentiator band a
+wrong-signed skew loop leaves the output below its bypass quality until the
+runaway stop acts.
 
 ```
  i_data ─► ingress ─► level ─► x' ─► x'' ─► skew ─► output reg ─► o_data
@@ -49,21 +51,25 @@ items listed first under Known issues remain open before tape-out.
   critical-frequency detectors with a time-shared twiddle MAC; a plausible
   offset rule under even-k detections; a skew step limit; a windowed drift
   limit on the static skew Δt − 1024·code; last-good snapshot, exact rollback
-  and a post-rollback hold. A runaway stop checks every channel's whole
+  and a hold after a drift event. A runaway stop checks every channel's whole
   correction (trim code and Δt) relative to channel 1 against RUN_LIM, with
   trim moves on or off, writes zero relative correction, and stops the skew
-  loop for a back-off length that doubles on repeated events, after which
-  the loop adapts again by itself. The detectors are on from reset
-  (DET_THR 1024).
+  loop. The stop lasts at least a back-off length that doubles on repeated
+  events, and then waits until the input changes, which a signature of the
+  input (log2 of \|R'ss\| over channel 1's power, from a 64-entry table)
+  shows by moving past STOP_SIG in four commits in a row. The loop then
+  adapts again by itself. The detectors are on from reset (DET_THR 1024).
 - Trim handoff: acquire jumps of the whole integer part of Δt after every
   channel has waited for the loop to settle, bounded by the bracket that
   holds the skew once a jump has passed it, so the loop cannot run away above
   the differentiator band; one-LSB track moves after a programmed count, a
   reverse-move hold-off and a latch against toggling, end stops with flags,
   and the digital Δt dropping by 1024·s on exactly the frame where the
-  analog change lands.
+  analog change lands. The trim latency is never below the path through
+  ingress, 2·(2 + max DLY) frames, whatever CONFIG.TLAT holds.
 - Power sequencing: off, bypass, acquire (offset, gain, then skew phase, with
-  automatic track entry once all three loops have settled), track with one
+  automatic track entry once all three loops have settled, and a timeout
+  flag and interrupt for a phase that does not settle), track with one
   estimation block in 2^n, and hold. The correlators, statistics, detectors
   and solver run on one gated clock and the guard and trim on another. The
   estimator clock stays open through the block-end work of an estimation
@@ -86,13 +92,16 @@ the verification notes, the formal proofs and the mutation tests.
 make lint elab test formal coverage mutants MUTANT_UNITS=ci
 ```
 
-`.ci/run` installs what it needs and runs these targets: lint and
-elaboration of the five builds in parallel, the ci suite (`make test`), the
-proofs (`make formal`), then `make coverage`, which merges the coverage data
-that `make test` wrote, and the mutants of every unit listed
-in `dv/mutants/ci_units.txt`. Each stage prints its wall and CPU time.
-`make gls`, `make sweep`, `make power`, `make synth MTH_BUILD=<build>` and
-`make pnr MTH_UNIT=<unit>` run outside CI. `make sweep` runs `MTH_JOBS`
+`.ci/run` installs what it needs and runs these targets. The proofs
+(`make formal`) start first and run beside the rest: lint and elaboration
+of the five builds in parallel, the ci suite (`make test`, longest tests
+first by the CPU times in `dv/tests/durations.txt`), `make coverage`, which
+merges the coverage data that `make test` wrote, and the mutants of every
+unit listed in `dv/mutants/ci_units.txt`. Each stage prints its wall and
+CPU time, and a failing stage or proof fails the run.
+`make gls`, `make sweep`, `make power`, `make power-summary`,
+`make synth MTH_BUILD=<build>` and `make pnr MTH_UNIT=<unit>` run outside
+CI. `make sweep` runs `MTH_JOBS`
 points at a time (every core by default), and `MTH_SETS="s00 s01"` limits a
 run to some skew sets, so the grid can be run over several sessions. Each
 finished set is written to `dv/sweep/set_<set>.txt` with the RTL revision it
@@ -101,9 +110,17 @@ again), and `make sweep-summary` reports over the tables.
 
 ## Measured results
 
-Each figure names the command that measured it. Synthesis and layout figures
-are for the slow (WC) and fast (BC) ASAP7 corners at 320 MHz. Figures are
-for release 1.0 unless a row names an earlier revision.
+Each figure names the command that measured it, and every figure was
+measured on the RTL of release 1.0. A quantity that has not been measured on
+it says so. The synthesis, gate-level, layout and power figures ran on
+rtl/ tree ddb5746, which differs from the release RTL only in
+mth_guard_stop.sv, where the stop's release condition moved into the block
+that updates the reference to remove a combinational loop that the
+elaboration check found. Yosys EQY proved the two versions of that module
+equivalent, with every register matched and every partition proved by
+SAT. Synthesis and layout figures are for the slow (WC) and fast (BC) ASAP7
+corners at 320 MHz. The double-model rows run the algorithm's model, not
+the RTL.
 
 | Quantity | Target | Measured | Command |
 |---|---|---|---|
@@ -116,72 +133,96 @@ for release 1.0 unless a row names an earlier revision.
 | Five-tone SFDR from reset, M = 4, 23 taps | reported | 81.84 dB at block 510 | `python3 dv/run_tests.py --suite full est_five_tone_m4_t23` |
 | Single-tone sweep, CI subset (112 points on four skew sets) | within 3 dB of zero skew, never below bypass | 112 of 112 within (71.50 to 73.98 dB), 249/512 included, every point at least 11.44 dB above its bypass SNDR | `make test` (sweep_ci_*) |
 | Single tones above the differentiator band from reset, 252/512 | no runaway, within 3 dB, not more than 0.5 dB below bypass | no end stop and no saturation on any set; 2 of 4 sets within 3 dB (73.17 and 73.40 dB), s01 62.07 dB, s03 24.91 dB (0.04 dB below bypass) | `make test` (trim_runaway_k252_*) |
-| The same with 0.5 LSB of noise, set s07 | not more than 0.5 dB below bypass | runaway events, each followed by a stop and a new start from zero relative correction; the output ends at 23.11 dB, 0.01 dB below bypass | `python3 dv/run_tests.py --suite full trim_track_noise_k252_s07` |
+| The same with 0.5 LSB of noise, set s07 | not more than 0.5 dB below bypass | one runaway event, after which the stop holds zero relative correction on the unchanged tone; the output ends at 23.11 dB, 0.01 dB below bypass | `python3 dv/run_tests.py --suite full trim_track_noise_k252_s07` |
+| The same set before its stop: 14 track windows between track entry and the event | not more than 0.5 dB below bypass | missed: 12.91 dB falling to 11.68 dB against a bypass of 23.12 dB, see Known issues; 23.09 dB in the window after the event | `make test` (guard_stop_before_event_s07) |
 | Code walk in track, 251/512, 0.5 LSB of noise, set s11, 120 track blocks | not more than 0.5 dB below bypass | 23.79 dB against a bypass of 23.80 dB (the earlier stop let the codes walk to 38 and 54 and end 11.4 dB below bypass in the double model) | `python3 dv/run_tests.py --suite full trim_track_noise_k251_s11` |
-| Recovery without software: s07 at 252/512 stops in track, then the tone moves to 97/512 | within 3 dB of zero skew, no register write | 67.15 dB against a limit of 64.10 dB | `python3 dv/run_tests.py --suite full guard_stop_release_s07` |
+| Recovery without software: s07 at 252/512 stops in track, then the tone moves to 97/512 | within 3 dB of zero skew, no register write | 67.14 dB against a limit of 64.10 dB | `python3 dv/run_tests.py --suite full guard_stop_release_s07` |
+| A waiting stop on inputs that do not end it: a tone that glides into the band, the mirror 4/512 | the output at its bypass quality | 24.14 dB against a bypass of 24.14 dB after a glide from 252/512 to 224/512, 57.80 dB against 57.80 dB at 4/512; a quarter of a bin off the mirror ends the stop | `make test` (guard_stop_glide_band_s07, guard_stop_mirror_s09, guard_stop_mirror_quarter_bin_s09) |
 | Double model, 20 sets at 249 to 252/512, with and without 0.5 LSB of noise, acquire then 120 track blocks | none more than 0.5 dB below bypass | none (worst s12 at 252/512, 0.30 dB below); no end stop and no saturation | `python3 dv/scripts/double_model.py --grid --k 249 250 251 252 --sets s00 … s19 --preset reverse --track-blocks 120 --noise 0` (and `--noise 0.5`) |
 | Right-signed loops against the reset RUN_LIM (double model, 20 sets, 249 to 252/512, reset values) | no event on any shipped build | none with trim moves on (largest \|w\| 68.0, 76.0 and 105.0 trim LSBs against 88, 104 and 120 for 31, 23 and 15 taps); with trim moves off none on 31 and 23 taps (81.4 and 93.5), one set on 15 taps (126.2 against 120) | `python3 dv/scripts/double_model.py --grid --preset reset --run-rule off [--trim-off] --taps 31` (23, 15) |
 | Acquire then track at 249 and 252/512 | within 3 dB, no code moved back | 7 of 8 within (72.60 to 74.88 dB), 252/512 s03 25.05 dB | `make test` (plan_reverse_move_*) |
-| Single-tone sweep, full grid (252 frequencies), sets s00 to s03 on this revision | within 3 dB of zero skew, never below bypass | 937 of 940 judged points within, none below bypass; misses 252/512 on s01 (59.70 dB) and s03 (24.98 dB, 0.03 dB above bypass) and 56/512 on s02 (68.40 dB), see Known issues; 17 points of each set excluded as within two bins of a critical frequency; sets s04 to s19 not run | `make sweep MTH_SETS="s00 s01 s02 s03"`, `make sweep-summary` |
+| Single-tone sweep, full grid (252 frequencies, 20 sets) | within 3 dB of zero skew, never below bypass | not measured on the release RTL. The tables of sets s00 to s03 in `dv/sweep` were made on the RTL before the stop release, and sets s04 to s19 have not been run | `make sweep`, `make sweep-summary` |
 | Tone at a critical frequency from reset (fs/8 on M = 4, fs/16 on M = 8) | guard holds the last-good set | held, 46.09 and 72.23 dB, equal to bypass | `python3 dv/run_tests.py --suite full guard_fs8_acquire_reset_m4 guard_fs16_reset_default` |
+| A weak tone at fs/8 (1/200 of the power) beside a tone at 97/512, from reset | within 3 dB of zero skew | missed: 51.49 dB against a limit of 70.13 dB (15.63 dB above bypass), see Known issues | `make test` (guard_det_weak_fs8_m4) |
 | Gain settle at coherent tones 96, 112 and 224/512, reset thresholds | skew phase reached, within 3 dB | all three (94.34, 77.65 and 93.44 dB) | `make test` (plan_gain_settle_*) |
 | Trim handoff, total applied skew | change within the DAC nonlinearity | within the bound at every handoff of every test that moves a code | `make test` (handoff check) |
-| Cells, M = 4 target build | none stated | 354,399 on this revision (mth_correct 81,804, x' 60,646, x'' 63,304, mth_guard_det 39,382, mth_gainoff 28,180, mth_xcorr 23,616, mth_guard 18,175, mth_regs 13,968, mth_pwrseq 8,548); 346,863 on the first cut of release 1.0 and 309,682 before the width review of the correction path | `make synth MTH_BUILD=m4` |
-| Worst setup slack before placement, M = 4 | ≥ 0 | +435.3 ps at WC, no failing endpoint | `make synth MTH_BUILD=m4` |
-| Cells and setup slack before placement, default build, this revision | ≥ 0 | 568,629 cells, +380.0 ps at WC, no failing endpoint (548,778 cells on the first cut of release 1.0) | `make synth` |
-| Gate level, M = 4 netlist of this revision from X | control outputs known after reset, one test | pass: reset from X, 47 valid bypass output cycles at LAT 22, ID, BUILD and CTRL reads | `make gls` |
-| Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | every unit below. The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). mth_guard, mth_pwrseq and mth_regs, which changed with the runaway stop, are laid out again on this revision, and mth_guard_det for the first time | `make pnr MTH_UNIT=<unit>` |
-| mth_ingress (7,353 cells) | | 0 unrouted, 0 DRC; setup +1298.8 ps WC, +1590.3 ps BC; hold +69.3 ps WC, +7.6 ps BC | `make pnr MTH_UNIT=mth_ingress` |
-| mth_correct_level (30,468 cells) | | 0 unrouted, 0 DRC; setup +669.2 ps WC, +1290.9 ps BC; hold +66.2 ps WC, +7.8 ps BC | `make pnr MTH_UNIT=mth_correct_level` |
-| mth_correct_coef (3,694 cells) | | 0 unrouted, 0 DRC; setup +1411.0 ps WC, +1624.2 ps BC; hold +76.4 ps WC, +10.0 ps BC | `make pnr MTH_UNIT=mth_correct_coef` |
-| mth_correct_skew_lane, one skew lane (5,502 cells) | | 0 unrouted, 0 DRC; setup +1250.0 ps WC, +1567.3 ps BC; hold +72.7 ps WC, +10.0 ps BC | `make pnr MTH_UNIT=mth_correct_skew_lane` |
-| mth_deriv_lane, x' lane (8,300 cells) | | 0 unrouted, 0 DRC; setup +523.2 ps WC, +1230.1 ps BC; hold +78.7 ps WC, +11.7 ps BC | `make pnr MTH_UNIT=mth_deriv_lane` |
-| mth_deriv_lane, x'' lane (`mth_deriv_lane_x2`) (7,933 cells) | | 0 unrouted, 0 DRC; setup +499.5 ps WC, +1224.4 ps BC; hold +92.6 ps WC, +18.1 ps BC | `make pnr MTH_UNIT=mth_deriv_lane_x2` |
-| mth_xcorr (23,316 cells) | | 0 unrouted, 0 DRC; setup +1321.6 ps WC, +1696.4 ps BC; hold +63.3 ps WC, +8.4 ps BC | `make pnr MTH_UNIT=mth_xcorr` |
-| mth_solve (7,948 cells) | | 0 unrouted, 0 DRC; setup +551.6 ps WC, +1269.8 ps BC; hold +68.5 ps WC, +7.1 ps BC | `make pnr MTH_UNIT=mth_solve` |
-| mth_gainoff (28,351 cells) | | 0 unrouted, 0 DRC; setup +1171.0 ps WC, +1539.8 ps BC; hold +71.0 ps WC, +8.1 ps BC | `make pnr MTH_UNIT=mth_gainoff` |
-| mth_guard_det (39,273 cells), on the RTL of release 1.0 (its own files are unchanged since) | | 0 unrouted, 0 DRC; setup +1188.8 ps WC, +1562.0 ps BC; hold +66.5 ps WC, +5.9 ps BC; 73 min alone on the machine | `make pnr MTH_UNIT=mth_guard_det` |
-| mth_guard with its bank and stop (18,718 cells), this revision | | 0 unrouted, 0 DRC; setup +251.9 ps WC, +577.2 ps BC; hold +69.8 ps WC, +8.4 ps BC | `make pnr MTH_UNIT=mth_guard` |
-| mth_trim (3,408 cells) | | 0 unrouted, 0 DRC; setup +1240.6 ps WC, +1563.5 ps BC; hold +69.2 ps WC, +8.3 ps BC | `make pnr MTH_UNIT=mth_trim` |
-| mth_pwrseq with its settle windows (8,499 cells), this revision | | 0 unrouted, 0 DRC; setup +228.2 ps WC, +575.1 ps BC; hold +73.3 ps WC, +9.2 ps BC | `make pnr MTH_UNIT=mth_pwrseq` |
-| mth_regs with its configuration and status parts (13,946 cells), this revision | | 0 unrouted, 0 DRC; setup +111.8 ps WC, +493.8 ps BC; hold +68.6 ps WC, +4.9 ps BC | `make pnr MTH_UNIT=mth_regs` |
-| Formal, M = 4 | proofs complete | 8 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback, frozen blocks and the runaway stop's write and counter, duty cycle, block-end order for every L with off blocks, track order) and the 2,000,000-cycle twin simulation clean, 446 s | `make formal` |
-| Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.2 % of lines, 98.1 % of branches, 21 of 21 cover points | `make coverage` |
-| Mutants | every one killed, at most two waived | 65 rows: 61 killed, 4 proved equivalent (m37, m39 and m63 with eqy, m44 with mcy, each from any power-up state), none waived, 533 s | `make mutants MUTANT_UNITS=ci` |
-| CI (`.ci/run`) | about 30 minutes | passed in one piece in 38 min 58 s in a fresh clone with an empty HOME, on 8 cores shared with one unit layout: lint and elab 57 s, test 1281 s (260 passed, 0 failed, 3 known failures), formal 446 s, coverage 9 s, mutants 533 s, the rest package installs. The commit it ran on differs from this one in the README only | `bash .ci/run` |
-| Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | not measured, see Known issues. Replayed units, earlier RTL: mth_xcorr 0.202 mW, mth_gainoff 0.254, mth_solve 0.047, mth_guard 0.116, mth_trim 0.022, mth_pwrseq 0.077; mth_guard_det routed but not replayed | `make power` |
+| Cells, M = 4 target build | none stated | 359,298 (mth_correct 81,577, x' 67,350, x'' 60,600, mth_guard_det 39,159, mth_gainoff 28,180, mth_xcorr 23,093, mth_guard 19,830, mth_regs 14,090, mth_pwrseq 8,528, mth_solve 7,749, mth_ingress 5,900, mth_trim 3,233) | `make synth MTH_BUILD=m4` (table `syn/results/synth_m4.txt`) |
+| Worst setup slack before placement, M = 4 | ≥ 0 | +438.5 ps at WC, no failing endpoint | `make synth MTH_BUILD=m4` |
+| Cells and setup slack before placement, default build | ≥ 0 | 571,313 cells, +371.1 ps at WC, no failing endpoint | `make synth` (table `syn/results/synth_default.txt`) |
+| Gate level, M = 4 netlist from X | control outputs known after reset, one test | pass: reset from X, 47 valid bypass output cycles at LAT 22, ID, BUILD and CTRL reads | `make gls` |
+| Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | met by every unit laid out on the release RTL (rows below, tables `syn/results/pnr_<unit>.txt`). The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). The other eleven units are not laid out on this RTL (see Known issues). | `make pnr MTH_UNIT=<unit>` |
+| mth_guard with its bank and stop (20,699 cells) | | 0 unrouted, 0 DRC; setup +273.5 ps WC, +579.1 ps BC; hold +68.1 ps WC, +8.1 ps BC | `make pnr MTH_UNIT=mth_guard` |
+| mth_pwrseq with its settle windows (8,485 cells) | | 0 unrouted, 0 DRC; setup +245.9 ps WC, +592.5 ps BC; hold +71.3 ps WC, +9.8 ps BC | `make pnr MTH_UNIT=mth_pwrseq` |
+| mth_regs with its configuration and status parts (14,044 cells) | | 0 unrouted, 0 DRC; setup +106.1 ps WC, +473.5 ps BC; hold +70.6 ps WC, +9.1 ps BC | `make pnr MTH_UNIT=mth_regs` |
+| Formal, M = 4 | proofs complete | 8 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback, frozen blocks and the runaway stop's write and counter, duty cycle, block-end order for every L with off blocks, track order) and the 2,000,000-cycle twin simulation clean; the order proof took 555 s of its 1,800 s limit beside the other CI stages | `make formal` |
+| Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.2 % of lines, 98.1 % of branches, 25 of 25 cover points | `make coverage` |
+| Mutants | every one killed, at most two waived | 71 rows: 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy, m44 and m78 with mcy, each from any power-up state), none waived, 469 s | `make mutants MUTANT_UNITS=ci` |
+| CI (`.ci/run`) | about 30 minutes | passed in one piece in 23 min 17 s in a fresh clone with an empty HOME, on an idle 8-core machine: lint and elab 61 s, test 852 s (288 passed, 0 failed, 5 known failures), coverage 7 s, mutants 469 s, with the proofs (555 s) beside them from the start and the rest package installs. The commit it ran on (27f1d61) differs from the final one in README.md and doc/ only | `bash .ci/run` |
+| Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | not measured: 3 of the 14 layout units are replayed (mth_guard 0.148 mW, mth_pwrseq 0.078 mW, mth_regs 1.043 mW, tables in `dv/power/results`), see Known issues | `make power`, `make power-summary` |
 
 ## Known issues
 
-Each line is a missed target, a failing test, a weakness or a check that is
+Each item is a missed target, a failing test, a weakness or a check that is
 not met. The tests that miss a figure run in every suite and are listed with
 that figure in `dv/tests/known_failures.txt`, which excuses them for that
-check only. The sign-off items come first: the power share, the full sweep grid and the
-CI time keep release 1.0 from tape-out.
+check only. The first six items keep release 1.0 from tape-out.
 
-- The power share is not measured. mth_guard_det is now routed, but it and
-  the level stage and 14 of the 16 differentiator lanes have not been
-  replayed, and `make power` was not run on this revision. The replays of
-  the earlier RTL give 0.719 mW for the estimator, solver, guard, trim and
-  sequencer units other than mth_guard_det and 8.219 mW for the other 19
-  instances replayed, a share of 8.0 % over what was replayed. The two x'
-  lanes replayed draw about 1.05 mW each, so the lanes not replayed would
-  lower the share further if they draw alike, and mth_guard_det would then
-  have to draw more than about 1.8 mW (against 0.254 mW for mth_gainoff,
-  28,351 cells) to reach 10 % (not measured). `make power` fails while a
-  unit is missing, so these figures come from runs that named subsets of
-  the layouts in POWER_PNR_DIR.
-- The full sweep grid (`make sweep`, 252 frequencies with 20 sets) has
-  tables on this RTL for the sets in `dv/sweep` only; `make sweep-summary`
-  lists the sets present and missing. A set takes about 15 minutes on five
-  cores, so the grid is run set by set, and a set whose table is on the
-  current RTL is skipped. Of the sets run, 56/512 on s02 misses by 2.0 dB
-  (68.40 dB against 70.40 dB) for a reason other than fs/2 or a critical
-  frequency: the loop is still settling after its six trim handoffs when the
-  record is taken 100 blocks after the skew phase starts, and the same case
-  recorded 30 blocks later reaches 73.55 dB (run by hand from the generated
-  case). 252/512 on s01 and s03 misses in the estimator's capture range
-  (59.70 and 24.98 dB).
+- The power share is not measured. `make power` replays a unit only from a
+  layout made on the current rtl/ tree, and three of the 14 layout units
+  were laid out and replayed on tree ddb5746 (mth_guard 0.148 mW,
+  mth_pwrseq 0.078 mW, mth_regs 1.043 mW). The other eleven are not
+  replayed, and on the release tree the three tables count as stale, so
+  `make power` and `make power-summary` fail and name every unit. Each replayed unit's table is committed in
+  `dv/power/results` with the rtl/ tree it ran on, so the remaining units
+  can be added one layout at a time.
+- Eleven of the 14 layout units are not laid out on the release RTL:
+  mth_ingress, mth_correct_level, mth_correct_coef, mth_correct_skew_lane,
+  mth_deriv_lane, mth_deriv_lane_x2, mth_xcorr, mth_solve, mth_gainoff,
+  mth_guard_det and mth_trim. Their own files are unchanged since their
+  last layouts, which routed with 0 DRC and no negative slack (mth_guard_det
+  in 73 minutes alone on the machine), but the package they import has
+  changed since, and those layouts were made on another machine and are not
+  kept. Each takes from about 10 to 75 minutes alone, one at a time, and
+  `make pnr` now records its figures in `syn/results/pnr_<unit>.txt`.
+- The full sweep grid is not measured on the release RTL. The tables of
+  sets s00 to s03 in `dv/sweep` were made on the RTL before the stop
+  release, so `make sweep` runs them again, and sets s04 to s19 have not
+  been run. A set takes about 15 minutes on five cores. On the earlier RTL
+  937 of 940 judged points of s00 to s03 were within 3 dB and none was
+  below bypass. The misses were 252/512 on s01 and s03 in the estimator's
+  capture range (59.70 and 24.98 dB) and 56/512 on s02 (68.40 dB against
+  70.40 dB), where the loop is still settling after six trim handoffs when
+  the record is taken and the same case recorded 30 blocks later reaches
+  73.55 dB.
+- Above the differentiator band a wrong-signed skew loop runs away from
+  the skew until the runaway stop acts at RUN_LIM, and until then the output
+  is well below its bypass quality. In guard_stop_before_event_s07 (252/512,
+  0.5 LSB of noise) the output falls below bypass less 0.5 dB from the
+  sixth block of the acquire skew phase, ends that phase at 12.98 dB, and
+  reads 12.91 to 11.68 dB in the 14 track windows before the event against
+  a bypass of 23.12 dB. After the event it is 23.09 dB. The reset RUN_LIM
+  sits at about 1.24·τ/g so that loops which read the right sign above the
+  band stay below it, so a lower limit would stop right-signed loops too.
+- Some stops end at their counter, and a wrong-signed loop then runs away
+  again with a doubled back-off and falls below bypass as above (in the
+  double model the second run of s07 at 252/512 falls to 16.5 dB). This
+  happens under persistent clipping from the first stopped commit on, where
+  no commit gives a signature and the reference stays clear
+  (guard_stop_clip_m4 runs such a stop inside the band, with no bypass
+  check), and with level loops that move the signature by more than
+  STOP_SIG in four commits in a row. Two fixes are open: give clipped blocks
+  a signature, and count a change only while the offset and gain loops are
+  settled.
+- A stop that waits can hold the skew at its bypass quality after the
+  input has become one the loop would calibrate, until the input changes
+  faster or software requests acquire: a tone that glides into the band by
+  less than STOP_SIG per commit (guard_stop_glide_band_s07, 24.14 dB against
+  a bypass of 24.14 dB at 224/512), a tone that jumps to the mirror 4/512
+  while \|r₃ − r₁\| is below about 1.4 trim LSB (guard_stop_mirror_s09),
+  and a loop that would settle right-signed when it adapts again on the
+  same input (in the double model s09 at 252/512 with noise stays at
+  22.41 dB, where a stop that ends at its counter lets it settle at
+  66.79 dB). Software that accepts second runs can set STOP_SIG to zero.
 - Near fs/2 the estimator itself fails for large skew differences. At
   252/512 with the sweep's skews, trim_runaway_k252_s01 ends at 62.07 dB
   (limit 70.33 dB), and set s03, whose channels 2 and 3 differ by
@@ -194,15 +235,25 @@ CI time keep release 1.0 from tape-out.
   fixes a stall found by the design review but loses s01. The
   specification's notes under Loop gain above the differentiator band give
   the mechanism.
-- A tone that stays above the differentiator band and reads the wrong sign
-  runs away again after every stop, because the stop ends by itself. The
-  stop length doubles up to STOP_HOLD·2^STOP_CAP (1,024 estimation blocks
-  at reset), so the share of time spent running away falls to below 1/5,
-  but during each run the output can fall below bypass: in the double model
-  the second run of s07 at 252/512 falls to 16.5 dB before its event, and
-  s12 with 0.5 LSB of noise ends 0.30 dB below bypass while its codes walk
-  again. trim_track_noise_k252_s07 ends at 23.11 dB, 0.01 dB below its
-  bypass SNDR (listed for its 3 dB limit).
+- trim_track_noise_k252_s07 ends at 23.11 dB against a bypass of 23.12 dB,
+  listed for its 3 dB limit: its loop reads the wrong sign above the band,
+  runs away once, and the stop then holds zero relative correction.
+- DET_THR resets to 1024, so from reset a tone at a critical frequency is
+  frozen only when it holds more than 1/64 of the power, and a weaker one
+  pulls the skew loop by about ρ·T. In guard_det_weak_fs8_m4 a tone at fs/8
+  with 1/200 of the power of a tone at 97/512 leaves residual relative
+  skews of up to 2.1 trim LSBs and an SNDR of 51.49 dB against a limit of
+  70.13 dB (15.63 dB above bypass). Software must lower DET_THR to guard
+  such tones. In track each window half holds one group, so a tone at any
+  critical frequency reads as quiet there and freezes every loop.
+- With DRIFT_LIM set, a stop that ends in track restarts the loop from zero
+  relative correction, so the static skew moves by up to the relative skew,
+  and a DRIFT_LIM below that rolls the loop back and holds it at every
+  window. In guard_stop_drift_lim_s07 (DRIFT_LIM 4 trim LSBs) the rollback
+  repeats every 14 blocks and the output in the hold is 31.07 dB against a
+  bypass of 31.42 dB, because the rollback restores the event's gains. Only
+  software that raises DRIFT_LIM or requests acquire ends it. DRIFT_LIM is
+  off at reset.
 - With 15 or 17 taps and trim moves off, a loop that reads the right sign
   can need nearly the whole state range at 252/512 (126.2 trim LSBs on
   set s12 in the double model against a RUN_LIM of 120), so the stop acts on
@@ -210,21 +261,11 @@ CI time keep release 1.0 from tape-out.
   relative skews of at most 0.04 T above the band, and software that owns
   the codes with trim moves off must keep them within the range the
   specification gives (design review I4).
-- DET_THR resets to 1024, so from reset a tone at a critical frequency is
-  frozen only when it holds more than 1/64 of the power. A tone of 10⁻³
-  already pulls the skew loop by about 10⁻³ T, and software must lower
-  DET_THR to guard it. In track each window half holds one group, so a tone
-  at any critical frequency reads as quiet there and freezes every loop.
 - The 23-tap M = 4 build reaches 81.84 dB on the five-tone set, below 85 dB,
   as the design review predicts for 23 taps. The target build has 31 taps.
-- The block is 354,399 cells at M = 4, far above the architecture's
+- The block is 359,298 cells at M = 4, far above the architecture's
   estimate of 70,000 to 90,000. The width review of the correction path
   found that the formats need nearly every bit.
-- `.ci/run` takes 39 minutes against a target of about 30, on a machine
-  shared with one unit layout. The test suite uses about 6,000 CPU seconds
-  and the mutants about 3,650, and the proofs run after the tests, because
-  beside them a loaded machine once starved the order proof past its
-  30-minute limit. It has not been measured on an idle machine.
 - Above the differentiator band the settled Δt is τ/g, so the static skew
   moves by s·(1/g − 1) after a track move settles. A DRIFT_LIM below
   65536·(1/g − 1) rolls back such moves, a channel can make one needless
@@ -232,14 +273,15 @@ CI time keep release 1.0 from tape-out.
   step after a move. After two reversals of a drift the digital Δt carries
   the rest, because a track code does not move back twice.
 - Under persistent clipping (fewer than L − L/64 whole frames) the clipped
-  reason freezes the offset loop in every block, so acquire stays in its
-  offset phase. A frozen commit does not advance the phase counter, so
-  neither the timeout flag nor the TOUT cause is set, and only a mode
-  request leaves the phase (seq_clip_acquire_m4). est_clip_zero_skew runs
-  in track for this reason.
-- TRIM_LAT resets to zero, below the causal minimum of 2·(2 + max DLY)
-  frames, so software must program it before it sets TRIM_EN. No test runs
-  a TRIM_LAT below the minimum.
+  reason freezes the offset loop in every block, so acquire cannot leave its
+  offset phase while the clipping lasts. The phase times out (TOFS and the
+  TOUT interrupt) and continues (seq_clip_acquire_m4). est_clip_zero_skew
+  runs in track for this reason.
+- Under persistent clipping of a tone at 1.3 times full scale the skew loop
+  settles with a bias: in guard_stop_clip_m4 a channel with no skew ends at
+  about 0.0024 T (1.2 trim LSBs). The model shows the same, no case compares
+  that output with bypass, and the specification states no accuracy under
+  clipping.
 - The second-order term is subtracted, y = x − Δt·x' − ½Δt²·x'', while the
   requirements write it with a plus. The differentiator gives derivatives at
   the nominal instant, for which the minus is right (see the Skew stage
@@ -254,9 +296,9 @@ CI time keep release 1.0 from tape-out.
   of the M = 4 netlist at zero delay. Correcting modes and timing-annotated
   runs were not done.
 - Formal proofs run at M = 4 only. The clock gate cells and the proposal
-  arithmetic are not proved. The block-end order proof covers off blocks,
-  but it took 1,264 s of its 1,800 s limit on a shared machine.
-- Eight findings of the design review have no covering test (C9, D12, F8,
-  G4, G6 and I4, and parts of D6 and F6), and the requirements map of the
-  verification notes marks some requirements as not tested (idle logic
-  kept from toggling, counters stopping at 0xFFFF, `i_test_mode`).
+  arithmetic are not proved. The block-end order proof covers off blocks
+  and took 555 s of its 1,800 s limit in the CI run.
+- Six findings of the design review have no covering test (C9, D12, G4, G6,
+  I4 and J12), each a limit or margin that the specification states, and
+  the requirements map of the verification notes marks idle logic kept from
+  toggling as not tested.
