@@ -368,40 +368,37 @@ of 20 covers the 15 cycles of the delay line and the set loading.
 Results
 -------
 
-The proofs were run with Yosys 0.69, SBY 0.68 and Yices 2.7.0. The first
-whole run of dv/formal/run_formal.sh with its default settings took 303 s
-of wall-clock time, simulation included. After the runaway stop and the
-sequencer's stop rules were added, every proof but the bank proof was run
-again, each on its own. The guard and handoff proofs passed by
-k-induction, and the duty, entry, order, commit and timer proofs passed
-after the sequencer change. mth_guard_bank did not change, so the
-bank row is that of the earlier run. The times are the SBY elapsed times.
-These runs came before the stop's release on a change of the input, the
-phase counter that counts frozen commits and the trim latency floor, which
-changed mth_guard_stop, mth_guard, mth_pwrseq and mth_pkg as well as the
-guard and handoff wrappers. No run of the proofs or of the random
-simulation on the present RTL is recorded here.
+The proofs were run with Yosys 0.69, SBY 0.68 and Yices 2.7.0. ``make
+formal`` passed on the release RTL (rtl/ tree 59225ea) in the ``bash
+.ci/run`` of the release commit, where it started first and ran beside the
+other stages on 8 cores. Every proof ended with status PASS, and the random
+simulation passed. The target took 555 s of wall-clock time, which is the
+time of the order proof. The times below are the SBY elapsed times of that
+run.
 
 =============================  ==================  ===================  ==========
 Property                       Wrapper             Result               Time
 =============================  ==================  ===================  ==========
-handoff alignment              mth_formal_handoff  proved, unbounded    4 s
-exact rollback                 mth_formal_guard    proved, unbounded    144 s
-runaway stop                   mth_formal_guard    proved, unbounded    144 s
-no adaptation while frozen     mth_formal_guard    proved, unbounded    144 s
-commit only on commit frame    mth_formal_commit   proved, unbounded    35 s
+handoff alignment              mth_formal_handoff  proved, unbounded    6 s
+exact rollback                 mth_formal_guard    proved, unbounded    58 s
+runaway stop                   mth_formal_guard    proved, unbounded    58 s
+no adaptation while frozen     mth_formal_guard    proved, unbounded    58 s
+commit only on commit frame    mth_formal_commit   proved, unbounded    34 s
 duty-cycle progress            mth_formal_duty     proved, unbounded    1 s
-state bank                     mth_formal_bank     proved, unbounded    4 s
+state bank                     mth_formal_bank     proved, unbounded    13 s
 block timer progress           mth_formal_timer    proved, unbounded    1 s
-block-end results by decision  mth_formal_order    proved, unbounded    803 s
-track order                    mth_formal_entry    proved, unbounded    1 s
+block-end results by decision  mth_formal_order    proved, unbounded    555 s
+track order                    mth_formal_entry    proved, unbounded    2 s
 =============================  ==================  ===================  ==========
 
-The three guard rows are one SBY run.
+The three guard rows are one SBY run. The order proof is the only one
+proved by abc pdr, and every other proof passed by k-induction.
 
-The order proof took 1 264 s of wall-clock time in an earlier run on its
-own and 803 s in the run above. The script allows 30 minutes of wall-clock
-time per proof, so the margin on a loaded machine is small.
+The order proof took 555 s of wall-clock time (539 s of process time)
+against the script's limit of 30 minutes (1800 s) per proof, so it used
+31 % of its limit while lint, elaboration and ``make test`` ran beside it.
+On earlier RTL it took 1 264 s in a run on its own and 803 s in another, so
+the margin depends on the load of the machine.
 
 To check that the new properties are not vacuous, we ran the proofs once
 against changed copies of the RTL in the build folder. None of the changes
@@ -466,11 +463,13 @@ we added it, the commits after a track block stayed too rare to count and
 the stimulus of the other wrappers changed, so that the timer's longest gap
 no longer occurred, and we left it out.
 
-The run of 2 000 000 cycles with seed 1, made before the runaway stop
-changed, passed with no assertion failure. It saw 264 level markers,
-134 group 1 skew markers, 49 trim code changes, 19 committed trim moves, 1 861 guard rollbacks, 27 580 commits with no loop
-left to adapt, 18 200 adapting commits, 114 decisions after an estimation
-block and 47 estimation blocks followed by off in the order wrapper.
+The run of 2 000 000 cycles with seed 1 in the release CI run passed with
+no assertion failure, in 37 s of Verilator wall time. It saw 358 level
+markers, 177 group 1 skew markers, 52 trim code changes, 21 committed trim
+moves, 37 cycles in off, 45 102 bank loads, 63 927 bank rollbacks and
+132 279 bank updates, 3 995 guard rollbacks, 26 336 commits with no loop
+left to adapt, 16 552 adapting commits, 142 decisions after an estimation
+block and 45 estimation blocks followed by off in the order wrapper.
 
 Note that Verilator reseeds its one generator on every ``$random`` call
 with a seed variable, so the order wrapper's samples do not come from a

@@ -491,16 +491,36 @@ Status
 ------
 
 The table has 71 rows (m01 to m78 without m07, m09, m14, m15, m19, m36 and
-m46), and every unit is listed in ``dv/mutants/ci_units.txt``. After the
-stop release and the line updates we ran every row in the working tree, two
-rows at a time::
+m46), and every unit is listed in ``dv/mutants/ci_units.txt``. The change
+that moved the stop's release condition in mth_guard_stop moved the lines of
+m67, m73 and m75 to m78, which got their new line numbers.
+
+``make mutants MUTANT_UNITS=ci`` ran every row on the release RTL (rtl/
+tree 59225ea) in the ``bash .ci/run`` of the release commit, in a fresh
+clone on 8 cores with ccache. Its 28 baseline tests passed. 66 rows were
+killed and 5 proved (m37, m39 and m63 with eqy, m44 and m78 with mcy), and
+none survived or was waived. The target took 469 s of wall-clock time,
+3131 s of user time and 333 s of system time. The proved rows took these
+times:
+
+=====  ==========  ========
+Row    Result      Time
+=====  ==========  ========
+m37    proved      39.7 s
+m39    proved      27.2 s
+m44    proved      48.0 s
+m63    proved      33.1 s
+m78    proved      15.6 s
+=====  ==========  ========
+
+Earlier, after the stop release and before its condition moved, we ran
+every row in the working tree, two rows at a time::
 
   python3 scripts/mutants.py run --units ci -j 2
 
-Its 28 baseline tests passed. 66 rows were killed and 5 proved (m37, m39
-and m63 with eqy, m44 and m78 with mcy), and none was waived, in 1665 s of
-wall-clock time on 8 cores shared with other jobs. ccache was not
-installed. Before it, the six new rows ran on their own
+Its 28 baseline tests passed. 66 rows were killed and 5 proved, and none
+was waived, in 1665 s of wall-clock time on 8 cores shared with other jobs.
+ccache was not installed. Before it, the six new rows ran on their own
 (``--only m73 m74 m75 m76 m77 m78 -j 2``, 110 s): m73 was killed by
 tests:regs_stop_wait_m4, m74 to m77 by unit:guard_m4, and m78 was proved.
 The eleven rows with new line numbers then ran on their own as well
@@ -510,11 +530,11 @@ eleven were killed by their tests, in 249 s.
 The six rows of the runaway stop change had been run on their own first
 (``--only m67 m68 m69 m70 m71 m72 -j 2``): all six killed, m67, m70 and m72
 by the guard unit testbench, m68, m69 and m71 by the assertions of
-mth_pwrseq and mth_regs_status in their top-level cases. On release 1.0,
-``make mutants MUTANT_UNITS=ci`` ran every row of that time in a fresh
-clone, on 8 cores shared with layout and power jobs: 55 killed and 4 proved
-(m37, m39 and m63 with eqy, m44 with its SymbiYosys miter), none waived, in
-495 s. The paragraphs below record earlier runs.
+mth_pwrseq and mth_regs_status in their top-level cases. On the first cut
+of release 1.0, ``make mutants MUTANT_UNITS=ci`` ran every row of that time
+in a fresh clone, on 8 cores shared with layout and power jobs: 55 killed
+and 4 proved (m37, m39 and m63 with eqy, m44 with its SymbiYosys miter),
+none waived, in 495 s. The paragraphs below record earlier runs.
 
 After the changes to the correction stages, the differentiator lanes, the
 offset loop state, the quiet check, the detector lanes and the KOFF limit,

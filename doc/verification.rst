@@ -314,13 +314,25 @@ files from DIR instead of dv/tests/cases, with the same suite selection, and
 folder is locked while it is built, so two runners can share build/dv.
 
 The checks that need no model (model_check, regs_header_check and the unit
-testbenches) start at once and run while the variants build. The variant
-with the most cases is built with one compile job per core and every other
-variant with a quarter of that. A variant's cases are queued as soon as it
-is built, and a free worker always takes the queued case that is expected
-to run longest. The expected time is the case's time in the last run, kept
-in build/dv/durations.txt, or else its watchdog limit at 20,000 cycles per
-second.
+testbenches) start at once at a lower priority (``nice -n 10``) and run
+while the variants build. The variants are built one at a time, each with
+one compile job per core, starting with the variant whose cases are
+expected to take longest in total. A variant's cases are queued as soon as
+it is built, and a free worker always takes the queued test that is
+expected to run longest. The expected time of a test is its CPU time in
+dv/tests/durations.txt. A case missing from the table counts its watchdog
+limit at 20,000 cycles per second, and a check that needs no model and is
+missing from it starts first.
+
+dv/tests/durations.txt is a generated table with one line per test and its
+CPU seconds, and it is committed. We regenerate it with ``python3
+dv/run_tests.py --suite ci --coverage build/coverage --durations
+dv/tests/durations.txt``, which merges the CPU seconds of the tests that
+ran into the table.
+
+In ``bash .ci/run`` the proofs (``make formal``) start first and run beside
+the other stages, which run at the lower priority so that they cannot
+starve a proof.
 
 With ``--coverage DIR`` the models are built with coverage in DIR/VARIANT,
 and each case writes its coverage data to DIR/data/NAME.dat. DIR/record.txt
@@ -1137,18 +1149,24 @@ a row names it only when nothing else checks the item. A row that says
 "not tested" gives the reason.
 
 A row for a target also gives the measured figure and the command that
-measured it. The release RTL is rtl/ tree ddb5746. It adds the stop's
+measured it. The release RTL is rtl/ tree 59225ea. It adds the stop's
 release on a change of the input, the phase counter that counts frozen
 commits and the floor of the trim latency to rtl/ tree 6c8f910, whose stop
-ended at its counter. ``make test``, ``make formal``, ``make coverage``,
-``make mutants``, ``make sweep``, ``make power``, ``make synth``, ``make
-pnr`` and ``make gls`` have not been run on the release RTL. Their rows say
-so and give the figures of tree 6c8f910, or of the earlier revision they
-name. ``make test`` runs the ci cases. The full-suite cases that a row
-gives a figure for, and the ci cases guard_stop_glide_band_s07,
-guard_stop_mirror_s09 and guard_stop_drift_lim_s07, were run on the
-release RTL one at a time with ``python3 dv/run_tests.py NAME``, with
-``--suite full`` for a full-suite case (see Status).
+ended at its counter. ``make lint``, ``make elab``, ``make test``, ``make
+coverage``, ``make mutants MUTANT_UNITS=ci`` and ``make formal`` ran on the
+release RTL in one ``bash .ci/run`` (see Status), and their rows give the
+figures of that run.
+
+The synthesis, layout, gate-level and power rows, and the full-suite cases
+that a row gives a figure for, were run on rtl/ tree ddb5746. It differs
+from the release RTL only in rtl/mth_guard_stop.sv, where the stop's
+release condition moved into the block that updates the reference, to
+remove a combinational loop that the elaboration check found. Yosys EQY
+proved the two versions of mth_guard_stop equivalent, with every register
+matched and every partition proved by SAT. The full-suite cases were run
+one at a time with ``python3 dv/run_tests.py --suite full NAME``. ``make
+sweep`` has not been run on either tree, and its row gives the tables of
+tree 6c8f910.
 
 Estimator and builds
 ~~~~~~~~~~~~~~~~~~~~
@@ -1364,50 +1382,50 @@ Targets
    * - Bypass five-tone SFDR of 26.4 dB within 1 dB, M = 4
      - sfdr_fivetone_m4
      - ``sfdr 8192 25.4 27.4``
-     - not measured on the release RTL. 26.43 dB on tree 6c8f910 (``make
-       test``)
+     - 26.43 dB (``make test``)
    * - Five-tone SFDR of 85 dB within 512 blocks of reset, M = 4
      - est_five_tone_m4, est_five_tone_ofs_m4
      - ``sfdr 65536 85 200`` after 510 boundaries
-     - not measured on the release RTL. 89.03 and 89.97 dB at block 510 on
-       tree 6c8f910, through the offset, gain and skew phases into track
-       (``make test``)
+     - 89.03 and 89.97 dB at block 510, through the offset, gain and skew
+       phases into track, with 12 trim handoffs in each (``make test``)
    * - Five-tone SFDR on the 23-tap M = 4 build (reported)
      - est_five_tone_m4_t23 (full suite)
      - the same line, a known failure
-     - 81.84 dB at block 510 on the release RTL (``python3
+     - 81.84 dB at block 510 on tree ddb5746 (``python3
        dv/run_tests.py --suite full est_five_tone_m4_t23``)
    * - Single-tone sweep, every eighth k on four sets, within 3 dB of zero
        skew, never below bypass
      - sweep_ci_* (112 cases)
      - ``bypass_sndr`` against the plant formula, ``sndr`` from the
        zero-skew reference less 3 dB with ``above_bypass``
-     - not measured on the release RTL. On tree 6c8f910 112 of 112 within,
-       71.50 to 73.98 dB, 249/512 included, every point at least 11.44 dB
-       above its bypass SNDR (``make test``)
+     - 112 of 112 within, 71.50 to 73.98 dB, 249/512 included, every point
+       at least 11.44 dB above its bypass SNDR (``make test``)
    * - The same at coherent tones with every register at reset
      - plan_gain_settle_k096, _k112, _k224
      - skew phase reached, ``sndr`` from the zero-skew reference less 3 dB
-     - not measured on the release RTL. 94.34, 77.65 and 93.44 dB on tree
-       6c8f910 (``make test``)
+     - 94.34, 77.65 and 93.44 dB (``make test``)
    * - The same above the differentiator band, 249 and 252/512
      - trim_runaway_k252_*, plan_reverse_move_k249_*, _k252_*
      - the same lines, with a bypass margin of 0.5 dB at 252/512, no end
        stop and no saturation in trim_runaway_k252_*, ``check_reverse`` in
        plan_reverse_move_*
-     - not measured on the release RTL. On tree 6c8f910 no end stop and no
-       saturation in trim_runaway_k252_*, with s00 and s02 within (73.17
-       and 73.40 dB), s01 at 62.07 dB and s03 at 24.91 dB (0.04 dB below
-       bypass). 7 of 8 plan_reverse_move cases within (72.60 to 74.88 dB)
-       and k252_s03 at 25.05 dB. Three known failures (``make test``)
+     - no end stop and no saturation in trim_runaway_k252_*, with s00 and
+       s02 within (73.17 and 73.40 dB), s01 at 62.07 dB and s03 at 24.91 dB
+       (0.04 dB below bypass). 7 of 8 plan_reverse_move cases within (72.60
+       to 74.88 dB) and k252_s03 at 25.05 dB. Three known failures (``make
+       test``)
    * - The same with 0.5 LSB of noise, not more than 0.5 dB below bypass
-     - trim_track_noise_k252_s07, trim_track_noise_k251_s11 (full suite)
+     - trim_track_noise_k252_s07, trim_track_noise_k251_s11 (full suite),
+       guard_stop_before_event_s07
      - ``sndr ... above_bypass 0.5``, and for k252_s07 also the zero-skew
        limit, a known failure
-     - on the release RTL 23.11 dB against a bypass of 23.12 dB, and
+     - on tree ddb5746 23.11 dB against a bypass of 23.12 dB, and
        23.79 dB against a bypass of 23.80 dB (``python3 dv/run_tests.py
        --suite full trim_track_noise_k252_s07``, then the same with
-       trim_track_noise_k251_s11)
+       trim_track_noise_k251_s11). Set s07 misses the target before its
+       stop. The 14 track windows before the event read 12.91 to 11.68 dB
+       against a bypass of 23.12 dB, a known failure, and the window after
+       it 23.09 dB (``make test``, guard_stop_before_event_s07)
    * - The same on 20 sets at 249 to 252/512 in the double model
      - ``dv/scripts/double_model.py --grid`` (outside CI)
      - none more than 0.5 dB below bypass, no end stop and no saturation
@@ -1434,24 +1452,25 @@ Targets
    * - Fixed latency of at most 24 cycles
      - every bypass_VARIANT, regs_dly_m4
      - check_latency (LAT 15 to 22), DLY_MAX of 2 on the M = 4 builds
-     - not measured on the release RTL. On tree 6c8f910 20 cycles on the
-       default build and 22 on M = 4 with 31 taps, lane delays limited to 2
-       (``make test``, bypass_default, bypass_m4 and regs_dly_m4)
+     - 20 cycles on the default build and 22 on M = 4 with 31 taps, lane
+       delays limited to 2 (``make test``, bypass_default, bypass_m4 and
+       regs_dly_m4)
    * - Power of estimator, solver, guard and trim at most 10 % in track at
        duty 1/16, from OpenSTA ``report_power`` on the routed netlist with
        the five-tone VCD
      - ``make power``
      - the estimator, solver, guard and trim rows of the Units table under
        Power over the sum of every instance
-     - not measured on the release RTL
+     - not measured. On tree ddb5746 3 of the 14 layout units were
+       replayed (mth_guard 0.148 mW, mth_pwrseq 0.078 mW, mth_regs
+       1.043 mW), which gives no share (``make power``)
 
 Correctness and proofs
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The proofs and the random simulation of ``make formal`` were last run on
-tree 6c8f910 and have not been run on the release RTL. Its changes since
-reach mth_guard_stop, mth_guard, mth_pwrseq and mth_pkg and the guard and
-handoff wrappers (Formal proofs, Results).
+The proofs and the random simulation of ``make formal`` passed on the
+release RTL in the ``bash .ci/run`` of the Status section (Formal proofs,
+Results).
 
 .. list-table::
    :header-rows: 1
@@ -1477,7 +1496,7 @@ handoff wrappers (Formal proofs, Results).
      - every case with an ``sfdr`` or ``sndr`` line, sfdr_fivetone_m4
      - spectrum.py on the recorded samples (see Spectrum rule), and the
        reference paper's bypass figure reproduced, 26.43 dB against 26.4 dB
-       on tree 6c8f910 (``make test``, not run on the release RTL)
+       (``make test``)
    * - Per-block d, R'ss and Δt equal the bit-accurate model
      - every case that reads RESULT or RB registers
      - lockstep of those reads. The model's Δt also enters every output
@@ -1496,8 +1515,8 @@ handoff wrappers (Formal proofs, Results).
      - every case whose codes move
      - handoff check. A move within three boundaries of a LOAD write is
        counted as ``handoffs_skipped`` and not checked. Within the bound at
-       every checked handoff of every ci case on tree 6c8f910 (``make
-       test``, not run on the release RTL)
+       all 651 checked handoffs of the ci cases, with 45 skipped (``make
+       test``)
    * - Handoff alignment
      - mth_formal_handoff, mth_formal_commit
      - unbounded proofs at M = 4 (``make formal``)
@@ -1557,7 +1576,7 @@ Corner cases and reset
      - guard_fs8_acquire_reset_m4, guard_fs16_reset_default (both
        full suite)
      - ``sndr`` not below the bypass figure of the plant. Held at 46.09 and
-       72.23 dB on the release RTL, each equal to its bypass figure
+       72.23 dB on tree ddb5746, each equal to its bypass figure
        (``python3 dv/run_tests.py --suite full guard_fs8_acquire_reset_m4``,
        then the same with guard_fs16_reset_default)
    * - Image-coincident set, 373/2048 moved to 312/2048, drift limits hold
@@ -1592,7 +1611,7 @@ Corner cases and reset
      - seq_off_block_end_m4 (track), seq_off_acquire_end_m4 (acquire)
      - RESULT_CNT equal to L in the first estimation block after off, and
        the loop state within 0.002 T of the plant skew. Both passed in
-       ``make test`` on tree 6c8f910, not run on the release RTL
+       ``make test``
    * - Reset alone, in mid-traffic, and an access in the first cycle after it
      - reset_traffic_default, regs_reset_loops_m4, est_reset_mid_block,
        reset_m16
@@ -1678,34 +1697,33 @@ Rules of the specification
        guard_stop_wait_gap_m4, guard_stop_wait_run_m4
      - the stop ends at the fourth signature commit of the new tone, and
        ``sndr`` within 3 dB of zero skew after the tone moves to 97/512:
-       67.14 dB on the release RTL against a limit of 64.10 dB (``python3
+       67.14 dB on tree ddb5746 against a limit of 64.10 dB (``python3
        dv/run_tests.py --suite full guard_stop_release_s07``)
    * - A stop on a stationary input keeps waiting
      - guard_stop_wait_stationary_s07 (full suite), guard_stop_wait_level_m4,
        guard_stop_wait_glide_m4
      - STOP_STAT at COUNT 0 with WAIT and one event, SEQ_STATUS.STOP set, and
        in the full-suite case ``sndr`` not more than 0.5 dB below bypass:
-       23.11 dB on the release RTL against a bypass of 23.12 dB (``python3
+       23.11 dB on tree ddb5746 against a bypass of 23.12 dB (``python3
        dv/run_tests.py --suite full guard_stop_wait_stationary_s07``)
    * - A tone that glides from above the band into it by less than
        STOP_SIG per commit keeps the stop waiting
      - guard_stop_glide_band_s07
      - STOP_STAT at COUNT 0 with WAIT and no new event while σ climbs from
        −352 to −93 in 32 steps, and ``sndr`` from 0.5 dB below to 1 dB
-       above bypass at 224/512: 24.14 dB on the release RTL against a
-       bypass of 24.14 dB (``python3 dv/run_tests.py
-       guard_stop_glide_band_s07``). A step to 97/512 then ends the stop at
-       the fourth block
+       above bypass at 224/512: 24.14 dB against a bypass of 24.14 dB
+       (``make test``). A step to 97/512 then ends the stop at the fourth
+       block
    * - A jump from 252/512 to the mirror 4/512 keeps the stop waiting while
        \|r₃ − r₁\| is below about 1.4 trim LSB, and a tone off the mirror
        moves σ by about 46 units a bin
      - guard_stop_mirror_s09, guard_stop_mirror_quarter_bin_s09
      - with r₃ − r₁ of −1.21 trim LSB σ reads −478 and then −492, the stop
        waits with no new event, and ``sndr`` lies from 0.5 dB below to 1 dB
-       above bypass: 57.80 dB on the release RTL against a bypass of
-       57.80 dB (``python3 dv/run_tests.py guard_stop_mirror_s09``). With
-       −3 trim LSB the same jump ends the stop at the fourth block, and so
-       does a tone a quarter of a bin below the mirror (σ = −505)
+       above bypass: 57.80 dB against a bypass of 57.80 dB (``make
+       test``). With −3 trim LSB the same jump ends the stop at the fourth
+       block, and so does a tone a quarter of a bin below the mirror
+       (σ = −505)
    * - With DRIFT_LIM set, a stop that ends in track restarts from zero
        relative correction, and a DRIFT_LIM below the relative skew rolls
        the loop back to the event's set at every window
@@ -1714,8 +1732,8 @@ Rules of the specification
        trim LSBs: a drift event (ROLL, not STOP) at the sixth adapting
        commit after the stop ends, RB equal to the event's set during the
        hold, the same every 14 blocks, and ``sndr`` not more than 0.5 dB
-       below bypass: 31.07 dB on the release RTL against a bypass of
-       31.42 dB (``python3 dv/run_tests.py guard_stop_drift_lim_s07``)
+       below bypass: 31.07 dB against a bypass of 31.42 dB (``make
+       test``)
    * - Codes that software keeps past the stated range with TRIM_EN clear
      - not tested
      - a range that the specification tells software to avoid (design
@@ -1746,11 +1764,10 @@ Rules of the specification
 Sign-off checks
 ~~~~~~~~~~~~~~~
 
-Of these checks only ``make format-check`` has been run on the release
-RTL. The CI figures below come from one ``bash .ci/run`` of tree 6c8f910 in a fresh
-clone, on 8 cores shared with one unit layout, and the synthesis, layout
-and gate-level figures from runs on tree 6c8f910 and earlier trees
-(README, Measured results).
+The CI figures below come from one ``bash .ci/run`` of the release RTL in
+a fresh clone on 8 cores (see Status). The synthesis, layout and gate-level
+figures come from runs on tree ddb5746, which differs from the release RTL
+only in mth_guard_stop (see Requirements map).
 
 .. list-table::
    :header-rows: 1
@@ -1765,59 +1782,56 @@ and gate-level figures from runs on tree 6c8f910 and earlier trees
      - ``make lint``
      - the five builds with a source list, waivers next to the code they
        cover and package-wide ones in scripts/lint_waivers.vlt
-     - not measured on the release RTL. Clean on tree 6c8f910 (57 s
-       together with ``make elab``)
+     - clean on the five builds (61 s together with ``make elab``)
    * - No unintended latch, combinational loop, undriven or multiply
        driven net
      - ``make elab``
      - Yosys on the five builds, and slang on the synthesis view
-     - not measured on the release RTL. Clean on tree 6c8f910
+     - clean on the five builds
    * - Self-checking unit and top-level tests, directed and random on fixed
        seeds, with gaps, overrange and reset under traffic, from random
        initial state, with assertions on
      - ``make test``
      - every ci case and the ci unit configurations, models built with
        ``--assert``, so an RTL assertion fails its case
-     - not measured on the release RTL. On tree 6c8f910 260 passed,
-       0 failed, 3 known failures, 1281 s
+     - 288 passed, 0 failed, 5 known failures, 852 s
    * - CI in about half an hour
      - ``bash .ci/run``
      - wall time of every stage
-     - not measured on the release RTL. 38 min 58 s on tree 6c8f910,
-       missed (README, Known issues)
+     - 23 min 17 s. Lint and elaboration took 61 s, ``make test`` 852 s,
+       ``make coverage`` 7 s and the mutants 469 s, one after the other,
+       and the proofs ran beside them in 555 s
    * - 90 % of the lines and branches of the RTL, every exclusion with a
        reason, and the cover points
      - ``make coverage``
      - see Coverage
-     - not measured on the release RTL. On tree 6c8f910 97.2 % of lines,
-       98.1 % of branches, 21 of 21 cover points
+     - 97.2 % of lines, 98.1 % of branches, 25 of 25 cover points
    * - Proofs at M = 4, each property also run as concurrent SVA
      - ``make formal``
      - status PASS for every proof, and the random simulation clean
-     - not measured on the release RTL. On tree 6c8f910 8 proofs
-       unbounded and 2,000,000 simulated cycles clean, 446 s
+     - 8 proofs unbounded and 2,000,000 simulated cycles clean, 555 s
    * - One-line RTL faults, every one killed or proved equivalent, at most
        two waived
      - ``make mutants MUTANT_UNITS=ci``
      - see Mutation testing
-     - not measured on the release RTL. On tree 6c8f910 65 rows, 61 killed,
-       4 proved equivalent (m37, m39 and m63 with eqy, m44 with mcy), none
-       waived, 533 s
+     - 71 rows, 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy,
+       m44 and m78 with mcy), none waived, 469 s
    * - Full-size design synthesized and timed at 320 MHz, APB4 on the same
        clock
      - ``make synth``, ``make synth MTH_BUILD=m4``
      - setup slack before placement at WC
-     - not measured on the release RTL. On tree 6c8f910 the default build
-       has 568,629 cells and +380.0 ps, and M = 4 354,399 cells and
-       +435.3 ps, with no failing endpoint
+     - on tree ddb5746 the default build has 571,313 cells and +371.1 ps,
+       and M = 4 359,298 cells and +438.5 ps, with no failing endpoint
    * - Every net routed, no router DRC violation, no negative setup or hold
        slack at WC and BC, with minimum and maximum delays on every port
      - ``make pnr MTH_UNIT=<unit>``
      - one unit at a time at M = 4 (see the README), syn/constraints.sdc
        with ``-min`` and ``-max`` input and output delays
-     - not measured on the release RTL. On the trees the README names, 0
-       unrouted and 0 DRC on every unit, the worst setup slack +111.8 ps at
-       WC and the worst hold slack +4.9 ps at BC, both in mth_regs
+     - on tree ddb5746 mth_guard (20,699 cells), mth_pwrseq (8,485) and
+       mth_regs (14,044), each with 0 unrouted and 0 DRC. The worst setup
+       slack is +106.1 ps at WC in mth_regs and the worst hold slack
+       +8.1 ps at BC in mth_guard. The other eleven units are not laid out
+       on that tree
    * - Every timing exception with a reason
      - syn/constraints.sdc
      - review of the file
@@ -1827,13 +1841,13 @@ and gate-level figures from runs on tree 6c8f910 and earlier trees
        control output known, and passes one top-level test
      - ``make gls``
      - see Gate-level simulation
-     - not measured on the release RTL. Pass on the M = 4 netlist of tree
-       6c8f910, with reset from X, 47 valid bypass output cycles at LAT 22
-       and the ID, BUILD and CTRL reads
+     - pass on the M = 4 netlist of tree ddb5746, with reset from X,
+       47 valid bypass output cycles at LAT 22 and the ID, BUILD and CTRL
+       reads
    * - RTL formatted with Verible
      - ``make format-check``
      - ``verible-verilog-format --verify`` on every file of rtl/
-     - clean on the release RTL
+     - clean on tree ddb5746, not run on the release RTL
    * - Every design review finding covered by a test or a run
      - the design review's Findings table
      - a covering test named in every row
@@ -1850,9 +1864,9 @@ and gate-level figures from runs on tree 6c8f910 and earlier trees
      - dv/tests/known_failures.txt
      - ``KNOWN`` only for a listed check no more than 1 dB worse than its
        figure, ``FIXED`` when a listed test passes
-     - five lines (est_five_tone_m4_t23, plan_reverse_move_k252_s03,
-       trim_runaway_k252_s01 and _s03, trim_track_noise_k252_s07), each also
-       in the README's Known issues
+     - seven lines (est_five_tone_m4_t23, guard_det_weak_fs8_m4,
+       guard_stop_before_event_s07, plan_reverse_move_k252_s03,
+       trim_runaway_k252_s01 and _s03, trim_track_noise_k252_s07)
 
 Gate-level simulation
 ---------------------
@@ -1890,11 +1904,12 @@ M = 4      346,863      80      40 s     82 s        pass
 =========  ===========  ======  =======  ==========  ======
 
 The row is the netlist of the first cut of release 1.0, run on a machine
-shared with layout jobs. The netlist of tree 6c8f910 (354,399 cells) also
-passed, and ``make gls`` has not been run on the release RTL. Simulation
-costs about one second per cycle. The x'' stage runs on a gated clock,
-so a zero-delay run of a correcting mode could race it; we have not run the
-netlist with timing, in a mode other than bypass or with APB writes.
+shared with layout jobs. The netlists of tree 6c8f910 (354,399 cells) and
+tree ddb5746 (359,298 cells) also passed. ``make gls`` has not been run on
+the release RTL, which differs from tree ddb5746 only in mth_guard_stop.
+Simulation costs about one second per cycle. The x'' stage runs on a gated
+clock, so a zero-delay run of a correcting mode could race it; we have not
+run the netlist with timing, in a mode other than bypass or with APB writes.
 
 Open points
 -----------
@@ -1917,18 +1932,44 @@ Open points
 Status
 ------
 
-Neither the ci suite nor ``bash .ci/run`` has been run on the release RTL
-(rtl/ tree ddb5746). The cases below were run on it one at a time with
-``python3 dv/run_tests.py --build DIR NAME``, with ``--suite full`` for the
-full-suite cases. The first four are ci cases of the runaway stop.
+``bash .ci/run`` of the release commit (rtl/ tree 59225ea) passed in a
+fresh clone on 8 cores in 23 min 17 s (1,397 s). The stages printed these
+times, and the package installation took the remaining 8 s or so:
+
+==============================  =====  =======  ======
+Stage                           Wall   User     System
+==============================  =====  =======  ======
+``make lint elab`` (-j 8)       61 s   152 s    6 s
+``make test``                   852 s  6,832 s  170 s
+``make coverage``               7 s    6 s      0 s
+``make mutants``                469 s  3,131 s  333 s
+``make formal``, beside them    555 s  716 s    9 s
+==============================  =====  =======  ======
+
+``make test`` ended with 288 passed, 0 failed and 5 known failures. The
+288 are 265 of the 270 ci cases, model_check, regs_header_check and the 21
+unit configurations of the ci suite. The longest tests by CPU time were
+est_five_tone_m4 (172 s), est_five_tone_ofs_m4 (167 s) and
+unit_deriv_l32_w18_s0_t31 (161 s). Each known failure missed only the
+figure line that it is listed for, at its listed figure:
+
+============================  ================================================
+Case                          Figure
+============================  ================================================
+guard_det_weak_fs8_m4         SNDR 51.49 dB, limit 70.13 dB
+guard_stop_before_event_s07   SNDR 12.91 to 11.68 dB in the 14 track windows
+                              before the event, bypass 23.12 dB
+plan_reverse_move_k252_s03    SNDR 25.05 dB, limit 70.33 dB
+trim_runaway_k252_s01         SNDR 62.07 dB, limit 70.33 dB
+trim_runaway_k252_s03         SNDR 24.91 dB, limit 70.33 dB
+============================  ================================================
+
+The full-suite cases below were run on tree ddb5746 one at a time with
+``python3 dv/run_tests.py --build DIR --suite full NAME``:
 
 =================================  =============  ==============================
 Case                               Result         Figure
 =================================  =============  ==============================
-guard_stop_glide_band_s07          pass           SNDR 24.14 dB, bypass 24.14 dB
-guard_stop_mirror_s09              pass           SNDR 57.80 dB, bypass 57.80 dB
-guard_stop_mirror_quarter_bin_s09  pass           stop ended at the fourth block
-guard_stop_drift_lim_s07           pass           SNDR 31.07 dB, bypass 31.42 dB
 guard_stop_release_s07             pass           SNDR 67.14 dB, limit 64.10 dB
 guard_stop_wait_stationary_s07     pass           SNDR 23.11 dB, bypass 23.12 dB
 trim_track_noise_k252_s07          known failure  SNDR 23.11 dB, bypass 23.12 dB
@@ -1938,18 +1979,11 @@ guard_fs16_reset_default           pass           SNDR 72.23 dB, bypass 72.23 dB
 est_five_tone_m4_t23               known failure  SFDR 81.84 dB, limit 85 dB
 =================================  =============  ==============================
 
-Each known failure missed only the figure line that it is listed for, at
-the listed figure. The bypass and hold_factory cases of m4_t15, m8_t27 and
-m16_t19, the unit configurations of the full suite and every other ci case
-were not run on the release RTL. ``make format-check`` is clean on it.
-
-On the earlier tree 6c8f910, after the runaway stop was specified again, ``bash .ci/run`` in a fresh clone with an
-empty HOME ran the ci suite with the new cases: 260 passed, 0 failed and 3
-known failures (trim_runaway_k252_s01 and _s03 and
-plan_reverse_move_k252_s03, each on its SNDR line only). The full-suite
-cases of the stop were run on their own on that tree: guard_stop_release_s07
-and trim_track_noise_k251_s11 passed, and trim_track_noise_k252_s07 was a
-known failure on its SNDR line, 0.01 dB below bypass.
+Each known failure there also missed only its listed figure line. The
+bypass and hold_factory cases of m4_t15, m8_t27 and m16_t19 and the unit
+configurations of the full suite have not been run on the release RTL or on
+tree ddb5746. ``make format-check`` is clean on tree ddb5746 and was not
+run on the release RTL.
 
 Lint of the harness sources and BLOCK_COUNT past its wrap have not been
 run on any revision.
@@ -2019,51 +2053,54 @@ mth_guard else arms          the else arm of the conditional operator in
 Results
 ~~~~~~~
 
-``make coverage`` has not been run on the release RTL. On tree 6c8f910 it
-ran in the ``bash .ci/run`` of the Status section, took the data of ``make
-test`` in the same clone and ran in 9 s. It gave 97.2 % of lines, 98.1 % of
-branches and 21 of 21 cover points. The
-per-file figures of that run were not kept. The table, the arms and the
-cover points below are from the first runs of the target on an earlier
-RTL.
+``make coverage`` ran in the ``bash .ci/run`` of the Status section. It
+took the data of ``make test`` for all 270 ci cases (265 passed and 5 known
+failures), ran no case itself and finished in 7 s. It gave 97.2 % of lines
+(1399 of 1439), 98.1 % of branches (821 of 837) and 25 of 25 cover points:
 
-One run of ``make coverage`` on the RTL of that time, with the build
-folder moved to a private one, built the variants in 214 s and ran the
-198 ci cases in another 330 s: 190 passed and 8 were known failures. It
-took 9 min 10 s of wall time and 29 min of user time, with a load average
-of 14 to 20 from other jobs.
+========================  ====================  ====================
+File                      Lines                 Branches
+========================  ====================  ====================
+mth_clk_gate.sv           1 / 1                 2 / 2
+mth_correct.sv            22 / 22               10 / 10
+mth_correct_coef.sv       26 / 26               12 / 12
+mth_correct_level.sv      39 / 43               4 / 6
+mth_correct_skew.sv       10 / 10               4 / 4
+mth_correct_skew_lane.sv  41 / 41               2 / 2
+mth_deriv.sv              4 / 26                0 / 4
+mth_deriv_lane.sv         6 / 19                0 / 0
+mth_gainoff.sv            91 / 91               68 / 70
+mth_guard.sv              215 / 216             105 / 106
+mth_guard_bank.sv         54 / 54               23 / 24
+mth_guard_det.sv          48 / 48               72 / 72
+mth_guard_det_mac.sv      49 / 49               38 / 38
+mth_guard_det_quiet.sv    23 / 23               34 / 34
+mth_guard_det_scale.sv    15 / 15               16 / 16
+mth_guard_stop.sv         72 / 72               63 / 64
+mth_ingress.sv            36 / 36               16 / 16
+mth_pwrseq.sv             59 / 59               43 / 43
+mth_pwrseq_settle.sv      18 / 18               28 / 28
+mth_regs.sv               51 / 51               30 / 30
+mth_regs_config.sv        145 / 145             66 / 66
+mth_regs_status.sv        77 / 77               27 / 28
+mth_solve.sv              66 / 66               80 / 80
+mth_trim.sv               180 / 180             50 / 50
+mth_xcorr.sv              51 / 51               28 / 32
+total                     1399 / 1439 (97.2 %)  821 / 837 (98.1 %)
+========================  ====================  ====================
 
-=======================  ===================  ===================
-File                     Lines                Branches
-=======================  ===================  ===================
-mth_clk_gate.sv          1 / 1                2 / 2
-mth_correct.sv           22 / 22              10 / 10
-mth_correct_coef.sv      22 / 22              8 / 8
-mth_correct_level.sv     36 / 36              2 / 2
-mth_correct_skew.sv      54 / 54              6 / 6
-mth_deriv.sv             4 / 4                0 / 0
-mth_deriv_lane.sv        5 / 5                0 / 0
-mth_gainoff.sv           93 / 93              68 / 70
-mth_guard.sv             187 / 187            96 / 97
-mth_guard_bank.sv        47 / 47              22 / 22
-mth_guard_det.sv         102 / 102            118 / 118
-mth_guard_det_scale.sv   15 / 15              16 / 16
-mth_ingress.sv           36 / 36              16 / 16
-mth_pwrseq.sv            57 / 57              34 / 35
-mth_regs.sv              169 / 169            86 / 86
-mth_regs_status.sv       69 / 69              21 / 22
-mth_solve.sv             66 / 66              80 / 80
-mth_trim.sv              119 / 119            35 / 36
-mth_xcorr.sv             51 / 51              28 / 32
-total                    1155 / 1155 (100 %)  648 / 658 (98.5 %)
-=======================  ===================  ===================
+The script lists the misses of the four weakest files only. The lines it
+shows for mth_deriv, mth_deriv_lane and mth_correct_level lie in constant
+functions that are not in the exclusion list (coef_sum and
+first_stage_bound, result_bound and result_width, lfsr_back). The four
+branches of mth_xcorr are the saturation arms of the 48-bit accumulator
+(line 227, three arms) and of the pair count (line 230). The other misses
+(two branches of mth_gainoff, a line and a branch of mth_guard, and a
+branch each of mth_guard_bank, mth_guard_stop and mth_regs_status) are not
+named by the run.
 
-Without any exclusion the same data gives 1204 of 1307 lines (92.1 %) and
-677 of 726 branches (93.3 %). The misses are then almost all in the
-constant functions.
-
-No ci case reaches the ten arms below. They are saturation and
-zero-register arms, and each needs a directed case.
+On an earlier RTL no ci case reached the ten arms below. They are
+saturation and zero-register arms, and each needs a directed case.
 
 ====================  ====  ===========================================
 File                  Line  Arm not hit
@@ -2079,15 +2116,16 @@ mth_guard.sv          503   WINDOW of 0 read as 1
 ====================  ====  ===========================================
 
 seq_settle_k_zero_m4, trim_count_zero_m4 and guard_window_zero_m4 were
-added since for the last three arms. The coverage run on tree 6c8f910
-included them, but its per-file figures were not kept, so which of the ten
-arms it hit is not recorded.
+added since for the last three arms. In the release run every branch of
+mth_pwrseq, mth_pwrseq_settle and mth_trim is hit, while mth_guard still
+misses one branch that the run does not name. The line numbers of the
+table are those of the earlier RTL.
 
 The test plan's cover points are cover properties at the end of the units,
 and the target fails when one is never hit. A second run with the 16 below
 in place (``make coverage``, 473 s on the shared machine) gave the same
 line and branch figures and hit all 16. The RTL has gained cover points
-since (21 on tree 6c8f910), which the table does not list.
+since (25 on the release RTL), which the table does not list.
 
 ==================  ===================================================
 Unit                Cover points
@@ -2260,8 +2298,10 @@ it runs in unless ``--rtl-tree`` gives another::
 Result
 ~~~~~~
 
-The share is not measured on the release RTL, because ``make power`` has
-not been run on it.
+The share is not measured. ``make power`` has not been run on the release
+RTL. On tree ddb5746 the three units laid out on it were replayed
+(mth_guard 0.148 mW, mth_pwrseq 0.078 mW, mth_regs 1.043 mW, tables in
+dv/power/results), and the other eleven units have no layout on that tree.
 
 Earlier runs replayed subsets of the units on earlier RTL, each with every
 window cycle matching the RTL outputs and every cell pin annotated from the

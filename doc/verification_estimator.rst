@@ -297,10 +297,10 @@ Results
 -------
 
 The measured figures of these cases are given in the requirements map of
-the verification note, with the RTL revision each was measured on. On tree
-6c8f910 every ci case of this note ran in the ci suite of ``bash .ci/run``
-with no mismatch between the RTL and the model, and every one passed except
-the known failures below.
+the verification note, with the RTL revision each was measured on. On the
+release RTL every ci case of this note ran in the ci suite of
+``bash .ci/run`` with no mismatch between the RTL and the model, and every
+one passed except the known failures below.
 
 The five-tone run of the double model with trim (``double_model.py``, 500
 blocks) settles at a residual of 2.8·10⁻⁵ T without noise and 3.5·10⁻⁶ T
@@ -312,8 +312,10 @@ Known failures
 
 The failures below are listed in dv/tests/known_failures.txt with their
 figures. None of them is a mismatch between the RTL and the model. The
-figures of est_five_tone_m4_t23 and trim_track_noise_k252_s07 were measured
-on the release RTL and the others on tree 6c8f910.
+figures of est_five_tone_m4_t23 and trim_track_noise_k252_s07 (full suite)
+were measured on tree ddb5746, which differs from the release RTL only by an
+equivalent change of mth_guard_stop, and the others in the CI run of the
+release RTL.
 
 * est_five_tone_m4_t23 reaches 81.84 dB. The 23-tap differentiator's error
   near 0.46 fs leaves an image of the 937/2048 tone (now at 3fs/4 − f), as
@@ -373,7 +375,7 @@ five-tone SFDR, m4, block 510                89.03 dB
 five-tone SFDR, m4_t23, block 510            81.84 dB
 ===========================================  ==========================================
 
-The RTL has since followed the revised rule, and on tree 6c8f910 every
+The RTL has since followed the revised rule, and on the release RTL every
 trim case ran in the ci suite with no mismatch with the model.
 
 Runaway stop

@@ -38,7 +38,7 @@ UNITS = [
     "mth_pwrseq",
 ]
 TIMEOUT_S = 1800
-# The cores this process may run on, which .ci/run narrows while the proofs run
+# The cores this process may run on, which taskset or a container can limit
 JOBS = len(os.sched_getaffinity(0)) or 4
 
 # Control logic: a line that names state, a counter, an enable or a flag.

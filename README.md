@@ -261,7 +261,8 @@ check only. The first six items keep release 1.0 from tape-out.
   relative skews of at most 0.04 T above the band, and software that owns
   the codes with trim moves off must keep them within the range the
   specification gives (design review I4).
-- The 23-tap M = 4 build reaches 81.84 dB on the five-tone set, below 85 dB,
+- The 23-tap M = 4 build reaches 81.84 dB on the five-tone set, below 85 dB
+  (est_five_tone_m4_t23),
   as the design review predicts for 23 taps. The target build has 31 taps.
 - The block is 359,298 cells at M = 4, far above the architecture's
   estimate of 70,000 to 90,000. The width review of the correction path
