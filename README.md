@@ -157,7 +157,7 @@ the RTL.
 | Formal, M = 4 | proofs complete | 8 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback, frozen blocks and the runaway stop's write and counter, duty cycle, block-end order for every L with off blocks, track order) and the 2,000,000-cycle twin simulation clean; the order proof took 555 s of its 1,800 s limit beside the other CI stages | `make formal` |
 | Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.2 % of lines, 98.1 % of branches, 25 of 25 cover points | `make coverage` |
 | Mutants | every one killed, at most two waived | 71 rows: 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy, m44 and m78 with mcy, each from any power-up state), none waived, 469 s | `make mutants MUTANT_UNITS=ci` |
-| CI (`.ci/run`) | about 30 minutes | passed in one piece in 23 min 17 s in a fresh clone with an empty HOME, on an idle 8-core machine: lint and elab 61 s, test 852 s (288 passed, 0 failed, 5 known failures), coverage 7 s, mutants 469 s, with the proofs (555 s) beside them from the start and the rest package installs. The commit it ran on (27f1d61) differs from the final one in README.md and doc/ only | `bash .ci/run` |
+| CI (`.ci/run`) | about 30 minutes | passed in one piece in 23 min 17 s in a fresh clone with an empty HOME, on an idle 8-core machine: lint and elab 61 s, test 852 s (288 passed, 0 failed, 5 known failures), coverage 7 s, mutants 469 s, with the proofs (555 s) beside them from the start and the rest package installs. The commit it ran on (27f1d61) differs from the final one in README.md, doc/ and one comment of scripts/mutants.py only | `bash .ci/run` |
 | Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | not measured: 3 of the 14 layout units are replayed (mth_guard 0.148 mW, mth_pwrseq 0.078 mW, mth_regs 1.043 mW, tables in `dv/power/results`), see Known issues | `make power`, `make power-summary` |
 
 ## Known issues
