@@ -103,21 +103,26 @@ synth:
 # LAYOUT
 # One unit of the target build at a time, because the whole block is past the
 # cell count that routes on this machine. The summary is also written to the
-# generated table syn/results/pnr_<unit>.txt with the rtl/ tree at the start
-# of the run, and a summary line that does not parse fails the target.
+# generated table syn/results/pnr_<unit>.txt, and a summary line that does not
+# parse fails the target. The layout and its table are keyed on the unit as
+# synthesis elaborates it at the start of the run, without source positions,
+# so an edit that leaves the unit's logic and ports alone keeps the layout
+# current.
 pnr:
-	@$(call need,yosys openroad $(PYTHON) git)
+	@$(call need,yosys openroad $(PYTHON))
 	@$(need_flow)
 	@test -n "$(filter $(MTH_UNIT),$(UNITS))" || { echo "error: MTH_UNIT must be one of $(UNITS)" >&2; exit 1; }
 	@mkdir -p $(BUILD_DIR)/pnr/$(MTH_UNIT)
-	$(PYTHON) syn/pnr_table.py --print-revision >$(BUILD_DIR)/pnr/$(MTH_UNIT)/rtl_tree.txt
+	$(PYTHON) syn/pnr_table.py --print-revision --unit $(MTH_UNIT) --build $(PNR_BUILD) >$(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt.tmp
+	mv $(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt.tmp $(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt
+	rm -f $(BUILD_DIR)/pnr/$(MTH_UNIT)/rtl_tree.txt
 	$(FLOW_MAKE) WORK_HOME=$(BUILD_DIR)/pnr/$(MTH_UNIT) MTH_BUILD=$(PNR_BUILD) MTH_UNIT=$(MTH_UNIT) finish
 	rm -f $(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt
 	status=0; $(FLOW_MAKE) WORK_HOME=$(BUILD_DIR)/pnr/$(MTH_UNIT) MTH_BUILD=$(PNR_BUILD) MTH_UNIT=$(MTH_UNIT) \
 	  run RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
 	  MTH_SUMMARY=$(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt || status=$$?; \
 	$(PYTHON) syn/pnr_table.py --summary $(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt --unit $(MTH_UNIT) \
-	  --rtl-tree "$$(cat $(BUILD_DIR)/pnr/$(MTH_UNIT)/rtl_tree.txt)" --command "make pnr MTH_UNIT=$(MTH_UNIT)" \
+	  --build $(PNR_BUILD) --record $(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt --command "make pnr MTH_UNIT=$(MTH_UNIT)" \
 	  --out syn/results/pnr_$(MTH_UNIT).txt; \
 	cat $(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt; \
 	exit $$status
@@ -134,15 +139,17 @@ gls:
 # routed netlist of each unit, then OpenSTA per instance. Every replayed unit
 # gets the generated table dv/power/results/<unit>.txt, and a unit whose table
 # was made on the current rtl/ tree and case is skipped unless POWER_RERUN=1. A
-# layout that make pnr recorded on another rtl/ tree is not replayed. The
-# summary step (also make power-summary) writes dv/power/summary.txt from the
-# tables and fails while a unit's table is missing, older or incomplete.
+# layout is replayed only when the key that make pnr recorded for it is the
+# current key of its elaborated unit, and never when it has no such record
+# (none, or the rtl_tree.txt of an older make pnr). The summary step (also
+# make power-summary) writes dv/power/summary.txt from the tables and fails
+# while a unit's table is missing, older or incomplete.
 # POWER_PNR_DIR names the folder of the unit layouts, POWER_DIR the output
 # folder, POWER_JOBS the replays run at once and POWER_SIM the replay
 # simulator (verilator, icarus).
 .PHONY: power power-summary
 power:
-	@$(call need,$(PYTHON) verilator iverilog vvp sta git)
+	@$(call need,$(PYTHON) verilator iverilog vvp sta yosys git)
 	@$(need_flow)
 	POWER_LIBS="$$($(FLOW_MAKE) MTH_BUILD=m4 print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  dv/power/run_power.sh

@@ -1,14 +1,21 @@
 #!/usr/bin/env python3
 import argparse
+import functools
+import hashlib
+import os
 import pathlib
 import re
+import subprocess
 import sys
+import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 GENERATOR = "syn/pnr_table.py"
-
-# Layout units laid out from another module, whose summary names the module
-MODULE = {"mth_deriv_lane_x2": "mth_deriv_lane"}
+CONFIG = "syn/config.mk"
+PNR_BUILD = "m4"
+RECORD = "sources.txt"
+OLD_RECORD = "rtl_tree.txt"
+RECORD_LINE = re.compile(r"elaborated ([0-9a-f]{40})")
 
 # Every line of summary.txt, by the section of syn/pnr_report.tcl it sits in
 LINES = {
@@ -33,14 +40,121 @@ ROWS = {
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec", re.M)
 
 
-def rtl_revision():
-    """The rtl/ revision exactly as the sweep tables record it."""
-    sys.path.insert(0, str(ROOT / "dv" / "scripts"))
-    import sweep
-    return sweep.rtl_revision()
+# UNIT KEY
+# Variables of syn/config.mk that decide how the flow's synthesis reads a unit
+FLOW_VARIABLES = ("SYNTH_HDL_FRONTEND", "DESIGN_NAME", "VERILOG_FILES", "VERILOG_TOP_PARAMS",
+                  "VERILOG_DEFINES", "VERILOG_INCLUDE_DIRS", "SYNTH_BLACKBOXES", "SYNTH_SLANG_ARGS")
+# Fixed arguments of read_slang in synth_preamble.tcl of the flow
+SLANG_ARGS = ("-D", "SYNTHESIS", "--keep-hierarchy", "--compat=vcs", "--ignore-assertions")
+YOSYS_ERROR = re.compile(r"^ERROR\b|\berror:", re.I)
+SOURCE_POSITION = re.compile(r"\s*attribute \\src\b")
 
 
-def parse_summary(path, unit):
+def fail(unit, reason):
+    sys.exit(f"error: unit {unit}: {reason}")
+
+
+@functools.cache
+def flow_settings(unit, build=PNR_BUILD):
+    """FLOW_VARIABLES of one unit, evaluated by make from syn/config.mk as the flow includes it."""
+    show = "".join(f"$(info {name}=$({name}))\n" for name in FLOW_VARIABLES) + "show: ;\n"
+    # A parent make passes its own command-line variables down through MAKEFLAGS.
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    try:
+        run = subprocess.run(["make", "--no-print-directory", "-s", "-f", str(ROOT / CONFIG),
+                              "-f", "-", f"MTH_BUILD={build}", f"MTH_UNIT={unit}", "show"],
+                             input=show, capture_output=True, text=True, cwd=ROOT, env=environment)
+    except FileNotFoundError:
+        fail(unit, "make is not on PATH")
+    if run.returncode:
+        fail(unit, f"make cannot read {CONFIG}: {run.stderr.strip()}")
+    settings = {}
+    for line in run.stdout.splitlines():
+        name, equals, value = line.partition("=")
+        if not equals or name not in FLOW_VARIABLES:
+            fail(unit, f"unexpected line from make on {CONFIG}: {line}")
+        settings[name] = value.split()
+    if settings["SYNTH_HDL_FRONTEND"] != ["slang"]:
+        frontend = " ".join(settings["SYNTH_HDL_FRONTEND"])
+        fail(unit, f"{CONFIG} sets SYNTH_HDL_FRONTEND to '{frontend}', "
+             "and the key reads the design only as the slang frontend does")
+    if len(settings["DESIGN_NAME"]) != 1 or len(settings["VERILOG_TOP_PARAMS"]) % 2:
+        fail(unit, f"{CONFIG} gives no single DESIGN_NAME or an odd VERILOG_TOP_PARAMS")
+    return settings
+
+
+def unit_module(unit, build=PNR_BUILD):
+    return flow_settings(unit, build)["DESIGN_NAME"][0]
+
+
+def elaborate_script(unit, build, rtlil):
+    settings = flow_settings(unit, build)
+    module = settings["DESIGN_NAME"][0]
+    read = ["read_slang", *SLANG_ARGS, "--top", module]
+    read += [f"-I{folder}" for folder in settings["VERILOG_INCLUDE_DIRS"]]
+    read += settings["VERILOG_DEFINES"] + settings["VERILOG_FILES"]
+    top = settings["VERILOG_TOP_PARAMS"]
+    for name, value in zip(top[::2], top[1::2]):
+        read += ["-G", f"{name}={value}"]
+    for name in settings["SYNTH_BLACKBOXES"]:
+        read += ["--blackboxed-module", name]
+    read += settings["SYNTH_SLANG_ARGS"]
+
+    # The flow reads the Liberty cells and the clock-gate map of the platform as
+    # well. They are left out so the PDK does not enter the key, and a unit that
+    # instantiates a cell then fails here as an unknown module.
+    # The flow unsets init after read_slang to work around yosys-slang issue 119.
+    return "\n".join([" ".join(read), "setattr -unset init", f"hierarchy -top {module}", "proc",
+                      "opt_clean", f"write_rtlil {rtlil}", ""])
+
+
+def elaborated(unit, build=PNR_BUILD):
+    """SHA-1 of the unit's RTLIL after elaboration, without source positions."""
+    with tempfile.TemporaryDirectory(prefix="mth_key_") as folder:
+        script = pathlib.Path(folder) / "elaborate.ys"
+        log = pathlib.Path(folder) / "yosys.log"
+        rtlil = pathlib.Path(folder) / "unit.il"
+        script.write_text(elaborate_script(unit, build, rtlil))
+        try:
+            run = subprocess.run(["yosys", "-q", "-l", str(log), "-s", str(script)],
+                                 capture_output=True, text=True, cwd=ROOT)
+        except FileNotFoundError:
+            fail(unit, "yosys is not on PATH")
+
+        # The slang diagnostics reach only the log, after the ERROR line.
+        output = run.stdout + run.stderr
+        if log.is_file():
+            output += log.read_text(errors="replace")
+        errors = list(dict.fromkeys(line.strip() for line in output.splitlines()
+                                    if YOSYS_ERROR.search(line)))
+        if run.returncode or errors or not rtlil.is_file():
+            shown = "; ".join(errors[:5]) or output.strip()[-400:]
+            fail(unit, f"yosys did not elaborate it (exit {run.returncode}): {shown}")
+        text = rtlil.read_text()
+
+    # Source positions move whenever another line of the file changes, and the
+    # first comment line names the Yosys version, so both stay out of the key.
+    lines = [line for line in text.splitlines()
+             if not SOURCE_POSITION.match(line) and not line.startswith("#")]
+    return hashlib.sha1("\n".join(lines).encode()).hexdigest()
+
+
+def layout_key(folder):
+    """Key that make pnr recorded in a layout folder, or None and the reason."""
+    folder = pathlib.Path(folder)
+    record = folder / RECORD
+    if record.is_file():
+        match = RECORD_LINE.fullmatch(record.read_text().strip())
+        if match:
+            return match[1], None
+        return None, f"its {RECORD} is not a line 'elaborated <sha1>'"
+    if (folder / OLD_RECORD).is_file():
+        return None, f"it records the rtl/ tree in {OLD_RECORD}, not the elaborated unit"
+    return None, f"it has no {RECORD}"
+
+
+def parse_summary(path, unit, build):
     """Figures of a summary.txt, failing on any line it does not know."""
     values = {}
     section = None
@@ -58,7 +172,7 @@ def parse_summary(path, unit):
         if kind.endswith("header"):
             section = kind
         elif kind == "title":
-            if match[1] != MODULE.get(unit, unit):
+            if match[1] != unit_module(unit, build):
                 sys.exit(f"error: {path} is the layout of {match[1]}, not of {unit}")
             values["title"] = text
         elif kind == "total":
@@ -99,11 +213,17 @@ def main():
     parser.add_argument("--command", help="command named in the table")
     parser.add_argument("--out")
     parser.add_argument("--logs", help="flow logs, the logs folder beside the summary if not given")
-    parser.add_argument("--rtl-tree", help="rtl/ revision of the layout, the current one if not given")
-    parser.add_argument("--print-revision", action="store_true", help="print the rtl/ revision")
+    parser.add_argument("--build", default=PNR_BUILD,
+                        help=f"build of the layout, {PNR_BUILD} if not given")
+    parser.add_argument("--record", help=f"{RECORD} that make pnr wrote for the layout, "
+                        "the key of the checkout if not given")
+    parser.add_argument("--print-revision", action="store_true",
+                        help="print the key of --unit, the SHA-1 of its elaborated design")
     args = parser.parse_args()
     if args.print_revision:
-        print(rtl_revision())
+        if not args.unit:
+            parser.error("--print-revision needs --unit")
+        print(f"elaborated {elaborated(args.unit, args.build)}")
         return
     if not (args.summary and args.unit and args.command and args.out):
         parser.error("give --summary, --unit, --command and --out")
@@ -111,11 +231,18 @@ def main():
     summary = pathlib.Path(args.summary)
     if not summary.is_file():
         sys.exit(f"error: no summary {summary}")
-    values = parse_summary(summary, args.unit)
+    values = parse_summary(summary, args.unit, args.build)
     values["wall_time_s"] = str(wall_time(pathlib.Path(args.logs or summary.parent / "logs")))
-    revision = args.rtl_tree or rtl_revision()
+    if args.record:
+        record = pathlib.Path(args.record)
+        match = RECORD_LINE.fullmatch(record.read_text().strip()) if record.is_file() else None
+        if not match:
+            sys.exit(f"error: {record} is not a line 'elaborated <sha1>'")
+        key = match[1]
+    else:
+        key = elaborated(args.unit, args.build)
     lines = [
-        f"# Generated by {args.command} with {GENERATOR} on rtl/ tree {revision}",
+        f"# Generated by {args.command} with {GENERATOR} on elaborated unit {key}",
         f"# {values.pop('title')}",
         "# Slack in ps, \"-\" where no path is constrained. The wall time is the sum of the",
         "# Elapsed time lines of the flow's step logs.",

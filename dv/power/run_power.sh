@@ -20,7 +20,7 @@ fail() {
 }
 
 # INPUTS
-for tool in verilator iverilog vvp sta python3 git sha1sum; do
+for tool in verilator iverilog vvp sta yosys make python3 git sha1sum; do
   command -v $tool >/dev/null || fail "$tool is not on PATH"
 done
 [ -n "${POWER_LIBS:-}" ] || fail "POWER_LIBS names no Liberty file"
@@ -40,7 +40,9 @@ mkdir -p "$out"
 
 # UNITS TO REPLAY
 # A unit whose table was made on the current rtl/ tree and case, with every
-# instance counted, is skipped unless POWER_RERUN=1.
+# instance counted, is skipped unless POWER_RERUN=1. A layout is replayed only
+# when the key it recorded is the current key of its elaborated unit, and the
+# plan line says which of the two keys failed.
 revision=$(python3 "$script" revision)
 echo "power: rtl/ tree $revision"
 python3 "$script" plan --flist "$flist" --pnr "$pnr" --tables "$results" --revision "$revision" \

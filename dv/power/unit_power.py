@@ -5,6 +5,9 @@ import re
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "syn"))
+import pnr_table  # noqa: E402
+
 PERIOD_PS = 3125
 HALF_LOW_PS = 1562
 
@@ -48,12 +51,8 @@ def instances(m, deriv2):
     return table
 
 
-# Layout units that are a second parameter set of another module
-MODULE = {"mth_deriv_lane_x2": "mth_deriv_lane"}
-
-
 def module_of(unit):
-    return MODULE.get(unit, unit)
+    return pnr_table.unit_module(unit)
 
 
 def tag(path):
@@ -437,12 +436,6 @@ def stale(table, revision, case=None):
     return None
 
 
-def layout_revision(pnr, unit):
-    """rtl/ tree that make pnr recorded for a layout, None for a layout without the record."""
-    record = pathlib.Path(pnr) / unit / "rtl_tree.txt"
-    return record.read_text().strip() if record.is_file() else None
-
-
 def failing(table):
     return [p for p, row in table["rows"].items() if problems(row, table["cycles"])]
 
@@ -467,15 +460,25 @@ def write_plan(args):
                     why = f"instances {' '.join(failing(table))} failed"
             except TableError as e:
                 why = str(e)
-        layout = layout_revision(args.pnr, unit)
         if not why:
-            print(f"{unit} skip table on the current rtl/ tree")
-        elif not netlist_of(args.pnr, unit).is_file():
+            print(f"{unit} skip table on the current rtl/ tree and case")
+            continue
+        if not netlist_of(args.pnr, unit).is_file():
             print(f"{unit} absent {why}, and no routed netlist in {args.pnr}")
-        elif layout not in (None, args.revision):
-            print(f"{unit} absent {why}, and the layout in {args.pnr} is of rtl/ tree {layout}")
+            continue
+
+        # Layouts are keyed on the elaborated unit, tables on the rtl/ tree and case
+        recorded, unknown = pnr_table.layout_key(pathlib.Path(args.pnr) / unit)
+        if not recorded:
+            print(f"{unit} absent {why}, and the layout in {args.pnr} cannot be replayed because "
+                  f"{unknown}")
+            continue
+        current = pnr_table.elaborated(unit)
+        if recorded == current:
+            print(f"{unit} replay {why}, layout of the current elaborated unit {current}")
         else:
-            print(f"{unit} replay {why}")
+            print(f"{unit} absent {why}, and the layout in {args.pnr} is of elaborated unit "
+                  f"{recorded}, current {current}")
 
 
 def read_result(path):
