@@ -109,6 +109,19 @@ Running the first top-level cases of the release showed one more fault that
 the review had not found (J16), and a later case on the mirror frequency
 showed a wrong sentence in the specification (J17).
 
+Review of the quality check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before its RTL, the quality check of the runaway stop was reviewed twice
+the same way, each time by a reviewer with only the requirements and the
+changed specification. The first review (K1 to K11) led to the two-in-a-row
+rule, the level test and the clears at a drift event, and a study in the
+double model then replaced the wait after an acquire jump by no check after
+the first jump of a skew phase. The second review of that version (L1 to L8)
+led to the quality snapshot, the level count, the freeze of the skew loop
+under clipping, the wait after limit events only and the clean count of
+checked commits.
+
 Findings without a covering test
 --------------------------------
 
@@ -1207,3 +1220,195 @@ Findings
        waiting and that a tone off the mirror moves σ by about 46 units a
        bin, which can end the stop. The block and the model were right.
      - guard_stop_mirror_s09 and guard_stop_mirror_quarter_bin_s09.
+   * - K1
+     - A reference that follows the lowest figure locks onto block-to-block
+       noise.
+     - A noise-like input at L = 1024 with zero skew: V spreads by about
+       4 units from block to block, V_ref follows the lowest V plus
+       QUAL_LIM, and a check against it fires after some hundreds to
+       thousands of blocks and throws a good calibration away.
+     - medium
+     - An event needs two checked commits over the limit in a row, or one
+       at twice the limit. A later finding (L1) made any event go back to
+       the best set, so a false event costs a pause and no calibration.
+       The specification gives the false-event rates at L = 1024 and the
+       reset L.
+     - model_check and unit_guard_m4, _m8 and _m16 (two in a row and the
+       single test). No top-level case runs a noise-like input at L = 1024.
+   * - K2
+     - The reference is not tied to the input frequency.
+     - A loop settled at 252/512 (V = −427) and a tone that then moves to
+       251/512 (V = −386) raise an event, and the calibration was thrown
+       away for the back-off.
+     - medium
+     - See L1. The event now writes the best set, so the loop keeps its
+       calibration and takes a new reference during the stop.
+     - guard_quality_input_change_s07 (the move back from 252/512 to 97/512
+       raises a quality event that returns to the calibrated set).
+   * - K3
+     - A change of the input level moves V.
+     - A tone at 252/512 with 0.5 LSB of noise falling from −20 to −40 dBFS
+       moves V from −427 to −352, because noise and offsets do not scale
+       with Q_1.
+     - medium
+     - The level test: a block whose λ(Q_1) is more than 64 from the level
+       at the reference is skipped, and the fourth in a row takes a new
+       reference (changed again by L3).
+     - guard_quality_level_m4.
+   * - K4
+     - U saturated at 48 bits.
+     - M = 8, L = 2^16 and a tone at −1 dBFS reach 2^47, and V then reads
+       low.
+     - medium
+     - U is 56 bits, which it cannot exceed (at most M·L·2^32 ≤ 2^52).
+     - unit_xcorr_solve_m4, _m8 and _m16 (a U at its largest).
+   * - K5
+     - A window of ACQ_WAIT commits after an acquire jump is too short for
+       a loop that reads the right sign above the band.
+     - 252/512 with μ = 1/64, STEP_LIM 2 trim LSBs and ACQ_WAIT 16: the
+       first jump overshoots to residuals of about 21 trim LSBs, and the
+       loop recovers by at most 0.58 trim LSB a commit, so it is still
+       worse than its reference at the first check and the bracket never
+       finishes.
+     - medium
+     - No check after the first jump of an acquire skew phase, and the
+       acquire skew phase is not held to the bypass quality. The check acts
+       again from the first track commit against the reference from before
+       the first jump.
+     - guard_quality_right_sign_k249_s01 (no event with acquire jumps) and
+       guard_quality_before_event_s07 (the event at the first track commit).
+   * - K6
+     - A drift rollback became a runaway stop.
+     - DRIFT_LIM set and a stop that ends in track: the rollback returns to
+       the event's set at every window, and against the improved reference
+       each rolled-back block raised an event.
+     - medium
+     - A drift event clears the reference.
+     - model_check and unit_guard_m4, _m8 and _m16. No top-level case runs a
+       drift event with the reference set.
+   * - K7
+     - Clipping turned the check off while the skew loop went on.
+     - A tone just over range at 252/512 on a wrong-signed set: clipping
+       froze only the level loops, a clipped block was never checked, and
+       the stop ended at its counter.
+     - high
+     - Clipping freezes the skew loop as well (see L2).
+     - guard_stop_clip_m4 (no event under clipping, a limit event once the
+       tone drops to half scale), seq_clip_acquire_m4 and
+       guard_overrange_burst.
+   * - K8
+     - U weights slow skew patterns weakly.
+     - U weights image k by 4·sin²(πk/M). Drifting from a bypass set along
+       the k = 1 pattern, the last block before an event is 0.5 to 3.1 dB
+       below bypass at M = 4, 2.0 to 3.4 dB at M = 8 and 5.5 to 7.5 dB at
+       M = 16.
+     - medium
+     - None. The specification states the bound for each M, and the limit
+       test stays the backstop.
+     - none: no case runs a slow-pattern drift on M = 8 or 16.
+   * - K9
+     - The text claimed that a second run ends after one adapting commit.
+     - The first commit after a stop measures the stop's set and cannot
+       fire. With STEP_LIM 2 trim LSBs a wrong-signed retry is caught after
+       3 to 41 checks, depending on how many channels read the wrong sign.
+     - low
+     - The specification gives the real bound (at least one estimation
+       interval, longer when the first wrong steps are small), and the
+       README lists the windows that a retry loses.
+     - guard_quality_retry_s07 (full suite).
+   * - K10
+     - QUAL_LIM 16 was said to be about 1.5 dB of U; it is 0.75 dB.
+     - 16/64 octave of U is 10·log10(2^0.25) = 0.75 dB.
+     - low
+     - The text was corrected, and the reset value is now 8.
+     - regs_reset_default (QUAL_CFG at reset).
+   * - K11
+     - A sentence still gave the old reset STOP_SIG.
+     - The noise paragraph of Release said "the reset STOP_SIG of 16" when
+       the first version reset it to 0.
+     - low
+     - Corrected. STOP_SIG resets to 16 again (L5).
+     - regs_reset_default.
+   * - L1
+     - The check read any change of the input as a loss of quality.
+     - The five-tone set with the tone at 937/2048 switched off moves V
+       from 182 to 202 with the skew correct, and the event wrote zero
+       relative correction, so the SFDR fell from about 85 dB to 26.4 dB
+       for the back-off and the codes had to walk back.
+     - medium
+     - The guard keeps a quality snapshot, the set of the figure that last
+       took or lowered the reference, and a quality event alone writes it.
+       The output then goes back to the best set it had, which is a
+       correction of the hardware whatever the input. A limit event still
+       writes zero relative correction.
+     - guard_quality_input_change_s07, model_check, unit_guard_m4, _m8 and
+       _m16, and the guard proof of make formal (the set that a quality
+       event alone writes).
+   * - L2
+     - Clipping and overrange bias V upward.
+     - A tone at 252/512 rising 0.2 dB over range moves V by +41 while
+       λ(Q_1) falls by 33, because the pairs that survive favour the low
+       part of the envelope.
+     - medium
+     - A clipped block is not a quality block, and clipping freezes the
+       skew loop as well, so no run goes unchecked under it.
+     - guard_stop_clip_m4 and seq_clip_acquire_m4.
+   * - L3
+     - A level move re-based the reference at a degraded set.
+     - Input whose level steps by more than 3 dB every few commits while a
+       wrong-signed loop runs: every step took a new reference at the
+       degraded figure, and the run reached RUN_LIM.
+     - medium
+     - A level move is skipped, and only the fourth in a row takes a new
+       reference. Input whose level moves at least every fourth quality
+       block leaves the check blind, which the specification states, and
+       the limit test is the backstop.
+     - guard_quality_level_m4 (three level moves, then the reference taken
+       at the fourth).
+   * - L4
+     - In track V depends on the tone's phase near (2j+1)·fs/(4M).
+     - M = 4, L = 1024, track, a tone at fs/16 + fs/(32L) with zero skew:
+       V reads 231, 277, 314 and 221 in turn, because each half window
+       holds one group.
+     - medium
+     - None in the hardware. Such an event now writes the best set (L1),
+       so it costs a pause and no calibration. The specification states
+       the band (about ±0.2·fs/L).
+     - none: no case places a tone in that band.
+   * - L5
+     - With QUAL_LIM 0 and STOP_SIG 0 a runaway repeats.
+     - The first version reset STOP_SIG to 0, so with the check off every
+       limit stop ended at its counter and the loop ran away again.
+     - medium
+     - STOP_SIG resets to 16 again, and only a stop after a limit event
+       waits for a change of the input. A stop after a quality event alone
+       ends at its counter.
+     - guard_quality_off_s07 and guard_stop_wait_stationary_s07 (full
+       suite).
+   * - L6
+     - The exponent never cleared for a loop that reads the right sign
+       above the band.
+     - TRIM_EN clear, 31 taps, 252/512, a relative skew of 20.48 trim LSBs:
+       the loop settles at \|w\| = 71 trim LSBs, above RUN_LIM/2 = 44, so the
+       clean count cleared at every commit.
+     - medium
+     - A checked commit that is not over also counts as clean.
+     - model_check (a clean-count loop that clears the exponent with the
+       check on and keeps it with the check off) and unit_guard_m4, _m8 and
+       _m16.
+   * - L7
+     - The common DC moves V.
+     - 252/512 at −12 dBFS with a common DC going from 2 to 6 LSB raises V
+       by 30, because the offset loop removes only the differences to
+       channel 1.
+     - medium
+     - None in the hardware. The event writes the best set (L1). The
+       specification states it.
+     - none: no case moves the common DC.
+   * - L8
+     - On M = 4 a set with the bypass figure can be 3 dB worse.
+     - A bypass residual of pure k = 2 against one with k = 1 and 3 energy
+       of 1.9 gives a lower V with an SNDR 2.8 dB below bypass.
+     - low
+     - The specification states the bound of 10·log10 2 on M = 4.
+     - none: a bound of the figure, no case.

@@ -108,7 +108,7 @@ Address                  Name         Access  Contents
 0x070                    COUNT1       RO      rollback and move counters
 0x074                    RUN_CFG      shadow  runaway limit, back-off and release
 0x078                    STOP_STAT    RO      stop counter, wait flag, exponent, runs
-0x07C                    reserved     none
+0x07C                    QUAL_CFG     shadow  quality limit of the runaway stop
 0x080 + 8·i              RESULT_LO    RO      bits 31:0 of block result i
 0x084 + 8·i              RESULT_HI    RO      bits 47:32 of block result i, sign-extended
 0x100 + 4·i              RESULT_CNT   RO      included frames of block result i
@@ -139,10 +139,8 @@ at a commit or an acquire entry, HOLD with the hold counter, and STOP at a
 commit.
 
 Block result i is R'ss for i = 0 and d_i for i = 1 to M−1. Result addresses
-with i ≥ M, and channel addresses with c ≥ M, are unmapped. The reserved range
-reads zero and ignores writes without an error, so software written for this
-map keeps working when the range is filled. Every other address not in the
-table is unmapped.
+with i ≥ M, and channel addresses with c ≥ M, are unmapped. Every address
+not in the table is unmapped.
 
 Fields
 ~~~~~~
@@ -257,6 +255,10 @@ RUN_CFG      31:24    CLEAN   adapting commits that clear the exponent,     255
 STOP_STAT    14:0     COUNT   stop counter, estimation commits left         0
 STOP_STAT    15       WAIT    the stop waits for a change of the input      0
 STOP_STAT    18:16    EXP     exponent of the next stop                     0
+STOP_STAT    19       QUAL    the last runaway event came from the          0
+                              quality check alone
+QUAL_CFG     7:0      LIM     quality limit QUAL_LIM, 1/64 octave of        8
+                              U/Q_1, 0 off
 STOP_STAT    31:24    RUNS    runaway events, saturating at 255             0
 FACT_OFFSET  19:0             signed offset, LSB 2^−4 output LSB            0
 FACT_GAIN    23:0             unsigned gain, 1.0 = 0x40_0000                0x40_0000
@@ -305,8 +307,8 @@ specification under Power sequencing.
 Shadow configuration and requests
 ---------------------------------
 
-CONFIG, ALIGN, LANE_DLY, the registers from LOOP_CFG to TRIM_CFG and
-RUN_CFG are shadow registers. Writing them changes nothing
+CONFIG, ALIGN, LANE_DLY, the registers from LOOP_CFG to TRIM_CFG, RUN_CFG
+and QUAL_CFG are shadow registers. Writing them changes nothing
 in the datapath. CMD.COMMIT sets STATUS.CFGP, and at the next block boundary
 the shadow becomes active and CFGP clears.
 
@@ -352,7 +354,7 @@ COUNT0.FRZ                 counted when an allowed offset or gain loop was
 COUNT1.MOVE                unchanged, the codes that the event writes are not
                            moves
 COUNT1.ROLL, STOP_STAT     ROLL and RUNS count the event, COUNT and EXP take
-                           the new stop
+                           the new stop, QUAL tells which test raised it
 IRQ_RAW                    STOP set, ROLL and DTSAT not set by the event
 TRIM_STAT                  cleared
 CLAMP_STAT.SAT             follows the new loop states

@@ -311,12 +311,18 @@ A sample is bad when its tap overrange flag is set or its cycle is not clean.
 After reset the cycle before the first tap cycle counts as bad.
 P_m of a frame is accumulated only when y(m−1), y(m) and y(m+1) are all good,
 and R only when y(1), y(2) and y(3) are. Each of the M sums has its own
-included-frame count. The sums are 48-bit and saturate. When both groups of a
+included-frame count. The unit also sums, for the quality check of the
+runaway stop::
+
+    U = Σ_{m=1}^{M} (y(m−1) + y(m))²
+
+where a pair's term enters only when both of its samples are good. U is
+56 bits wide, saturates, and has no count of its own. The sums are 48-bit and saturate. When both groups of a
 cycle are accumulated the cycle's two terms are added to the sum at once
 before saturation.
 
 When the last window cycle passes the tap the sums and counts are copied into
-block registers (d_1 to d_{M−1}, R'ss and the counts) and cleared. At the end
+block registers (d_1 to d_{M−1}, R'ss, U and the counts) and cleared. At the end
 of block cycle RESULT_CYCLE of the next block they are stored in the result
 registers, if the block that ended was an estimation block (acquire or
 track).
@@ -493,14 +499,16 @@ the block's configuration. A threshold of zero turns its check off.
   keeps frames whose peaks fall on some channels and not on others, so under
   clipping the channels' Q are no longer comparable (a tone at 373/2048 fs
   driven 0.17 dB over range would settle channels 2 and 3 of M = 4 at a
-  gain error of 13 %).
+  gain error of 13 %). The pairs that survive also favour the low part of a
+  tone's envelope, which biases the correlators and the quality figure, so
+  clipping freezes the skew loop as well.
 
 ============================  ==========================================
 Reason                        Frozen loops
 ============================  ==========================================
 quiet, det_odd, hold          offset, gain, skew
 det_even                      gain, skew, and offset when ofs_implausible
-clipped                       offset, gain
+clipped                       offset, gain, skew
 rss_low, frames, stop         skew
 ============================  ==========================================
 
@@ -559,9 +567,11 @@ channel's correction away from its skew, in acquire through its jumps and
 digital state, and in track as a code that walks one LSB every TRIM_COUNT
 blocks while Δt stays small (see Loop gain above the differentiator band).
 The guard judges each channel by its whole correction relative to
-channel 1 and stops such a loop at zero relative correction. The stop lasts
-at least a back-off length, and with STOP_SIG not zero it also waits for a
-change of the input (see Release). The loop then adapts again.
+channel 1, and the output of the live set against the output of the set
+that the run started from, and stops such a loop at zero relative
+correction. The stop lasts a back-off length that doubles on repeated
+events, and with STOP_SIG not zero it also waits for a change of the input
+(see Release). The loop then adapts again by itself.
 
 **Check.** At every commit in which the skew loop adapts, with TRIM_EN set
 or clear, the guard forms for each channel c = 2 to M::
@@ -611,14 +621,153 @@ is 105.0 trim LSBs. The saturation test catches a loop whose state saturates bel
 RUN_LIM, which happens when channel 1's state or a code difference that
 software loaded takes up part of the state's range.
 
-**Event.** A runaway event replaces the commit. No loop adapts. Channels 2
-to M take zero correction relative to channel 1, and the offset loop
-states, the gains and channel 1 keep their values:
+**Quality check.** The limit test acts late. A loop that reads the wrong
+sign takes the output well below its bypass quality long before its
+correction passes RUN_LIM (10 to 11 dB below at 252/512 on set s07), because
+RUN_LIM must clear the τ/g of loops that read the right sign. The quality
+check judges the output itself. Near fs/2 adjacent samples nearly cancel,
+so U of the correlator unit (see Correlators) holds the interleaving
+mismatch of the output (the skew residuals, and any gain or offset
+residual) on top of the tone's own leakage of 4·sin²(ε/2) of its power per
+pair. The guard forms the quality figure::
+
+    V = λ(U) − λ(Q_1)
+
+in 1/64 octave, with λ of the Release paragraph. Lower is better. When V
+rises the guard goes back to the best set it has seen, so a rise that comes
+from the input rather than from the loop costs a pause of the loop and no
+calibration.
+
+A quality block is an estimation block in the acquire skew phase or in
+track that has no freeze reason other than ofs_implausible (no quiet,
+det_odd, det_even, rss_low, frames, clipped or hold), and whose U and Q_1
+are not zero. The stop is not a freeze reason, so a stopped block can be a
+quality block. Q_1 is the sum of the Gain and offset statistics, over whole
+frames, and U follows the correlators' group rule, so in track each half of
+the window holds one group. U cannot overflow its 56 bits (it is at most
+M·L·2^32 ≤ 2^52). QUAL_LIM is a loop field of the block, latched with its
+sums like RUN_LIM.
+
+The guard keeps a reference V_ref, the level L_ref = λ(Q_1) taken with it,
+a flag that tells whether the reference is set, an over flag, a count of
+level moves (0 to 4), and a quality snapshot: the loop state and trim code
+of channels 2 to M. V and V_ref are 13-bit signed, and V_ref + QUAL_LIM and
+V_ref + 2·QUAL_LIM are formed without wrap. Taking the reference means:
+V_ref takes V, L_ref takes λ(Q_1), the snapshot takes the set that the
+block was measured with (the bank before the commit), the reference sets,
+and the over flag and the level count clear. At a commit after a quality
+block, in this order:
+
+1. Level. With the reference set, a block with \|λ(Q_1) − L_ref\| > 64
+   (the input level moved by more than 3 dB) is a level move. A level move
+   increments the level count, and at 4 the reference is taken. Otherwise
+   a level move changes nothing more at this commit (it is not checked and
+   does not update the reference). A block that is not a level move clears
+   the level count.
+2. Check. A commit that is not a level move is checked when the skew loop
+   adapts at it, the reference is set, QUAL_LIM is not zero, and its block
+   is not in an acquire skew phase in which a jump has been made (acquire
+   skew phase and some channel's JSIGN not zero, the acquire state before
+   the commit, see Trim handoff). A checked commit is over when
+   V > V_ref + QUAL_LIM. A quality event occurs at a checked commit when
+   V > V_ref + 2·QUAL_LIM, or when it is over while the over flag is set.
+   The over flag is kept across commits that are not checked, so two
+   checked commits in a row need not be two blocks in a row.
+3. Update, when no event occurs and the commit is not a level move. With
+   the reference clear, or with the skew loop stopped at this commit, the
+   reference is taken, so during a stop it follows the figure of the
+   stop's set. Otherwise, at a checked commit, the over flag takes the
+   commit's over, and when V + QUAL_LIM < V_ref, V_ref takes V + QUAL_LIM
+   and the snapshot takes the set that the block was measured with.
+
+Last of all, reset, a factory load, every runaway event, every drift event
+and the commit in the first block of an acquire entry clear the reference,
+the over flag and the level count. A track entry keeps them. Commits after
+other blocks change none of this state.
+
+The reference is therefore the figure of the set that the run started
+from (the first quality block of an acquire skew phase or after a clear,
+or the set of a stop, whose figure it follows while the loop is stopped),
+lowered as the loop improves to QUAL_LIM above the best figure seen, and
+the snapshot holds the set of the last figure that lowered it. A quality
+event occurs when the output is worse than the reference by more than
+2·QUAL_LIM at one checked commit, or by more than QUAL_LIM at two checked
+commits in a row. Two in a row keep block-to-block noise of V (σ of about
+4 units at L = 1024 on a noise-like input, about 1.4 at the reset L) from
+raising events, and the single test at twice the limit ends a large loss
+after one commit.
+
+A quality event writes the snapshot (see Event) and starts a stop. On a
+stationary input the snapshot's figure was at most the run's start figure,
+so the output goes back to a quality at least as good as where the run
+began, which is the bypass quality when the run began from a stop or from
+zero correction. V also moves with the input: a tone that changes
+frequency, a change of the common DC (which the offset loop does not
+remove and which enters U four times as strongly as Q_1), and in track a
+tone within about 0.2·fs/L of (2j+1)·fs/(4M), whose V depends on its phase
+because each half window holds one group. Such a rise raises a quality
+event as well, and the loop then pauses at the best set it had, which is a
+good correction for the hardware whatever the input, and takes a new
+reference during the stop. The level test keeps a change of the input
+level, which moves the noise and offset parts of U against Q_1, from being
+read as a change of quality, and takes a new reference when the new level
+holds for four quality blocks. Input whose level moves by more than 3 dB
+at least every fourth quality block therefore leaves the check blind, and
+the limit test is the backstop there.
+
+Below fs/4 U is dominated by the input itself and V hardly moves with the
+skew, so the check catches little there, where the estimator reads the
+right sign. U weights the skew pattern of image k by 4·sin²(πk/M), so a
+pattern that changes slowly across the channels is seen weakly: on M = 4 a
+set with the same V as the bypass set can be up to 3 dB (10·log10 2) worse,
+and on M = 8 and 16 a loop that drifts along such a pattern can end some
+dB below bypass before the check acts. The limit test stays the backstop
+for every input.
+
+Above the band an acquire jump overshoots at g < 1 (see Loop gain above the
+differentiator band), and a loop that reads the right sign can need far more
+adapting commits than ACQ_WAIT to settle again, because STEP_LIM bounds its
+steps. The output then passes through figures well below its bypass quality
+while the bracket converges, whichever sign the loop reads, so the check is
+not made after the first jump of an acquire skew phase, and the acquire
+skew phase is not held to the bypass quality. The check acts again from the
+first track block, against the reference and snapshot as they stood before
+the first jump, which a loop that settled before jumping has lowered to its
+settled figure and set. A loop that ends acquire worse than that raises an
+event in its first track commits and goes back to that set.
+
+A step is judged on the block measured after it, so the wrong steps of a
+run stay in place for at least one estimation interval (2^DUTY blocks each
+in track) before the event replaces them, and longer when the first wrong
+steps are small: STEP_LIM moves the digital correction by at most
+g·STEP_LIM a commit above the band. QUAL_LIM is in 1/64 octave (field
+QUAL_CFG.LIM), zero turns the check off, and it resets to 8, an eighth of
+an octave of U. Above the band V moves by about 10 to 17 units for each dB
+of output quality (double model, sets s07, s09 and s11 at 251 and
+252/512), so the reset limit lets a run lose up to about 0.8 dB before it
+is over and 1.6 dB at one commit. At the reset L the block-to-block spread
+of V (about 1.4 units) gives no false event in 2·10^7 commits in the double
+model. At L = 1024 on noise-like input the limit of 8 gives a false event
+about once in 260 checked commits, which costs a pause and a return to the
+best set, and software that runs such short blocks should raise it to 16
+(about five in 2·10^7 commits for a Gaussian spread of 3.8 units).
+
+**Event.** A runaway event (from the limit test or the quality check)
+replaces the commit. No loop adapts. The offset loop states, the gains and
+channel 1 keep their values. At a limit event channels 2 to M take zero
+correction relative to channel 1:
 
 * with TRIM_EN set, code_c = code_1 and state_c = state_1
 * with TRIM_EN clear, the codes are kept and
   state_c = sat_24(state_1 + 65536·(code_c − code_1)), so no code moves
   while software owns the codes
+
+At a quality event alone (the limit test did not fire) channels 2 to M take
+the quality snapshot (state_q,c, code_q,c):
+
+* with TRIM_EN set, code_c = code_q,c and state_c = state_q,c
+* with TRIM_EN clear, the codes are kept and
+  state_c = sat_24(state_q,c + 65536·(code_c − code_q,c))
 
 With TRIM_EN clear, software that owns the codes must keep
 65536·\|code_c − code_1\| + \|state_1\| below 2^23 − 65536·RUN_LIM.
@@ -628,7 +777,9 @@ event and the stops repeat with their back-off, and otherwise the loop
 waits at that set until the input changes.
 
 The snapshot and z_ref take the new set, the window restarts and the trim
-state clears, as for a drift event, but the hold counter is not set. A
+state clears, as for a drift event, but the hold counter is not set.
+STOP_STAT.QUAL records which test raised the event: it sets when only the
+quality check fired, and clears when the limit test fired. A
 runaway event wins over a drift event at the same commit, and elsewhere in
 this specification a rollback is either event. The event sets the STOP
 cause (not ROLL), counts in COUNT1.ROLL and STOP_STAT.RUNS, and starts a
@@ -638,18 +789,26 @@ stop.
 wait flag and a reference signature. At an event the counter takes
 STOP_HOLD·2^min(exp, STOP_CAP), and then, when STOP_HOLD is not zero, the
 exponent becomes min(exp + 1, STOP_CAP). The clean count clears, the wait
-flag sets when STOP_SIG and the new counter are both not zero, and the
+flag sets when the limit test raised the event and STOP_SIG and the new
+counter are both not zero (a stop after a quality event alone never waits),
+and the
 reference and the change count are cleared. The skew loop is stopped while the counter is not
 zero or the wait flag is set. Every commit after an estimation block
 while it is stopped freezes the skew loop with reason stop, so no trim
 code moves and the offset and gain loops go on, and decrements the counter
 when the counter is not zero. When the stop ends the skew loop adapts
-again, from the next commit after an estimation block on, from the zero
-relative correction.
+again, from the next commit after an estimation block on, from the set that
+the event wrote.
 
 **Release.** A loop that ran away on a stationary input runs away again
-when it adapts again on the same input, so with STOP_SIG not zero the stop
-ends only when the input has changed. For a block with \|R'ss\| and Q_1
+when it adapts again on the same input. A stop after a quality event ends
+at its counter and the loop tries again by itself from the snapshot. The
+quality check ends a second run on the same input after a few estimation
+intervals (see Quality check), and the back-off doubles at every such
+event, so the tries grow rarer, and no input keeps the loop stopped for
+good. A stop after a limit event means that the check missed the run or is
+off, and with STOP_SIG not zero it ends only when the input has changed. For
+a block with \|R'ss\| and Q_1
 (the power sum of channel 1) both not zero, the guard forms the signature::
 
     λ(x)   = 64·e + LOG[f]     e the position of the leading one of x, f the
@@ -700,11 +859,11 @@ block of a stationary input is small: a coherent tone reads the same σ to
 within the table's rounding, and white noise varies σ by 2 to 4 units at
 L = 1024 and by under 1.5 units at the reset L of 8192. For a Gaussian
 spread of 4 units a false change occurs about once in 60,000 signature
-commits at the reset STOP_SIG of 16, and for 3 units none occurred in
+commits at a STOP_SIG of 16, and for 3 units none occurred in
 1,000,000.
 
-Some inputs keep the stop longer than a user would expect, and each leaves
-the output at its bypass quality. A tone that glides by less than STOP_SIG
+With STOP_SIG not zero, some inputs keep the stop longer than a user would
+expect, and each leaves the output at its bypass quality. A tone that glides by less than STOP_SIG
 per commit is followed, so one that glides from above the band into it
 waits until the input changes faster or software requests acquire. σ is
 symmetric about fs/4 as R'ss is, so a tone that jumps from 252/512 to its
@@ -713,8 +872,8 @@ mirror 4/512 does not end the stop when \|r₃ − r₁\| is below about
 bin, which adds to the skew's part or cancels it, so a tone a quarter of a
 bin off the mirror can end the stop or keep it waiting. Other inputs end it early, and the loop can then run
 away again, stop again and double its back-off as under STOP_SIG zero.
-Under persistent clipping the first stopped commit is not a signature
-commit, so the stop ends at its counter. A level loop that moves σ by more
+Persistent clipping freezes the skew loop, so it cannot run away under
+it. A level loop that moves σ by more
 than STOP_SIG in four commits in a row ends the stop at its counter. With
 DRIFT_LIM set, a stop that ends in track restarts the loop from zero
 relative correction, so the static skew moves by up to the relative skew
@@ -724,21 +883,25 @@ the event's set at every window (DRIFT_LIM is off at reset).
 The exponent clears only after the loop has stayed well inside the limit
 for a while. At a commit in which the skew loop adapts and no event occurs,
 the clean count increments (it stops at 255) when no code moves and every
-\|w_c\| is at or below 65536·RUN_LIM/2, and clears otherwise. When it is
+\|w_c\| is at or below 65536·RUN_LIM/2 or the commit is a checked commit
+of the quality check that is not over, and clears otherwise. When it is
 then at or above STOP_CLEAN, the exponent clears. A code that walks moves
 at least once every TRIM_COUNT adapting commits, so a walk never counts as
-clean, and neither does a slow digital run past half the limit. A tone
-that leaves the band changes σ, and the loop adapts again after the fourth
-signature commit on the new input, or after STOP_HOLD·2^STOP_CAP
-estimation blocks at most when the change came earlier. A tone that stays
-above it keeps its σ, so the loop stays stopped at zero relative
-correction, which is the bypass quality of the skew with the level errors
-corrected, and does not run away a second time. At reset STOP_HOLD is 64,
-STOP_CAP 4, STOP_CLEAN 255 and STOP_SIG 16. A STOP_HOLD of zero gives no
+clean, and neither does a slow digital run past half the limit that the
+quality check does not pass. The second test lets a loop that reads the
+right sign above the band, which can settle past half the limit (τ/g), clear
+the exponent. With
+STOP_SIG not zero, a tone that leaves the band changes σ, and the loop
+adapts again after the fourth signature commit on the new input, or after
+STOP_HOLD·2^STOP_CAP estimation blocks at most when the change came
+earlier, and a tone that stays above it keeps its σ, so the loop stays
+stopped at zero relative correction, which is the bypass quality of the
+skew with the level errors corrected. At reset STOP_HOLD is 64, STOP_CAP 4,
+STOP_CLEAN 255, STOP_SIG 16 and QUAL_LIM 8. A STOP_HOLD of zero gives no
 stop, so the loop adapts again at the next commit.
 
 Reset and a factory load clear the counter, the exponent, the clean
-count, the wait flag and the reference, and so does the commit in the first
+count, the wait flag, the signature reference and the quality reference, and so does the commit in the first
 block of every acquire entry, after its own check: an event at that commit
 writes its set, sets STOP and counts, and leaves the stop clear, so the new
 acquire starts adapting at once. A track entry keeps them. The stop reason

@@ -19,14 +19,26 @@ The guard's runaway stop follows the Runaway stop section: the whole
 correction of each channel relative to channel 1 against RUN_LIM, and its
 proposed loop state against the saturation, with trim moves on or off, then
 a stop of STOP_HOLD·2^exp estimation commits whose exponent grows on
-repeated events up to STOP_CAP. With --stop-sig above zero (16, the reset
-STOP_SIG) the stop then waits until four signatures σ = λ(|R'ss|) − λ(Q_1)
-in a row differ by more than STOP_SIG from a reference that follows the
-smaller steps, and --stop-sig 0 gives the counter-only stop. --run-rule
+repeated events up to STOP_CAP. The quality check raises the same event from
+V = λ(U) − λ(Q_1), U being the power of the sums of adjacent samples, against
+a reference V_ref that starts at the first block of a run and follows the
+best V plus QUAL_LIM (--qual-lim, reset 8, 0 off): one checked commit past
+V_ref + 2·QUAL_LIM, or two checked commits in a row past V_ref + QUAL_LIM.
+Nothing is checked in an acquire skew phase once a channel has jumped, and a
+level move of λ(Q_1) skips its block until the fourth in a row takes a new
+reference. A limit event writes zero relative correction, and a quality event
+alone writes the quality snapshot, the set of the figure that last lowered
+V_ref. After a limit event with --stop-sig above zero (reset 16) the stop
+waits until four signatures σ = λ(|R'ss|) − λ(Q_1) in a row differ by more
+than STOP_SIG from a reference that follows the smaller steps. A stop after a
+quality event alone, and every stop under --stop-sig 0, ends at its counter.
+--qual-lim 0 gives the stop as it was before the quality check. --run-rule
 latch selects the earlier rule (96 trim LSBs of loop state, trim moves on
 only, zero skew until the next acquire entry), and --run-rule off or
---no-run-stop removes the stop. The model's blocks are all estimation
-blocks in the skew phase or in track, so the stop counts every block.
+--no-run-stop removes the stop. The model's blocks are all estimation blocks
+in the skew phase or in track, and it has no clipping, drift limit, hold or
+level loops, so the stop counts every block and only the frame balance keeps
+a block from being a quality block.
 --auto enters track once the skew loop is settled or stopped, --schedule
 gives several acquire entries, and --move changes the tone from a given
 block on.
@@ -68,6 +80,10 @@ STOP_HOLD_RESET = 64
 STOP_CAP_RESET = 4
 STOP_CLEAN_RESET = 255
 STOP_SIG_RESET = 16  # 1/64 octave of |R'ss|/Q_1
+QUAL_LIM_RESET = 8  # 1/64 octave of U/Q_1
+QUAL_LEVEL = 64  # |λ(Q_1) − L_ref| past which a block is a level move, 3 dB
+QUAL_LEVEL_MOVES = 4  # level moves in a row that take a new quality reference
+U_W = 56  # width of the U sum, which never exceeds 2^52
 STOP_CHANGES = 4  # signature commits in a row past STOP_SIG that end a waiting stop
 TRIM_DT_LSB = 1024
 CODE_MIN = -64
@@ -450,7 +466,7 @@ class Runaway:
                w_c = (state_p,c - 65536*code_c) - (state_1 - 65536*code_1),
            with the codes before the commit, is checked against RUN_LIM trim
            LSBs, and the proposed state of channels 2 to M against its
-           saturation (the double chain uses the same bound). An event
+           saturation (the double chain uses the same bound). A limit event
            writes zero correction relative to channel 1 (with trim moves off
            the codes stay and the states take the code difference), clears
            the trim state and starts a stop of STOP_HOLD*2^min(exp, STOP_CAP)
@@ -459,16 +475,43 @@ class Runaway:
            commit without an event counts as clean when no code moves and
            every |w_c| is within RUN_LIM/2, and clears the clean count
            otherwise. The exponent clears once the count reaches STOP_CLEAN.
-           With STOP_SIG above zero an event also sets the wait flag and
-           clears the reference and the change count. At a stopped commit
-           the counter decrements, and the first stopped commit after the
-           event takes its block's signature as the reference (none when the
-           block has no signature). A later signature within STOP_SIG of the
-           reference becomes the reference and clears the change count, and
-           one further away counts a change (up to 4). With the counter at
-           zero the wait ends when there is no reference or the count is 4.
-           An acquire entry clears the counter, the exponent, the clean
-           count, the wait flag and the reference.
+           With STOP_SIG above zero a limit event also sets the wait flag,
+           and every event clears the signature reference and the change
+           count. At a stopped commit the counter decrements, and the first
+           stopped commit after the event takes its block's signature as the
+           reference (none when the block has no signature). A later
+           signature within STOP_SIG of the reference becomes the reference
+           and clears the change count, and one further away counts a change
+           (up to 4). With the counter at zero the wait ends when there is no
+           reference or the count is 4. An acquire entry clears the counter,
+           the exponent, the clean count, the wait flag and the signature
+           reference.
+           The quality check keeps V_ref, the level L_ref = λ(Q_1) taken
+           with it, a set flag, an over flag, a level count and a snapshot
+           of the state and code of channels 2 to M. Taking the reference
+           sets V_ref = V and L_ref, stores the bank the block was measured
+           with (before the commit) as the snapshot, and clears the over
+           flag and the level count. At a commit after a block with V:
+           1. With the reference set, a level more than 64 away from L_ref
+              is a level move. It counts, the fourth in a row takes the
+              reference, and it is neither checked nor an update. Any other
+              block clears the count.
+           2. A commit that is no level move is checked when the loop adapts
+              at it, the reference is set, QUAL_LIM is not zero, and the
+              block is not in an acquire skew phase in which a channel has
+              jumped. It is over when V > V_ref + QUAL_LIM, and a quality
+              event when V > V_ref + 2·QUAL_LIM or when it is over with the
+              over flag set.
+           3. Without an event or a level move, a clear reference or a
+              stopped commit takes the reference. A checked commit sets the
+              over flag to its over and, when V + QUAL_LIM < V_ref, lowers
+              V_ref to V + QUAL_LIM and takes the snapshot.
+           The over flag is kept across commits that are not checked. A
+           quality event alone writes the snapshot (with trim moves off the
+           codes stay and the states take the code difference) and never
+           waits. A checked commit that is not over also counts as clean.
+           Every event and an acquire entry clear the quality reference, the
+           over flag and the level count.
     latch  the earlier rule: with trim moves on, a proposed state past 96
            trim LSBs sets the state and code of channels 2 to M to zero and
            stops the skew loop until the next acquire entry
@@ -487,6 +530,13 @@ class Runaway:
         self.cap = getattr(args, "stop_cap", STOP_CAP_RESET)
         self.clean_lim = getattr(args, "stop_clean", STOP_CLEAN_RESET)
         self.sig = getattr(args, "stop_sig", STOP_SIG_RESET)
+        self.qual_lim = getattr(args, "qual_lim", QUAL_LIM_RESET)
+        self.qref = self.lref = 0
+        self.qv = self.over = self.over_now = self.checked_now = self.level_move = False
+        self.level_count = 0
+        self.snapshot_state = [0] * m
+        self.snapshot_code = [0] * m
+        self.quality_blocks = []
         self.counter = 0
         self.wait = False
         self.first = False
@@ -545,10 +595,67 @@ class Runaway:
         saturated = any(v <= STATE_MIN or v >= STATE_MAX for v in state_p[1:])
         return past or saturated
 
-    def event(self, block, trim, state, trim_en):
-        """New loop states of a runaway commit; the codes change in trim."""
+    def take_reference(self, v, level, state, codes):
+        """V_ref, L_ref and the snapshot from a block measured with STATE and CODES."""
+        self.qref = v
+        self.lref = level
+        self.snapshot_state = list(state)
+        self.snapshot_code = list(codes)
+        self.qv = True
+        self.over = False
+        self.level_count = 0
+
+    def clear_reference(self):
+        self.qv = self.over = False
+        self.level_count = 0
+
+    def quality_level(self, v, level, state, codes):
+        """Level test, first at a commit after a quality block; sets level_move."""
+        self.level_move = False
+        if v is None:
+            return
+        if not self.qv or abs(level - self.lref) <= QUAL_LEVEL:
+            self.level_count = 0
+            return
+        self.level_move = True
+        self.level_count += 1
+        if self.level_count == QUAL_LEVEL_MOVES:
+            self.take_reference(v, level, state, codes)
+
+    def quality_checked(self, v, jumped):
+        """True when an adapting commit after a block with quality V is checked."""
+        return (self.rule == "stop" and self.qual_lim != 0 and self.qv and v is not None
+                and not self.level_move and not jumped)
+
+    def quality_event(self, v, jumped):
+        self.checked_now = self.quality_checked(v, jumped)
+        self.over_now = self.checked_now and v > self.qref + self.qual_lim
+        return self.checked_now and (v > self.qref + 2 * self.qual_lim or (self.over_now and self.over))
+
+    def quality_update(self, v, level, stopped, state, codes):
+        """Reference after a commit without an event; V is None when the block is no quality block."""
+        if v is None or self.level_move:
+            return
+        if not self.qv or stopped:
+            self.take_reference(v, level, state, codes)
+        elif self.checked_now:
+            self.over = self.over_now
+            if v + self.qual_lim < self.qref:
+                self.qref = v + self.qual_lim
+                self.snapshot_state = list(state)
+                self.snapshot_code = list(codes)
+
+    def event(self, block, trim, state, trim_en, quality=False):
+        """New loop states of a runaway commit; the codes change in trim.
+
+        QUALITY is a quality event without a limit event, which writes the
+        snapshot instead of zero relative correction and never waits.
+        """
         self.blocks.append(block)
+        if quality:
+            self.quality_blocks.append(block)
         trim.clear()
+        self.clear_reference()
         states = list(state)
         if self.rule == "latch":
             self.latched = True
@@ -556,18 +663,22 @@ class Runaway:
                 trim.code[c] = 0
                 states[c] = 0
             return states
+        if quality:
+            base_state, base_code = self.snapshot_state, self.snapshot_code
+        else:
+            base_state, base_code = [state[0]] * self.m, [trim.code[0]] * self.m
         for c in range(1, self.m):
             if trim_en:
-                trim.code[c] = trim.code[0]
-                states[c] = state[0]
+                trim.code[c] = base_code[c]
+                states[c] = base_state[c]
             else:
-                value = state[0] + TRIM_STATE_LSB * (trim.code[c] - trim.code[0])
+                value = base_state[c] + TRIM_STATE_LSB * (trim.code[c] - base_code[c])
                 states[c] = sat_int(value, STATE_W) if self.exact else value
         self.counter = self.hold << min(self.exponent, self.cap)
         if self.hold:
             self.exponent = min(self.exponent + 1, self.cap)
         self.clean = 0
-        self.wait = self.sig != 0 and self.counter != 0
+        self.wait = not quality and self.sig != 0 and self.counter != 0
         self.first = True
         self.ref = None
         self.changes = 0
@@ -576,7 +687,7 @@ class Runaway:
     def adapted(self, moved):
         """An adapting commit without an event; MOVED when any trim code moved at it."""
         inside = all(2 * abs(v) <= TRIM_STATE_LSB * self.limit for v in self.w[1:])
-        if moved or not inside:
+        if moved or not (inside or (self.checked_now and not self.over_now)):
             self.clean = 0
         else:
             self.clean = min(self.clean + 1, 255)
@@ -586,6 +697,7 @@ class Runaway:
     def acquire_entry(self):
         self.counter = self.exponent = self.clean = 0
         self.wait = self.first = False
+        self.clear_reference()
         self.ref = None
         self.changes = 0
         self.latched = False
@@ -793,6 +905,33 @@ def power_sum(y, good, acc_mask, m):
     return float(np.sum(first * first))
 
 
+def pair_power(y, good, acc_mask, m, exact):
+    """U, the power of y(m-1) + y(m) over the pairs of good samples of the accumulated frames."""
+    frames = (len(y) - 1) // m
+    v = np.column_stack([y[0 : frames * m : m], y[1:].reshape(frames, m)])
+    g = np.column_stack([good[0 : frames * m : m], good[1:].reshape(frames, m)])
+    use = g[:, :-1] & g[:, 1:] & acc_mask[:, None]
+    if exact:
+        pairs = v[:, :-1] + v[:, 1:]
+        return float(np.sum(np.where(use, pairs * pairs, 0.0)))
+    pairs = v[:, :-1].astype(np.int64) + v[:, 1:]
+    # Terms below 2^32 over at most 2^16 frames of 16 pairs fit 64 bits
+    total = int(np.sum(np.where(use, pairs * pairs, 0)))
+    if total >= 1 << U_W:
+        raise SystemExit(f"U = {total} does not fit its {U_W} bits")
+    return total
+
+
+def quality(u, q1, exact):
+    """V = λ(U) − λ(Q_1) and λ(Q_1), both None when U or Q_1 is zero; 64·log2 in the double chain."""
+    if u == 0 or q1 == 0 or not (math.isfinite(u) and math.isfinite(q1)):
+        return None, None
+    if exact:
+        level = signature_log(int(q1))
+        return signature_log(int(u)) - level, level
+    return 64.0 * math.log2(u / q1), 64.0 * math.log2(q1)
+
+
 # CORRECTION
 
 
@@ -908,6 +1047,13 @@ def record_figures(args, coef, tones, delays, dt, first, exact=True):
 # BLOCK LOOP
 
 
+def skew_phase_jumped(trim, mode):
+    """The block is in an acquire skew phase in which some channel has jumped, by the state before the commit."""
+    if mode != "acquire" or trim.mode != "acquire":
+        return False
+    return any(trim.jsign[1:])
+
+
 def block_modes(args):
     """Mode of every block: --schedule, or --mode with track from --track-after on."""
     schedule = getattr(args, "schedule", None)
@@ -1012,8 +1158,14 @@ def run(args):
         good_win = good[offset : offset + frames * m + 1]
         d_bit, r_bit, counts = correlate(y_win, good_win, acc_mask, m, exact=False)
         step_bit = solve_bit(d_bit, r_bit, counts, args.mu_k, m, n)
-        sigma_bit = signature(r_bit, power_sum(y_win, good_win, acc_mask, m), exact=True)
-        sigma_double = None
+        q1_bit = power_sum(y_win, good_win, acc_mask, m)
+        sigma_bit = signature(r_bit, q1_bit, exact=True)
+        u_bit = pair_power(y_win, good_win, acc_mask, m, exact=False)
+        v_bit, level_bit = quality(u_bit, q1_bit, exact=True)
+        if counts_unbalanced(counts) or max(counts) == 0:
+            # Frame balance freezes the skew loop, so the block is no quality block
+            v_bit = level_bit = None
+        sigma_double = v_double = level_double = None
 
         if bit_only:
             # Grid runs read the bit-accurate chain alone
@@ -1051,7 +1203,12 @@ def run(args):
             y_closed_win = y_closed[offset : offset + frames * m + 1]
             d_closed, r_closed, counts_closed = correlate(y_closed_win, good_win, acc_mask, m, exact=True)
             step_closed = solve_double(d_closed, r_closed, counts_closed, args.mu_k, m, n)
-            sigma_double = signature(r_closed, power_sum(y_closed_win, good_win, acc_mask, m), exact=False)
+            q1_double = power_sum(y_closed_win, good_win, acc_mask, m)
+            sigma_double = signature(r_closed, q1_double, exact=False)
+            u_double = pair_power(y_closed_win, good_win, acc_mask, m, exact=True)
+            v_double, level_double = quality(u_double, q1_double, exact=False)
+            if counts_unbalanced(counts_closed) or max(counts_closed) == 0:
+                v_double = level_double = None
 
         step_lim = getattr(args, "step_lim", STEP_LIM_RESET)
         clamped = [False] * m
@@ -1077,29 +1234,48 @@ def run(args):
         state_double_p = [s + st for s, st in zip(state_double, step_closed)]
 
         # Commit of the bit-accurate chain
+        checked = False
+        cause = None
+        guard_bit.quality_level(v_bit, level_bit, state, trim_bit.code)
+        qref_before = guard_bit.qref if guard_bit.qv else None
+        level_move = guard_bit.level_move
         if guard_bit.stopped():
             guard_bit.freeze(block, sigma_bit)
+            guard_bit.quality_update(v_bit, level_bit, True, state, trim_bit.code)
             trim_bit.frozen(mode)
-        elif guard_bit.check(state_p, trim_bit.code, trim_en):
-            state = guard_bit.event(block, trim_bit, state, trim_en)
-            settle.clear()
         else:
-            settle.commit(step_bit, clamped, args.mu_k)
-            dtsat += sum(v != s + st for v, s, st in zip(state_p, state, step_bit))
-            codes_before = list(trim_bit.code)
-            state = trim_bit.update(state_p, mode) if trim_en else state_p
-            guard_bit.adapted(trim_bit.code != codes_before)
+            jumped = skew_phase_jumped(trim_bit, mode)
+            limit = guard_bit.check(state_p, trim_bit.code, trim_en)
+            quality_event = guard_bit.quality_event(v_bit, jumped)
+            checked = guard_bit.checked_now
+            if quality_event or limit:
+                cause = "limit" if limit else "quality"
+                state = guard_bit.event(block, trim_bit, state, trim_en, quality=not limit)
+                settle.clear()
+            else:
+                settle.commit(step_bit, clamped, args.mu_k)
+                dtsat += sum(v != s + st for v, s, st in zip(state_p, state, step_bit))
+                bank_state, bank_code = list(state), list(trim_bit.code)
+                state = trim_bit.update(state_p, mode) if trim_en else state_p
+                guard_bit.adapted(trim_bit.code != bank_code)
+                guard_bit.quality_update(v_bit, level_bit, False, bank_state, bank_code)
 
         # Commit of the double chain
+        guard_double.quality_level(v_double, level_double, state_double, trim_double.code)
         if guard_double.stopped():
             guard_double.freeze(block, sigma_double)
+            guard_double.quality_update(v_double, level_double, True, state_double, trim_double.code)
             trim_double.frozen(mode)
-        elif guard_double.check(state_double_p, trim_double.code, trim_en):
-            state_double = guard_double.event(block, trim_double, state_double, trim_en)
         else:
-            codes_before = list(trim_double.code)
-            state_double = trim_double.update(state_double_p, mode) if trim_en else state_double_p
-            guard_double.adapted(trim_double.code != codes_before)
+            jumped = skew_phase_jumped(trim_double, mode)
+            limit = guard_double.check(state_double_p, trim_double.code, trim_en)
+            if guard_double.quality_event(v_double, jumped) or limit:
+                state_double = guard_double.event(block, trim_double, state_double, trim_en, quality=not limit)
+            else:
+                bank_state, bank_code = list(state_double), list(trim_double.code)
+                state_double = trim_double.update(state_double_p, mode) if trim_en else state_double_p
+                guard_double.adapted(trim_double.code != bank_code)
+                guard_double.quality_update(v_double, level_double, False, bank_state, bank_code)
 
         # The commit in the first block of an acquire entry clears the stop after its own check
         if block + 1 < len(plan) and plan[block + 1] == "acquire" and plan[block] != "acquire":
@@ -1146,6 +1322,11 @@ def run(args):
                 stop=guard_bit.counter if guard_bit.rule == "stop" else int(guard_bit.latched),
                 wait=guard_bit.wait,
                 sigma=sigma_bit,
+                v=v_bit,
+                qref=qref_before,
+                checked=checked,
+                level_move=level_move,
+                cause=cause,
                 gain=gain,
                 fig_bit=fig_bit,
                 fig_double=fig_double,
@@ -1156,6 +1337,7 @@ def run(args):
         reverse_moves=trim_bit.reverse_moves, jumps=trim_bit.jumps, reverse_jumps=trim_bit.reverse_jumps,
         dtsat=dtsat, clamps=clamps, events=trim_bit.events, run_stops=len(guard_bit.blocks),
         run_blocks=guard_bit.blocks, stopped=guard_bit.stopped_commits, releases=guard_bit.releases,
+        quality_blocks=guard_bit.quality_blocks,
         largest_w=guard_bit.largest / TRIM_STATE_LSB, settled=settle.settled, auto_track_from=auto_track_from,
     )
     worst["references"] = references
@@ -1308,6 +1490,9 @@ def grid_point(job):
         min_after=min(after) if after else None, releases=trim["releases"],
         zero_moved=refs["zero_skew_moved"][1] if moved else None,
         bypass_moved=refs["bypass_moved"][1] if moved else None,
+        quality_blocks=trim["quality_blocks"], v=[row["v"] for row in rows],
+        qref=[row["qref"] for row in rows], checked=[row["checked"] for row in rows],
+        level_moves=[row["block"] for row in rows if row["level_move"]], modes=[row["mode"] for row in rows],
     )
 
 
@@ -1319,7 +1504,8 @@ def run_grid(args):
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(grid_point, jobs))
     print(f"{'point':9} {'g':>5} {'final':>6} {'min10':>6} {'zero':>6} {'bypass':>6} {'resid T':>8}"
-          f"  codes        maxc  jumps rev  moves rev blk  end sat  |w|max stops first  minev  verdict")
+          f"  codes        maxc  jumps rev  moves rev blk  end sat  |w|max stops qual first  minev"
+          f"  V0   Vend  verdict")
     passed = 0
     for r in results:
         within = r["final"] >= r["zero"] - 3.0 and r["final"] >= r["bypass"]
@@ -1328,25 +1514,30 @@ def run_grid(args):
         passed += within and not runaway
         first = r["stop_blocks"][0] if r["stop_blocks"] else "-"
         low = f"{r['min_after']:6.2f}" if r["min_after"] is not None else "     -"
+        v_first, v_last = (f"{v:5d}" if v is not None else "    -" for v in (r["v"][0], r["v"][-1]))
         print(f"k{r['k']:03d}_{r['set']} {r['gain']:5.3f} {r['final']:6.2f} {r['tail_min']:6.2f}"
               f" {r['zero']:6.2f} {r['bypass']:6.2f} {r['resid']:8.1e}"
               f"  {' '.join(f'{c:+3d}' for c in r['codes']):12} {r['max_code']:4d}"
               f"  {r['jumps']:5d} {r['reverse_jumps']:3d}  {r['moves']:5d} {r['reverse_moves']:3d}"
               f" {r['reverse_blocks']:3d}  {r['end_stops']:3d} {r['dtsat']:3d}"
-              f"  {r['largest_w']:6.1f} {r['stops']:5d} {first:>5} {low}  {verdict}")
+              f"  {r['largest_w']:6.1f} {r['stops']:5d} {len(r['quality_blocks']):4d} {first:>5} {low}"
+              f" {v_first} {v_last}  {verdict}")
         if args.events:
             print("          moves (block, channel, move): "
                   + " ".join(f"({b},{c + 1},{v:+d})" for b, c, v in r["events"]))
             if r["stop_blocks"]:
-                print("          runaway events at blocks: " + " ".join(str(b) for b in r["stop_blocks"])
+                print("          runaway events at blocks: "
+                      + " ".join(str(b) + ("q" if b in r["quality_blocks"] else "") for b in r["stop_blocks"])
                       + ", stops ended at blocks: " + (" ".join(str(b) for b in r["releases"]) or "-"))
         if args.trace:
             print("          SNDR by block: " + " ".join(f"{v:.1f}" for v in r["sndr"]))
+            print("          V by block: " + " ".join("-" if v is None else str(v) for v in r["v"]))
     below = [r for r in results if r["final"] < r["bypass"] - 0.5]
     right = [r for r in results if not r["stops"] and not r["end_stops"] and not r["dtsat"] and r["final"] >= r["bypass"]]
     print(f"METRIC grid_within {passed} of {len(results)}")
     print(f"METRIC grid_below_bypass_0p5 {len(below)} events {sum(r['stops'] for r in results)}"
           f" points_with_event {sum(1 for r in results if r['stops'])}"
+          f" quality_events {sum(len(r['quality_blocks']) for r in results)}"
           f" end_stops {sum(1 for r in results if r['end_stops'])} dtsat {sum(1 for r in results if r['dtsat'])}")
     if right:
         top = max(right, key=lambda r: r["largest_w"])
@@ -1420,6 +1611,9 @@ def main():
                         help="STOP_CLEAN, clean adapting commits in a row that clear the exponent")
     parser.add_argument("--stop-sig", type=int, default=STOP_SIG_RESET,
                         help=f"STOP_SIG in 1/64 octave, 0 for the counter-only stop (reset {STOP_SIG_RESET})")
+    parser.add_argument("--qual-lim", type=int, default=QUAL_LIM_RESET,
+                        help=f"QUAL_LIM in 1/64 octave of U/Q_1, 0 turns the quality check off"
+                             f" (reset {QUAL_LIM_RESET})")
     parser.add_argument("--move", nargs=2, type=float, metavar=("BLOCK", "FREQ"),
                         help="from block BLOCK on, one tone at FREQ (fs) of the same amplitude and phase")
     parser.add_argument("--auto", action="store_true",
@@ -1492,6 +1686,7 @@ def main():
               f" jumps {trim['jumps']} reverse_jumps {trim['reverse_jumps']} dtsat {trim['dtsat']}")
     trim = worst["trim"]
     print(f"METRIC runaway_events {trim['run_stops']} blocks {' '.join(str(b) for b in trim['run_blocks']) or '-'}"
+          f" quality {' '.join(str(b) for b in trim['quality_blocks']) or '-'}"
           f" stopped_commits {trim['stopped']} largest_w {trim['largest_w']:.2f}")
     if worst["references"]:
         refs = worst["references"]
