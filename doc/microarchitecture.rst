@@ -170,9 +170,35 @@ o_xd   out  LANES×XD_W    differentiator output
 mth_xcorr
 ~~~~~~~~~
 
-The M correlators with their exclusion rule and counts, and the block
-registers. ``o_blk_done`` pulses once the block registers hold a finished
-block, within 40 cycles after the last window cycle passed the tap.
+The M correlators with their exclusion rule and counts, the pair power U
+of the quality check, and the block registers. ``o_blk_done`` pulses once
+the block registers hold a finished block, within 40 cycles after the last
+window cycle passed the tap.
+
+U needs 2M squares per cycle, which we add in the stages that the
+correlators already have, so U reaches its accumulator in the same cycle as
+the group sums and the last window cycle's copy sees every term:
+
+=====  ============================  ==========================================
+Stage  Correlators                   U
+=====  ============================  ==========================================
+tap    frame samples and bad flags   y(m−1) + y(m) of every pair, 17 bits
+       registered
+1      y(m) and y(m+1) − y(m−1)      squares, 33 bits, zero for a pair with a
+                                     bad sample
+2      products                      four partial sums of M/2 squares each
+3      sum of the two groups         total of the four partial sums
+4      accumulate and saturate       accumulate in 56 bits, saturating at
+                                     2^55 − 1
+=====  ============================  ==========================================
+
+The pair sums put a 17-bit add in front of the tap register. The tap
+samples come straight from the output register of the skew stage, so the
+add has the whole cycle. U is a sum of squares, so its saturation needs
+only the top bit of one 56-bit add. A block of 2^16 frames at M = 16 adds
+at most 2^52, so U saturates only in a testbench that holds a window open
+for longer than a block, and the unit bench does so to reach the
+saturation.
 
 ============  ===  ==============  ==========================================
 Port          Dir  Type            Meaning
@@ -183,6 +209,7 @@ i_side        in   mth_side_t      tap sideband
 o_blk_done    out  1               block registers updated
 o_d           out  (M−1)×ACC_W     d_1 in entry 0
 o_r           out  ACC_W           R'ss
+o_u           out  U_W (56)        U, never negative
 o_cnt         out  M×CNT_W         counts of d_1 to d_{M−1}, then R'ss
 ============  ===  ==============  ==========================================
 
@@ -415,10 +442,13 @@ i_rss           in   ACC_W               R'ss of the block that ended (o_r of
                                          mth_xcorr)
 i_q1            in   STAT_SQ_W           Q_1 of the block that ended (o_sq[0] of
                                          mth_gainoff)
+i_u             in   U_W                 U of the block that ended (o_u of
+                                         mth_xcorr)
 i_move_valid    in   1                   o_move_valid of mth_trim
 i_move          in   M×MOVE_W            applied moves
 i_end_stop,     in   M each              trim flags of this commit
 i_reverse
+i_jumped        in   1                   o_jumped of mth_trim
 i_fact_*        in   per channel         factory registers
 o_prop_valid    out  1                   proposals valid, at most 4 cycles after
                                          i_decide, held until the commit
@@ -443,11 +473,12 @@ The report carries the largest applied offset step as an exact
 OFS_STEP_W-bit magnitude, and the largest gain step as a 16-bit magnitude
 that saturates at 65535. Its ``runaway`` flag marks an event that no
 factory load replaced, and ``stopped`` an estimation commit that the stop
-froze. ``o_status`` adds the stop counter, the wait flag and the exponent
-for STOP_STAT. Its ``stop`` bit, which SEQ_STATUS.STOP and mth_pwrseq read,
-is set while the counter is not zero or the wait flag is set.
+froze. ``o_status`` adds the stop counter, the wait flag, the exponent
+and the quality flag for STOP_STAT. Its ``stop`` bit, which
+SEQ_STATUS.STOP and mth_pwrseq read, is set while the counter is not zero
+or the wait flag is set.
 
-The runaway check and the stop sit in mth_guard_stop. The check runs in
+The runaway check and the stop sit in mth_guard_stop. The limit test runs in
 the proposal stages beside the drift check, so its flag is registered with
 the drift flag and both are ready with the proposals:
 
@@ -460,6 +491,8 @@ Cycle after ``i_decide``  mth_guard                     mth_guard_stop
                                                         state_p,c is at its saturation
 3                         drift compare                 w_c against ±65536·RUN_LIM and half of it,
                                                         the runaway flag
+4                                                       the set of a quality event alone, from the
+                                                        quality snapshot
 ========================  ============================  ==========================================
 
 Channel 1's state is read from the bank and its proposal is never used,
@@ -471,10 +504,17 @@ answer, so no magnitude sits on the path.
 
 The set an event writes is formed in the first stage from the live set:
 channel 1's code and state with TRIM_EN set, and with TRIM_EN clear the
-channel's own code and sat_24(rel_c). The bank changes only at a commit,
-so that set is still the live one when the event commits. The event writes
-it through the bank's update path with the skew bit set, and the snapshot
-and z_ref take it. The bank's rollback input carries drift events only.
+channel's own code and sat_24(rel_c). When the flags of stage 3 show a
+quality event without the limit test, ``quality_write_r`` is set and in
+stage 4 the same adders form the set again with the quality snapshot in
+place of channel 1 (state_q,c and code_q,c, a 2:1 mux in front of each
+add). The select is a register, so the mux adds no path to the flags, and
+the commit comes at least eight cycles after ``i_decide`` (see the
+signature pipeline below), so the set is in place well before it. The
+bank and the snapshot change only at a commit, so the set is still the
+live one when the event commits. The event writes it through the bank's
+update path with the skew bit set, and the snapshot and z_ref take it. The
+bank's rollback input carries drift events only.
 
 =============  ==============  ================================================
 Register       Bits            Contents
@@ -489,23 +529,111 @@ exp_r          3               exponent (STOP_STAT.EXP)
 clean_r        8               clean count, saturating at 255
 =============  ==============  ================================================
 
+The quality check sits in mth_guard_stop as well, and its event is ORed
+into the runaway flag, so it takes every path of a limit event. The runaway
+flag is registered three cycles after ``i_decide``, too early for the 56-bit
+and 48-bit leading-one searches, mantissa shifts and LOG lookups of λ. V is
+therefore formed from the statistics: its pipeline starts at ``i_stat_valid``
+(``o_step_done`` of mth_gainoff), when U of mth_xcorr and Q_1 of
+mth_gainoff are both in place. Both hold from the block end until the next
+window closes, so they are read in place. In the top ``i_stat_valid``
+comes by block cycle 50 in every build (LAT_MAX, the five cycles to the
+block registers and the gain walk of at most 21 cycles).
+
+================================  ==================================================
+Cycle after ``i_stat_valid``      mth_guard_stop
+================================  ==================================================
+0                                 leading ones e of U and Q_1 and their zero tests
+1                                 the six bits f below each leading one
+2                                 LOG[f] of both
+3                                 λ(U) and λ(Q_1) = 64·e + LOG[f]
+4                                 V = λ(U) − λ(Q_1), 13 bits, and whether U and Q_1
+                                  are both not zero
+5                                 V − V_ref (14 bits), V + QUAL_LIM and
+                                  λ(Q_1) − L_ref (13 bits)
+6                                 V > V_ref + QUAL_LIM, V > V_ref + 2·QUAL_LIM,
+                                  V + QUAL_LIM < V_ref and \|λ(Q_1) − L_ref\| > 64,
+                                  as sign checks of one add each
+================================  ==================================================
+
+The flags are ready seven cycles after ``i_stat_valid``, so the statistics
+must come at least four cycles before ``i_decide``. V_ref and L_ref change
+only at a commit, so stage 5 reads the references that the commit will
+use. λ is at most 64·56, and an elaboration check makes sure that
+V + 2·QUAL_LIM fits 13 bits. Both limits are compared against V − V_ref in
+14 bits, so no sum wraps.
+
+mth_guard registers ``i_jumped`` (some channel's JSIGN is not zero) at
+``i_decide`` and ANDs it with a block in the acquire skew phase. It passes
+the skew bit of the allowed loops as ``i_skew_block``. A quality block is
+a block with the skew loop allowed, no freeze reason but ofs_implausible
+(``i_sig_clean``, which the signature commit reads as well), and U and
+Q_1 not zero. U is at most 2^52 in a block, so it is not tested for its
+saturation. The commit logic is formed from registered bits and the
+reference state:
+
+* ``level_move``, a quality block with the reference set and the level
+  flag of stage 6 set, and ``level_take``, a level move with three level
+  moves counted before it.
+* ``checked``, a quality block that is no level move, with the skew loop
+  running (``run.skew`` of ``i_decide``, before any event), the reference
+  set, QUAL_LIM not zero and ``i_jumped`` clear.
+* the quality event, ``checked`` and either the single compare or the
+  over compare with the over flag set.
+
+The quality snapshot holds the loop state and code of channels 2 to M. It
+is written in the commit cycle from the bank's outputs, which still hold
+the set that the block was measured with, whenever the reference is taken
+or lowered (``qsnap_take``). It resets to zero like the bank's snapshot.
+The level count needs two bits, because the fourth level move takes the
+reference and clears it.
+
+=================  ==========  ================================================
+Register           Bits        Contents
+=================  ==========  ================================================
+quality_stage_r    6           quality pipeline stages
+u_lead_r,          6 each      e and f of U, and as q_lead_r and q_frac_r of
+u_frac_r                       Q_1
+u_log_r            7           LOG[f] of U, and as q_log_r of Q_1
+u_lambda_r         12          λ(U), and as q_lambda_r λ(Q_1)
+u_zero_r           1           U is zero, and as q_zero_r Q_1 is zero
+quality_r          13          V
+quality_valid_r    1           U and Q_1 both not zero
+quality_diff_r     14          V − V_ref
+quality_bound_r    13          V + QUAL_LIM
+level_diff_r       13          λ(Q_1) − L_ref
+quality_over_r     1           V > V_ref + QUAL_LIM
+quality_single_r   1           V > V_ref + 2·QUAL_LIM
+quality_lower_r    1           V + QUAL_LIM < V_ref
+level_moved_r      1           \|λ(Q_1) − L_ref\| > 64
+qref_r             13          quality reference V_ref
+lref_r             12          level reference L_ref
+qref_valid_r       1           V_ref and L_ref are set
+over_flag_r        1           the last checked commit was over
+level_count_r      2           level moves in a row, 0 to 3
+qsnap_state_r      (M−1) × 24  loop states of the quality snapshot
+qsnap_code_r       (M−1) × 7   codes of the quality snapshot
+flag_stage_r       1           stage 3 of the proposals, the runaway flags are
+                               in place
+quality_write_r    1           stage 4, a quality event alone forms its set
+stop_qual_r        1           the last event came from the quality check
+                               alone (STOP_STAT.QUAL)
+=================  ==========  ================================================
+
 The release on an input change also sits in mth_guard_stop. It reads the
-block's R'ss and Q_1 from the registers of mth_xcorr and mth_gainoff that
-feed mth_guard_det. Both hold from the block end until the next window
-closes, so they are not copied. The negation of R'ss, the two 48-bit
-leading-one searches, the mantissa shifts and the LOG lookups need more
-stages than the proposals have, so σ has a pipeline of its own, also
-started by ``i_decide``:
+block's R'ss from the register of mth_xcorr that feeds mth_guard_det,
+which holds like U, and it takes λ(Q_1) from the quality pipeline, so
+λ(Q_1) is formed once. The negation of R'ss, its leading-one search, the
+mantissa shift and the LOG lookup need more stages than the proposals
+have, so σ has a pipeline of its own, started by ``i_decide``:
 
 ========================  ==========================================================
 Cycle after ``i_decide``  mth_guard_stop
 ========================  ==========================================================
-0                         low half of \|R'ss\| and its carry, leading one e of Q_1
-                          and its zero test
-1                         high half of \|R'ss\|, the six bits f of Q_1 below its
-                          leading one
-2                         leading one e of \|R'ss\| and its zero test, LOG[f] of Q_1
-3                         the six bits f of \|R'ss\|, λ(Q_1) = 64·e + LOG[f]
+0                         low half of \|R'ss\| and its carry
+1                         high half of \|R'ss\|
+2                         leading one e of \|R'ss\| and its zero test
+3                         the six bits f of \|R'ss\|
 4                         LOG[f] of \|R'ss\|
 5                         σ = λ(\|R'ss\|) − λ(Q_1), 13 bits
 6                         σ − σ_ref, 14 bits
@@ -516,13 +644,14 @@ LOG is a 64-entry table of 7-bit values in mth_solve_tab_pkg, which
 scripts/gen_solve_tables.py writes beside RECIP, and each lookup has a
 stage of its own. LOG[f] is at most 64, so 64·e + LOG[f] is LOG[f] on the
 low six bits and a 6-bit increment of e above them. For R'ss this add sits
-in front of the subtract of stage 5, and for Q_1 it has stage 3. The
-mantissa shift is the solver's. The change flag is ready eight cycles after
-``i_decide``, ten cycles before the commit. σ_ref changes only at a
-commit, so stage 6 always reads the reference that the commit will use. An
-elaboration check ties the pipeline length to DECIDE_CYCLE and
-COMMIT_CYCLE, and assertions check that the pipeline is idle with its flag
-ready at every commit and that Q_1 holds while it is read.
+in front of the subtract of stage 5, and for U and Q_1 it has stage 3 of
+the quality pipeline. The mantissa shift is the solver's. The change flag
+is ready eight cycles after ``i_decide``, ten cycles before the commit.
+σ_ref changes only at a commit, so stage 6 always reads the reference that
+the commit will use. An elaboration check ties the pipeline length to
+DECIDE_CYCLE and COMMIT_CYCLE, and assertions check that the pipeline is
+idle with its flag ready at every commit and that the quality pipeline has
+ended before σ reads λ(Q_1).
 
 ==============  ==============  ================================================
 Register        Bits            Contents
@@ -535,11 +664,10 @@ first_r         1               no estimation commit since the event
 sig_stage_r     7               signature pipeline stages
 r_lo_r, r_hi_r  25 + 24         halves of \|R'ss\| and the carry between them
 r_mag_r         48              \|R'ss\|
-r_lead_r,       6 each          e and f of \|R'ss\|, and as q_lead_r and
-r_frac_r                        q_frac_r of Q_1
-r_log_r         7               LOG[f] of \|R'ss\|, and as q_log_r of Q_1
-q_lambda_r      12              λ(Q_1)
-r_zero_r        1               \|R'ss\| is zero, and as q_zero_r Q_1 is zero
+r_lead_r,       6 each          e and f of \|R'ss\|
+r_frac_r
+r_log_r         7               LOG[f] of \|R'ss\|
+r_zero_r        1               \|R'ss\| is zero
 sigma_r         13              σ
 sigma_valid_r   1               \|R'ss\| and Q_1 both not zero
 delta_r         14              σ − σ_ref
@@ -560,15 +688,31 @@ The stop state changes only in the commit cycle, in this order:
 #. At a stopped commit that leaves the counter at zero, the wait flag
    clears when the updated reference is clear, the updated count is 4, or
    the block's STOP_SIG or RUN_LIM is zero (``release_now``).
+#. After a quality block, a level move steps the level count, and at the
+   fourth the reference is taken. Any other quality block clears the count,
+   and when no event occurs the reference is taken while it is clear or
+   the commit is stopped. Otherwise a checked commit sets the over flag to
+   the over compare and lowers V_ref to V + QUAL_LIM when that is below it,
+   and the snapshot is taken with it. Taking the reference loads V_ref, L_ref
+   and the snapshot, sets the reference and clears the over flag and the
+   count. Commits after other blocks leave all of this alone.
 #. An event loads the counter with STOP_HOLD shifted left by
    min(exp, STOP_CAP) and raises the exponent when STOP_HOLD is not zero.
-   It sets the wait flag when STOP_SIG and the new count are both not zero,
-   clears the reference and the change count, and sets ``first_r``.
+   It sets the wait flag when the limit test fired and STOP_SIG and the new
+   count are both not zero, clears the signature reference and the change
+   count, and sets ``first_r``.
+   STOP_STAT.QUAL takes the inverse of the limit test's flag, which still
+   stands in the commit cycle, so it is set when the quality check fired
+   alone.
    Otherwise, at a commit in which the skew loop adapts, the clean count
-   steps when no code moves and the half-limit test of stage 3 passed, and
-   clears when not. When the count is then at STOP_CLEAN or more, the
-   exponent clears, so a STOP_CLEAN of zero clears it at every such commit.
+   steps when no code moves and either the half-limit test of stage 3
+   passed or the commit is checked and not over, and clears when not. When
+   the count is then at STOP_CLEAN or more, the exponent clears, so a
+   STOP_CLEAN of zero clears it at every such commit.
 #. A factory load or an acquire entry clears all of them.
+#. Last of all, an event, a drift event (``i_drift``), a factory load or an
+   acquire entry clears V_ref, L_ref, the over flag and the level count
+   (``quality_clear``).
 
 ``first_r`` clears at every estimation commit, so idle blocks in track
 with DUTY above zero leave it set and the next estimating block gives the
@@ -590,6 +734,32 @@ only with no reference or a count of 4 (a load or an acquire entry aside).
 Further assertions check that the count never exceeds 4 and is zero
 without a reference, that a reference is set only at the first stopped
 commit, and that a change keeps it.
+
+For the quality check, assertions check the following:
+
+* its pipeline has ended when the runaway flag is registered, and U, Q_1
+  and QUAL_LIM hold while they are read
+* the registered compares equal V against V_ref, QUAL_LIM and twice
+  QUAL_LIM, and λ(Q_1) against L_ref and 64
+* the references, the over flag, the level count and STOP_STAT.QUAL
+  change only at a commit (STOP_STAT.QUAL only at an event), and a commit
+  after a block that is no quality block changes none of them or the
+  snapshot
+* a quality event needs a checked commit, a clear reference, a level move
+  or a jump is never checked, and a checked commit past twice the limit,
+  or over the limit with the over flag set, raises the event
+* every event, drift event, load and acquire entry clears the reference,
+  a level move only counts and the fourth in a row takes the reference,
+  V_ref follows V at a stopped commit and only falls otherwise, and the
+  over flag changes only where the rule lets it
+* the snapshot takes the set before the commit, only when the reference
+  is taken or lowered, and holds otherwise
+* at an event the set formed for the bank is the zero relative correction
+  after the limit test and the snapshot's set after a quality event alone,
+  both checked against arithmetic of their own
+* a stop after a quality event alone never waits, and a checked commit
+  that is not over counts as clean
+* an event still stands in its commit cycle
 
 The solver, gain and offset and detector results must all be valid at
 ``i_decide``, and ``i_move_valid`` must have pulsed before the commit.
@@ -680,7 +850,14 @@ o_move          out  M×MOVE_W          applied move s', held until the commit
 o_end_stop      out  M                 the end-stop clamp shortened the move,
                                        to zero included
 o_reverse       out  M                 a reverse move was blocked
+o_jumped        out  1                 some channel's JSIGN is not zero
 ==============  ===  ================  ==========================================
+
+``o_jumped`` is the OR of the per-channel flags that a jump of the
+present skew phase sets, without a register. The acquire state changes
+only in the commit cycle, so the value that the guard registers at
+``i_decide`` is the state before the commit. The guard ANDs it with a block
+in the acquire skew phase.
 
 mth_pwrseq and mth_pwrseq_settle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -856,6 +1033,7 @@ i_dly1_write
 i_loop_write      in   1                  write to LOOP_CFG to TRIM_CFG
 i_loop_index      in   log2 LOOP_WORDS    word index, 0 for LOOP_CFG
 i_run_write       in   1                  write to RUN_CFG
+i_qual_write      in   1                  write to QUAL_CFG
 i_fact_write      in   1                  write to a FACT register of a built
                                           channel
 i_channel         in   log2 MAX_M         channel index of the address
@@ -870,6 +1048,7 @@ o_ctrl_word ..    out  32 each            CTRL, STATUS, BLOCK_COUNT, CONFIG,
 o_dly1_word                               ALIGN, LANE_DLY0 and LANE_DLY1
 o_loop_word       out  LOOP_WORDS×32      LOOP_CFG to TRIM_CFG
 o_run_word        out  32                 RUN_CFG
+o_qual_word       out  32                 QUAL_CFG
 o_fact_word,      out  M×4×32             FACT and RB read words by channel
 o_rb_word                                 and field
 ================  ===  =================  ======================================
@@ -881,13 +1060,14 @@ mth_regs and returns as next-state logic in the same cycle. The path ends at
 registers, so it is not a combinational loop. LOOP_WORDS (11), COEF_FIELDS
 (4) and the release numbers of ID are constants of mth_pkg.
 
-RUN_CFG at 0x074 is decoded apart from the loop block, but mth_regs_config
-packs it as one more word after TRIM_CFG, so it is shadowed, written and
-committed with the loop registers and reaches the guard in the block's
-loop configuration. LOOP_CFG_RESET of mth_pkg holds a placeholder RUN_LIM,
-and mth_regs_config replaces it at reset with ``run_lim_reset(TAPS)``, so
-the reset value follows the build's taps as the interface specification
-lists.
+RUN_CFG at 0x074 and QUAL_CFG at 0x07C are decoded apart from the loop
+block, but mth_regs_config packs them as two more words after TRIM_CFG, so
+they are shadowed, written and committed with the loop registers and reach
+the guard in the block's loop configuration. QUAL_CFG holds QUAL_LIM in
+bits 7:0, and its other bits read zero. LOOP_CFG_RESET of mth_pkg holds a
+placeholder RUN_LIM, and mth_regs_config replaces it at reset with
+``run_lim_reset(TAPS)``, so the reset value follows the build's taps as
+the interface specification lists.
 
 CONFIG.TLAT is stored and read back as written. mth_regs_config drives
 ``o_cfg_sw.trim_lat`` as max(TLAT, 2·(2 + max DLY)) over the built lanes of
@@ -898,12 +1078,13 @@ formed from the shadow registers rather than their next state, so it stays
 off the APB write path, and the largest delay is one OR tree per delay
 value. The active copy holds the floored value.
 
-mth_regs_status forms STOP_STAT from the guard's stop counter, wait flag
-and exponent and its own RUNS counter, which counts the report's ``runaway`` flag,
-stops at 255 and clears with CMD.CLR as COUNT0 and COUNT1 do. The STOP
-cause (IRQ_RAW bit 9) is set by the same flag, and ROLL by a rollback
-without it, that is by a drift event only. 0x07C stays reserved and reads
-zero.
+mth_regs_status forms STOP_STAT from the guard's stop counter, wait flag,
+exponent and quality flag and its own RUNS counter, which counts the
+report's ``runaway`` flag, stops at 255 and clears with CMD.CLR as COUNT0
+and COUNT1 do. The STOP cause (IRQ_RAW bit 9) is set by the same flag, and
+ROLL by a rollback without it, that is by a drift event only. Every word
+from 0x000 to 0x07C is a register, so the scalar group has no reserved
+word.
 
 mth_clk_gate
 ~~~~~~~~~~~~

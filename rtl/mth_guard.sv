@@ -27,15 +27,17 @@ module mth_guard
     input mth_freeze_t                          i_freeze,
     input logic        [M-1:0]                  i_hits,
 
-    // BLOCK SIGNATURE
+    // BLOCK SIGNATURE AND QUALITY
     input logic [    ACC_W-1:0] i_rss,
     input logic [STAT_SQ_W-1:0] i_q1,
+    input logic [      U_W-1:0] i_u,
 
     // TRIM MOVES
     input logic                     i_move_valid,
     input logic [M-1:0][MOVE_W-1:0] i_move,
     input logic [M-1:0]             i_end_stop,
     input logic [M-1:0]             i_reverse,
+    input logic                     i_jumped,      // some channel's JSIGN not zero
 
     // FACTORY SET
     input logic [M-1:0][ OFS_W-1:0] i_fact_offset,
@@ -228,6 +230,7 @@ module mth_guard
   mth_adapt_t run_r;
   mth_freeze_t reasons_r;
   logic track_r;
+  logic jumped_r;  // acquire skew block after a jump of its phase
   logic [M-1:0] clamp_r;
   logic [M-1:0] hits_r;
   logic [M-1:0][DT_STATE_W-1:0] step_r;
@@ -260,6 +263,7 @@ module mth_guard
   logic [M-1:1][TRIM_W-1:0] event_code;
   logic [STOP_CNT_W-1:0] stop_count;
   logic [STOP_CAP_W-1:0] stop_exp;
+  logic stop_qual;
 
   // MOVES
   logic [M-1:0][MOVE_W-1:0] move;
@@ -336,7 +340,8 @@ module mth_guard
   assign stop_level = stop_all || reasons.clipped;
   assign frozen.offset = stop_level || (reasons.det_even && reasons.ofs_implausible);
   assign frozen.gain = stop_level || reasons.det_even;
-  assign frozen.skew = stop_all || reasons.det_even || reasons.rss_low || reasons.frames || stop;
+  assign frozen.skew = stop_all || reasons.clipped || reasons.det_even || reasons.rss_low
+      || reasons.frames || stop;
 
   assign run.offset = allowed.offset && !frozen.offset && !load;
   assign run.gain = allowed.gain && !frozen.gain && !load;
@@ -394,6 +399,7 @@ module mth_guard
       run_r <= '0;
       reasons_r <= '0;
       track_r <= 1'b0;
+      jumped_r <= 1'b0;
       clamp_r <= '0;
       hits_r <= '0;
     end else if (i_decide) begin
@@ -402,6 +408,7 @@ module mth_guard
       run_r <= run;
       reasons_r <= reasons;
       track_r <= (i_prev_cfg.mode == MODE_TRACK);
+      jumped_r <= i_jumped && (i_prev_cfg.mode == MODE_ACQUIRE) && (i_prev_cfg.phase == PHASE_SKEW);
       clamp_r <= clamp;
       hits_r <= i_prev_cfg.est ? i_hits : '0;
     end
@@ -620,8 +627,9 @@ module mth_guard
   end
 
   // RUNAWAY STOP
-  // The check runs over the two stages after the proposed state, so its
-  // decision is ready with the drift check's.
+  // The limit test runs over the two stages after the proposed state, so its
+  // decision is ready with the drift check's. The quality figure is formed
+  // from the statistics before i_decide.
   assign sig_clean = !(reasons_r.quiet || reasons_r.det_odd || reasons_r.det_even
       || reasons_r.rss_low || reasons_r.frames || reasons_r.clipped || reasons_r.hold);
 
@@ -636,7 +644,7 @@ module mth_guard
       .i_trim_en(i_prev_cfg.loop.trim_en),
       .i_run_lim(i_prev_cfg.loop.run_lim),
       .i_state_p(state_p_r),
-      .i_state_ref(live_state[0]),
+      .i_state(live_state),
       .i_code(live_code),
       .o_runaway(runaway),
       .o_event_state(event_state),
@@ -659,7 +667,14 @@ module mth_guard
       .i_q1(i_q1),
       .i_sig_clean(sig_clean),
       .i_stop_sig(i_prev_cfg.loop.stop_sig),
-      .o_stop_wait(stop_wait)
+      .o_stop_wait(stop_wait),
+      .i_stat_valid(i_stat_valid),
+      .i_u(i_u),
+      .i_skew_block(allowed_r.skew),
+      .i_jumped(jumped_r),
+      .i_qual_lim(i_prev_cfg.loop.qual_lim),
+      .i_drift(rollback_r && !runaway_r),
+      .o_stop_qual(stop_qual)
   );
 
   // STATE BANK
@@ -737,6 +752,7 @@ module mth_guard
     o_status.stop_count = stop_count;
     o_status.stop_wait = stop_wait;
     o_status.stop_exp = stop_exp;
+    o_status.stop_qual = stop_qual;
   end
 
   // ASSERTIONS
@@ -880,6 +896,9 @@ module mth_guard
   a_stop_freezes :
   assert property (i_decide && stop |-> !run.skew);
 
+  a_clipped_freezes :
+  assert property (i_decide && reasons.clipped |-> run == '0);
+
   a_stop_at_commit :
   assert property (!i_commit |=> $stable(stop_count) && $stable(stop_exp) && $stable(stop_wait));
 
@@ -930,9 +949,22 @@ module mth_guard
     end
   endfunction
 
+  // A limit event writes zero correction relative to channel 1, and a
+  // quality event alone the set of mth_guard_stop's quality snapshot.
   a_runaway_relative :
-  assert property (i_commit && runaway_r && !load |=> relative_set(
+  assert property (i_commit && runaway_r && !load |=> o_status.stop_qual || relative_set(
       o_dt_state, o_code, $past(o_dt_state[0]), $past(o_code), $past(i_prev_cfg.loop.trim_en)
+  ));
+
+  a_runaway_event_set :
+  assert property (i_commit && runaway_r && !load |=> o_dt_state[M-1:1] == $past(
+      event_state
+  ) && o_code[M-1:1] == $past(
+      event_code
+  ) && o_dt_state[0] == $past(
+      o_dt_state[0]
+  ) && o_code[0] == $past(
+      o_code[0]
   ));
 
   // COVER POINTS
@@ -950,6 +982,13 @@ module mth_guard
 
   c_runaway_trim_off :
   cover property (i_commit && runaway_r && !i_prev_cfg.loop.trim_en);
+
+  c_runaway_quality :
+  cover property (i_commit && runaway_r && !load ##1 o_status.stop_qual);
+
+  c_clipped_frozen :
+  cover property (i_commit && allowed_r.skew && reasons_r.clipped && step_fresh_r && !load
+      && !stop);
 
   c_stop_expired :
   cover property (i_commit && i_prev_cfg.est && stop_count == STOP_CNT_W'(1) && !load

@@ -26,6 +26,7 @@ package mth_pkg;
   localparam int unsigned TRIM_W = 7;  // trim DAC code
   localparam int unsigned TRIM_DT_LSB = 1024;  // Δt LSBs per nominal trim step
   localparam int unsigned ACC_W = 48;  // correlator and R'ss accumulators
+  localparam int unsigned U_W = 56;  // pair power U, never negative
   localparam int unsigned CNT_W = 17;  // included-frame counters, up to 2^16
   localparam int unsigned RECIP_ENTRIES = 64;
   localparam int unsigned RECIP_W = 14;  // reciprocal table entry
@@ -73,6 +74,7 @@ package mth_pkg;
   localparam int unsigned RUN_LIM_W = 8;  // runaway limit, trim LSBs
   localparam int unsigned STOP_CAP_W = 3;  // doublings of the stop length, 0..7
   localparam int unsigned STOP_SIG_W = 5;  // input change that ends a stop, 1/64 octave
+  localparam int unsigned QUAL_LIM_W = 8;  // quality limit of the runaway stop, 1/64 octave
   localparam int unsigned STOP_CNT_W = BLOCKS_W + (1 << STOP_CAP_W) - 1;  // STOP_HOLD << 7
   localparam int unsigned RUNS_W = 8;  // runaway events, saturating
 
@@ -182,6 +184,7 @@ package mth_pkg;
     logic [STOP_CAP_W-1:0] stop_cap;
     logic [BLOCKS_W-1:0] stop_clean;  // adapting commits
     logic [STOP_SIG_W-1:0] stop_sig;  // 1/64 octave of |R'ss|/Q_1, 0 off
+    logic [QUAL_LIM_W-1:0] qual_lim;  // 1/64 octave of U/Q_1, 0 off
   } mth_loop_cfg_t;
 
   localparam mth_loop_cfg_t LOOP_CFG_RESET = '{
@@ -211,7 +214,8 @@ package mth_pkg;
       stop_hold: BLOCKS_W'(64),
       stop_cap: STOP_CAP_W'(4),
       stop_clean: BLOCKS_W'(255),
-      stop_sig: STOP_SIG_W'(16)
+      stop_sig: STOP_SIG_W'(16),
+      qual_lim: QUAL_LIM_W'(8)
   };
 
   // BLOCK CONFIGURATION
@@ -320,6 +324,7 @@ package mth_pkg;
     logic stop_wait;  // the stop waits for a change of the input signature
     logic [STOP_CNT_W-1:0] stop_count;  // estimation commits left in the stop
     logic [STOP_CAP_W-1:0] stop_exp;  // doublings of the next stop
+    logic stop_qual;  // the last runaway event came from the quality check alone
   } mth_guard_status_t;
 
   // Sequencer state for the status register.

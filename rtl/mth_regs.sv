@@ -90,7 +90,7 @@ module mth_regs
   localparam logic [ADDR_W-1:0] ADDR_COUNT1 = 12'h070;
   localparam logic [ADDR_W-1:0] ADDR_RUN_CFG = 12'h074;
   localparam logic [ADDR_W-1:0] ADDR_STOP_STAT = 12'h078;
-  localparam logic [ADDR_W-1:0] ADDR_RESERVED = 12'h07C;
+  localparam logic [ADDR_W-1:0] ADDR_QUAL_CFG = 12'h07C;
   localparam logic [ADDR_W-1:0] ADDR_RESULT = 12'h080;
   localparam logic [ADDR_W-1:0] ADDR_RESULT_CNT = 12'h100;
   localparam logic [ADDR_W-1:0] ADDR_FACT = 12'h200;
@@ -169,8 +169,7 @@ module mth_regs
   assign channel = i_paddr[CHANNEL_SPAN-1-:INDEX_W];
   assign field = i_paddr[FIELD_LSB+:FIELD_W];
 
-  // The reserved range belongs to the scalar group, so it reads zero and
-  // ignores writes without an error.
+  // Every word of the scalar group is a register.
   assign in_scalar = i_paddr[ADDR_W-1:SCALAR_SPAN] == ADDR_ID[ADDR_W-1:SCALAR_SPAN];
   assign in_result = (i_paddr[ADDR_W-1:RESULT_SPAN] == ADDR_RESULT[ADDR_W-1:RESULT_SPAN])
       && (32'(result_index) < M);
@@ -194,6 +193,7 @@ module mth_regs
   logic [DATA_W-1:0] dly1_word;
   logic [LOOP_WORDS-1:0][DATA_W-1:0] loop_word;
   logic [DATA_W-1:0] run_word;
+  logic [DATA_W-1:0] qual_word;
 
   // STATUS BLOCK WORDS
   logic [DATA_W-1:0] irq_raw_word;
@@ -263,6 +263,7 @@ module mth_regs
         ADDR_COUNT1[ADDR_W-1:2]: read_data = count1_word;
         ADDR_RUN_CFG[ADDR_W-1:2]: read_data = run_word;
         ADDR_STOP_STAT[ADDR_W-1:2]: read_data = stop_stat_word;
+        ADDR_QUAL_CFG[ADDR_W-1:2]: read_data = qual_word;
         default: read_data = '0;
       endcase
     end
@@ -290,6 +291,7 @@ module mth_regs
   logic write_irq_enable;
   logic write_loop;
   logic write_run;
+  logic write_qual;
   logic write_fact;
   logic [CMD_W-1:0] cmd_bits;
   logic [DATA_W-1:0] strobed_data;
@@ -304,6 +306,7 @@ module mth_regs
   assign write_irq_enable = write && (word == ADDR_IRQ_EN[ADDR_W-1:2]);
   assign write_loop = write && in_loop;
   assign write_run = write && (word == ADDR_RUN_CFG[ADDR_W-1:2]);
+  assign write_qual = write && (word == ADDR_QUAL_CFG[ADDR_W-1:2]);
   assign write_fact = write && in_fact;
 
   // Read-write registers merge the strobed bytes into their read value.
@@ -333,6 +336,7 @@ module mth_regs
       .i_loop_write(write_loop),
       .i_loop_index(loop_index),
       .i_run_write(write_run),
+      .i_qual_write(write_qual),
       .i_fact_write(write_fact),
       .i_channel(channel),
       .i_field(field),
@@ -359,6 +363,7 @@ module mth_regs
       .o_dly1_word(dly1_word),
       .o_loop_word(loop_word),
       .o_run_word(run_word),
+      .o_qual_word(qual_word),
       .o_fact_word(fact_word),
       .o_rb_word(rb_word)
   );
@@ -442,9 +447,9 @@ module mth_regs
   a_prdata_read :
   assert property (@(posedge i_clk) !read_access |-> o_prdata == '0);
 
-  a_reserved_reads_zero :
+  a_qual_cfg_mapped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_access && (word == ADDR_RESERVED[ADDR_W-1:2]) |-> o_prdata == '0 && !o_pslverr);
+      access && (word == ADDR_QUAL_CFG[ADDR_W-1:2]) |-> !o_pslverr);
 
   a_track_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_track_set |-> i_blk_wrap);

@@ -22,6 +22,7 @@ module mth_regs_config
     input logic                                i_loop_write,
     input logic      [ $clog2(LOOP_WORDS)-1:0] i_loop_index,
     input logic                                i_run_write,
+    input logic                                i_qual_write,
     input logic                                i_fact_write,
     input logic      [      $clog2(MAX_M)-1:0] i_channel,
     input logic      [$clog2(COEF_FIELDS)-1:0] i_field,
@@ -56,6 +57,7 @@ module mth_regs_config
     output logic [APB_DATA_W-1:0]                                  o_dly1_word,
     output logic [LOOP_WORDS-1:0][ APB_DATA_W-1:0]                 o_loop_word,
     output logic [APB_DATA_W-1:0]                                  o_run_word,
+    output logic [APB_DATA_W-1:0]                                  o_qual_word,
     output logic [         M-1:0][COEF_FIELDS-1:0][APB_DATA_W-1:0] o_fact_word,
     output logic [         M-1:0][COEF_FIELDS-1:0][APB_DATA_W-1:0] o_rb_word
 );
@@ -100,6 +102,7 @@ module mth_regs_config
   localparam int unsigned WINDOW_CFG_WORD = 9;
   localparam int unsigned TRIM_CFG_WORD = 10;
   localparam int unsigned RUN_CFG_WORD = LOOP_WORDS;  // decoded apart, at 0x074
+  localparam int unsigned QUAL_CFG_WORD = LOOP_WORDS + 1;  // decoded apart, at 0x07C
   localparam int unsigned LOOP_KOFF_LSB = 0;
   localparam int unsigned LOOP_KGAIN_LSB = 4;
   localparam int unsigned LOOP_DUTY_LSB = 8;
@@ -124,6 +127,7 @@ module mth_regs_config
   localparam int unsigned RUN_CAP_LSB = 16;
   localparam int unsigned RUN_SIG_LSB = 19;
   localparam int unsigned RUN_CLEAN_LSB = 24;
+  localparam int unsigned QUAL_LIM_LSB = 0;
 
   // RESET VALUES
   localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC;
@@ -188,7 +192,7 @@ module mth_regs_config
     end
   endfunction
 
-  typedef logic [LOOP_WORDS:0][DATA_W-1:0] loop_words_t;
+  typedef logic [QUAL_CFG_WORD:0][DATA_W-1:0] loop_words_t;
 
   function automatic loop_words_t loop_pack(input mth_loop_cfg_t cfg);
     loop_pack = '0;
@@ -219,6 +223,7 @@ module mth_regs_config
     loop_pack[RUN_CFG_WORD][RUN_CAP_LSB+:STOP_CAP_W] = cfg.stop_cap;
     loop_pack[RUN_CFG_WORD][RUN_SIG_LSB+:STOP_SIG_W] = cfg.stop_sig;
     loop_pack[RUN_CFG_WORD][RUN_CLEAN_LSB+:BLOCKS_W] = cfg.stop_clean;
+    loop_pack[QUAL_CFG_WORD][QUAL_LIM_LSB+:QUAL_LIM_W] = cfg.qual_lim;
   endfunction
 
   function automatic mth_loop_cfg_t loop_unpack(input loop_words_t words);
@@ -249,6 +254,7 @@ module mth_regs_config
     loop_unpack.stop_cap = words[RUN_CFG_WORD][RUN_CAP_LSB+:STOP_CAP_W];
     loop_unpack.stop_sig = words[RUN_CFG_WORD][RUN_SIG_LSB+:STOP_SIG_W];
     loop_unpack.stop_clean = words[RUN_CFG_WORD][RUN_CLEAN_LSB+:BLOCKS_W];
+    loop_unpack.qual_lim = words[QUAL_CFG_WORD][QUAL_LIM_LSB+:QUAL_LIM_W];
   endfunction
 
   // REQUESTS
@@ -338,12 +344,13 @@ module mth_regs_config
   end
 
   assign o_block_count_word = block_count_r;
-  // RUN_CFG is the word after TRIM_CFG in the packed form only.
+  // RUN_CFG and QUAL_CFG follow TRIM_CFG in the packed form only.
   loop_words_t shadow_loop_words;
 
   assign shadow_loop_words = loop_pack(shadow_loop_r);
   assign o_loop_word = shadow_loop_words[LOOP_WORDS-1:0];
   assign o_run_word = shadow_loop_words[RUN_CFG_WORD];
+  assign o_qual_word = shadow_loop_words[QUAL_CFG_WORD];
 
   // CHANNEL REGISTER WORDS
   for (genvar c = 0; c < M; c++) begin : g_channel_word
@@ -404,6 +411,9 @@ module mth_regs_config
     end
     if (i_run_write) begin
       loop_write_word[RUN_CFG_WORD] = i_write_word;
+    end
+    if (i_qual_write) begin
+      loop_write_word[QUAL_CFG_WORD] = i_write_word;
     end
     shadow_loop_nxt = loop_unpack(loop_write_word);
     if (shadow_loop_nxt.k_off > KOFF_MAX) begin
@@ -622,6 +632,17 @@ module mth_regs_config
 
   a_run_loop_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_run_write && i_loop_write));
+
+  a_qual_write_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_qual_write |=> $stable(o_qual_word));
+
+  a_qual_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_qual_write && (i_run_write || i_loop_write)));
+
+  a_qual_upper_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_qual_word[DATA_W-1:QUAL_LIM_LSB+QUAL_LIM_W] == '0);
 
   a_koff_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_loop_r.k_off <= KOFF_MAX);

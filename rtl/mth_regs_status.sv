@@ -75,6 +75,7 @@ module mth_regs_status
   localparam int unsigned STOP_COUNT_LSB = 0;
   localparam int unsigned STOP_WAIT_BIT = 15;
   localparam int unsigned STOP_EXP_LSB = 16;
+  localparam int unsigned STOP_QUAL_BIT = 19;
   localparam int unsigned STOP_RUNS_LSB = 24;
   localparam logic [RUNS_W-1:0] RUNS_MAX = '1;
 
@@ -289,6 +290,7 @@ module mth_regs_status
     o_stop_stat_word[STOP_COUNT_LSB+:STOP_CNT_W] = i_status.stop_count;
     o_stop_stat_word[STOP_WAIT_BIT] = i_status.stop_wait;
     o_stop_stat_word[STOP_EXP_LSB+:STOP_CAP_W] = i_status.stop_exp;
+    o_stop_stat_word[STOP_QUAL_BIT] = i_status.stop_qual;
     o_stop_stat_word[STOP_RUNS_LSB+:RUNS_W] = runs_r;
   end
 

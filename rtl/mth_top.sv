@@ -77,6 +77,7 @@ module mth_top
   logic blk_done;
   logic [M-2:0][ACC_W-1:0] blk_d;
   logic [ACC_W-1:0] blk_r;
+  logic [U_W-1:0] blk_u;
   logic [M-1:0][CNT_W-1:0] blk_cnt;
   logic solve_done;
   logic [M-1:0][DT_STATE_W-1:0] solve_step;
@@ -108,6 +109,7 @@ module mth_top
   logic [M-1:0][MOVE_W-1:0] move;
   logic [M-1:0] end_stop;
   logic [M-1:0] reverse;
+  logic jumped;
   mth_report_t report;
   mth_guard_status_t guard_status;
 
@@ -305,6 +307,7 @@ module mth_top
       .o_blk_done(blk_done),
       .o_d(blk_d),
       .o_r(blk_r),
+      .o_u(blk_u),
       .o_cnt(blk_cnt)
   );
 
@@ -393,10 +396,12 @@ module mth_top
       .i_hits(det_hits),
       .i_rss(blk_r),
       .i_q1(stat_sq[0]),
+      .i_u(blk_u),
       .i_move_valid(move_valid),
       .i_move(move),
       .i_end_stop(end_stop),
       .i_reverse(reverse),
+      .i_jumped(jumped),
       .i_fact_offset(fact_offset),
       .i_fact_gain(fact_gain),
       .i_fact_dt(fact_dt),
@@ -432,7 +437,8 @@ module mth_top
       .o_move_valid(move_valid),
       .o_move(move),
       .o_end_stop(end_stop),
-      .o_reverse(reverse)
+      .o_reverse(reverse),
+      .o_jumped(jumped)
   );
 
   // ASSERTIONS

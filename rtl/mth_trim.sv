@@ -23,7 +23,10 @@ module mth_trim
     output logic                     o_move_valid,
     output logic [M-1:0][MOVE_W-1:0] o_move,
     output logic [M-1:0]             o_end_stop,
-    output logic [M-1:0]             o_reverse
+    output logic [M-1:0]             o_reverse,
+
+    // ACQUIRE STATE
+    output logic o_jumped  // some channel's JSIGN is not zero
 );
 
   // WIDTHS
@@ -522,6 +525,10 @@ module mth_trim
     end
   end
 
+  // JUMPS OF THE PHASE
+  // Read by the guard's quality check, which takes the state before the commit.
+  assign o_jumped = |jump_made_r;
+
   // OUTPUTS
   assign o_move_valid = move_valid_r;
   assign o_move = {move_r, MOVE_W'(0)};
@@ -646,6 +653,14 @@ module mth_trim
       width_r
   ));
 
+  a_jumped_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit && ready_r && acquire_clear_r |=> !o_jumped);
+
+  a_jumped_after_jump :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit && ready_r && !acquire_clear_r && acquire_run_r && any_jump |=> o_jumped);
+
   a_jump_restarts_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_commit && ready_r && i_prev_cfg.mode == MODE_ACQUIRE && o_move != '0 |=> wait_r == '0);
@@ -695,6 +710,10 @@ module mth_trim
 
   c_reverse :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && (|o_reverse));
+
+  c_commit_after_jump :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit && (i_prev_cfg.mode == MODE_ACQUIRE) && o_jumped);
 `endif
 
 endmodule

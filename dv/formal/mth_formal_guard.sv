@@ -20,10 +20,12 @@ module mth_formal_guard
     input logic        [        M-1:0]                  i_hits,
     input logic        [    ACC_W-1:0]                  i_rss,
     input logic        [STAT_SQ_W-1:0]                  i_q1,
+    input logic        [      U_W-1:0]                  i_u,
     input logic                                         i_move_valid,
     input logic        [        M-1:0][     MOVE_W-1:0] i_move,
     input logic        [        M-1:0]                  i_end_stop,
     input logic        [        M-1:0]                  i_reverse,
+    input logic                                         i_jumped,
     input logic        [        M-1:0][      OFS_W-1:0] i_fact_offset,
     input logic        [        M-1:0][     GAIN_W-1:0] i_fact_gain,
     input logic        [        M-1:0][       DT_W-1:0] i_fact_dt,
@@ -71,10 +73,12 @@ module mth_formal_guard
       .i_hits(i_hits),
       .i_rss(i_rss),
       .i_q1(i_q1),
+      .i_u(i_u),
       .i_move_valid(i_move_valid),
       .i_move(i_move),
       .i_end_stop(i_end_stop),
       .i_reverse(i_reverse),
+      .i_jumped(i_jumped),
       .i_fact_offset(i_fact_offset),
       .i_fact_gain(i_fact_gain),
       .i_fact_dt(i_fact_dt),
@@ -126,8 +130,8 @@ module mth_formal_guard
     all_loops = i_freeze.quiet || i_freeze.det_odd || status.hold;
     frozen.offset = all_loops || i_freeze.clipped || (i_freeze.det_even && i_freeze.ofs_implausible);
     frozen.gain = all_loops || i_freeze.clipped || i_freeze.det_even;
-    frozen.skew = all_loops || i_freeze.det_even || i_freeze.rss_low || i_freeze.frames
-        || status.stop;
+    frozen.skew = all_loops || i_freeze.clipped || i_freeze.det_even || i_freeze.rss_low
+        || i_freeze.frames || status.stop;
   end
 
   assign idle = (allowed & ~frozen) == '0;
@@ -163,23 +167,54 @@ module mth_formal_guard
     end
   end
 
+  // QUALITY SNAPSHOT
+  // Channels 2 to M of the set before a commit at which the stop takes it.
+  // Only the moment of the copy comes from the guard.
+  typedef logic [M-1:1][DT_STATE_W-1:0] qsnap_state_t;
+  typedef logic [M-1:1][TRIM_W-1:0] qsnap_code_t;
+
+  qsnap_state_t qsnap_state_r;
+  qsnap_code_t  qsnap_code_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qsnap_state_r <= '0;
+      qsnap_code_r  <= '0;
+    end else if (i_commit && u_guard.u_stop.qsnap_take) begin
+      qsnap_state_r <= dt_state[M-1:1];
+      qsnap_code_r  <= code[M-1:1];
+    end
+  end
+
   // RUNAWAY BASE
   // Copied from the outputs when the guard forms the set that an event
-  // writes. The bank changes only at a commit, so in the block-end order
-  // this is the set before the event's commit.
+  // writes, at zero relative correction with the proposals and again from
+  // the quality snapshot when a quality event comes alone. The bank changes
+  // only at a commit, so in the block-end order this is the set before the
+  // event's commit.
   set_t base_r;
   logic base_trim_en_r;
+  logic base_quality_r;  // the base is the quality snapshot's
+  qsnap_state_t base_qsnap_state_r;
+  qsnap_code_t base_qsnap_code_r;
   logic base_valid_r = 1'b0;
+  logic base_take;
   set_t base_event;
 
-  // The first cycle forgets the base, so that induction cannot start from a
-  // base that the design never took.
+  assign base_take = u_guard.stage_r[0] || u_guard.u_stop.quality_write_r;
+
+  // The first cycle forgets the base, and a base taken in it, so that
+  // induction cannot start from a base that the design never took or from
+  // a snapshot copy that is not yet the design's.
   always_ff @(posedge i_clk) begin
-    if (u_guard.stage_r[0]) begin
+    if (base_take) begin
       base_r <= live_set;
       base_trim_en_r <= i_prev_cfg.loop.trim_en;
+      base_quality_r <= u_guard.u_stop.quality_write_r;
+      base_qsnap_state_r <= qsnap_state_r;
+      base_qsnap_code_r <= qsnap_code_r;
     end
-    base_valid_r <= (base_valid_r && !init_r) || u_guard.stage_r[0];
+    base_valid_r <= !init_r && (base_valid_r || base_take);
   end
 
   // PREVIOUS CYCLE
@@ -192,6 +227,9 @@ module mth_formal_guard
   logic commit_past_r;
   set_t base_past_r;
   logic base_trim_en_past_r;
+  logic base_quality_past_r;
+  qsnap_state_t base_qsnap_state_past_r;
+  qsnap_code_t base_qsnap_code_past_r;
   logic stop_clear_past_r;  // a load or an acquire entry cleared the stop
   logic stop_step_past_r;  // an estimation commit with the counter running, with no event
   logic [STOP_CNT_W-1:0] stop_count_past_r;
@@ -207,6 +245,9 @@ module mth_formal_guard
     commit_past_r <= i_commit;
     base_past_r <= base_r;
     base_trim_en_past_r <= base_trim_en_r;
+    base_quality_past_r <= base_quality_r;
+    base_qsnap_state_past_r <= base_qsnap_state_r;
+    base_qsnap_code_past_r <= base_qsnap_code_r;
     stop_clear_past_r <= i_commit && (i_blk_cfg.load || i_blk_cfg.acq_entry);
     stop_step_past_r <= i_commit && i_prev_cfg.est && status.stop_count != '0 && !report.runaway;
     stop_count_past_r <= status.stop_count;
@@ -237,7 +278,43 @@ module mth_formal_guard
     end
   endfunction
 
-  assign base_event = relative_skew(base_r, base_r, base_trim_en_r);
+  // Set after a quality event alone: channels 2 to M at the quality
+  // snapshot, or with the codes of the base kept and the snapshot's state
+  // moved by the code difference
+  function automatic set_t snapshot_skew(input set_t set, input set_t base,
+                                         input qsnap_state_t qsnap_state,
+                                         input qsnap_code_t qsnap_code, input logic trim_en);
+    logic [TRIM_W-1:0] code;
+    logic signed [TARGET_W-1:0] target;
+    snapshot_skew = set;
+    for (int c = 1; c < M; c++) begin
+      code = base[c*TRIM_W+:TRIM_W];
+      target = TARGET_W'($signed(qsnap_state[c])) + (
+          TARGET_W'($signed(code)) - TARGET_W'($signed(qsnap_code[c]))) * TARGET_W'(TRIM_STATE_LSB);
+      target = (target > TARGET_MAX) ? TARGET_MAX : (target < TARGET_MIN) ? TARGET_MIN : target;
+      snapshot_skew[M*TRIM_W+c*DT_STATE_W+:DT_STATE_W] =
+          trim_en ? qsnap_state[c] : DT_STATE_W'(target);
+      snapshot_skew[c*TRIM_W+:TRIM_W] = trim_en ? qsnap_code[c] : code;
+    end
+  endfunction
+
+  function automatic set_t event_skew(input set_t set, input set_t base, input logic trim_en,
+                                      input logic quality, input qsnap_state_t qsnap_state,
+                                      input qsnap_code_t qsnap_code);
+    event_skew = quality ? snapshot_skew(set, base, qsnap_state, qsnap_code, trim_en) :
+        relative_skew(set, base, trim_en);
+  endfunction
+
+  assign base_event = event_skew(
+      base_r, base_r, base_trim_en_r, base_quality_r, base_qsnap_state_r, base_qsnap_code_r
+  );
+
+  // The live set with the event's channels written, for the concurrent form
+  set_t runaway_set;
+
+  assign runaway_set = event_skew(
+      live_set, base_r, base_trim_en_r, base_quality_r, base_qsnap_state_r, base_qsnap_code_r
+  );
 
   // ENVIRONMENT
   a_reset_first :
@@ -248,11 +325,16 @@ module mth_formal_guard
   assert property (@(posedge i_clk)
       !run_past_r || !rollback_commit_past_r || (live_set == snap_past_r));
 
-  a_runaway_relative :
+  a_runaway_set :
   assert property (@(posedge i_clk)
       !run_past_r || !runaway_commit_past_r
-      || (live_set == relative_skew(
-      live_past_r, base_past_r, base_trim_en_past_r
+      || (live_set == event_skew(
+      live_past_r,
+      base_past_r,
+      base_trim_en_past_r,
+      base_quality_past_r,
+      base_qsnap_state_past_r,
+      base_qsnap_code_past_r
   )));
 
   a_stop_at_commit :
@@ -289,6 +371,11 @@ module mth_formal_guard
   assert property (@(posedge i_clk)
       init_r || base_valid_r || !(u_guard.stage_r[1] || u_guard.stage_r[2] || u_guard.runaway_r));
 
+  a_qsnap_matches :
+  assert property (@(posedge i_clk)
+      init_r || ({qsnap_state_r, qsnap_code_r} == {u_guard.u_stop.qsnap_state_r,
+                                                   u_guard.u_stop.qsnap_code_r}));
+
   a_event_set_matches :
   assert property (@(posedge i_clk)
       init_r || !base_valid_r || ({u_guard.event_state, u_guard.event_code} == {
@@ -303,10 +390,10 @@ module mth_formal_guard
       snap_ref
   )));
 
-  s_runaway_relative :
+  s_runaway_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_commit && !i_blk_cfg.load && u_guard.runaway_r) |=> (live_set == relative_skew(
-      $past(live_set), $past(base_r), $past(base_trim_en_r)
+      (i_commit && !i_blk_cfg.load && u_guard.runaway_r) |=> (live_set == $past(
+      runaway_set
   )));
 
   s_frozen_kept :

@@ -19,6 +19,7 @@ module mth_formal_handoff
     input logic        [        M-1:0]                  i_hits,
     input logic        [    ACC_W-1:0]                  i_rss,
     input logic        [STAT_SQ_W-1:0]                  i_q1,
+    input logic        [      U_W-1:0]                  i_u,
     input logic        [        M-1:0][      OFS_W-1:0] i_fact_offset,
     input logic        [        M-1:0][     GAIN_W-1:0] i_fact_gain,
     input logic        [        M-1:0][       DT_W-1:0] i_fact_dt,
@@ -50,6 +51,7 @@ module mth_formal_handoff
   logic [M-1:0][MOVE_W-1:0] move;
   logic [M-1:0] end_stop;
   logic [M-1:0] reverse;
+  logic jumped;
   logic set_valid;
   logic [M-1:0][OFS_W-1:0] set_offset;
   logic [M-1:0][GAIN_W-1:0] set_gain;
@@ -103,10 +105,12 @@ module mth_formal_handoff
       .i_hits(i_hits),
       .i_rss(i_rss),
       .i_q1(i_q1),
+      .i_u(i_u),
       .i_move_valid(move_valid),
       .i_move(move),
       .i_end_stop(end_stop),
       .i_reverse(reverse),
+      .i_jumped(jumped),
       .i_fact_offset(i_fact_offset),
       .i_fact_gain(i_fact_gain),
       .i_fact_dt(i_fact_dt),
@@ -142,7 +146,8 @@ module mth_formal_handoff
       .o_move_valid(move_valid),
       .o_move(move),
       .o_end_stop(end_stop),
-      .o_reverse(reverse)
+      .o_reverse(reverse),
+      .o_jumped(jumped)
   );
 
   // REFERENCE ARITHMETIC

@@ -44,6 +44,7 @@ module mth_formal_order
   logic blk_done;
   logic [M-2:0][ACC_W-1:0] blk_d;
   logic [ACC_W-1:0] blk_r;
+  logic [U_W-1:0] blk_u;
   logic [M-1:0][CNT_W-1:0] blk_cnt;
   logic solve_done;
   logic [M-1:0][DT_STATE_W-1:0] solve_step;
@@ -138,6 +139,7 @@ module mth_formal_order
       .o_blk_done(blk_done),
       .o_d(blk_d),
       .o_r(blk_r),
+      .o_u(blk_u),
       .o_cnt(blk_cnt)
   );
 

@@ -38,6 +38,7 @@ module mth_formal_tb
   logic [1:0][M-1:0] hits;
   logic [1:0][ACC_W-1:0] rss;
   logic [1:0][STAT_SQ_W-1:0] q1;
+  logic [1:0][U_W-1:0] u;
   logic [M-1:0][OFS_W-1:0] fact_offset;
   logic [M-1:0][GAIN_W-1:0] fact_gain;
   logic [M-1:0][DT_W-1:0] fact_dt;
@@ -71,6 +72,7 @@ module mth_formal_tb
   logic [M-1:0][MOVE_W-1:0] guard_move;
   logic [M-1:0] guard_end_stop;
   logic [M-1:0] guard_reverse;
+  logic guard_jumped;
 
   // ORDER WRAPPER
   mth_cfg_t order_cfg;
@@ -128,6 +130,7 @@ module mth_formal_tb
       .i_hits(hits[0]),
       .i_rss(rss[0]),
       .i_q1(q1[0]),
+      .i_u(u[0]),
       .i_fact_offset(fact_offset),
       .i_fact_gain(fact_gain),
       .i_fact_dt(fact_dt),
@@ -186,10 +189,12 @@ module mth_formal_tb
       .i_hits(hits[1]),
       .i_rss(rss[1]),
       .i_q1(q1[1]),
+      .i_u(u[1]),
       .i_move_valid(guard_move_valid),
       .i_move(guard_move),
       .i_end_stop(guard_end_stop),
       .i_reverse(guard_reverse),
+      .i_jumped(guard_jumped),
       .i_fact_offset(fact_offset),
       .i_fact_gain(fact_gain),
       .i_fact_dt(fact_dt),
@@ -354,7 +359,7 @@ module mth_formal_tb
     order_pick = 32'(SEED);
     {set_offset, set_gain, set_dt} = '0;
     {fact_offset, fact_gain, fact_dt, fact_code} = '0;
-    {step, ofs_step, gain_step, freeze, hits, rss, q1} = '0;
+    {step, ofs_step, gain_step, freeze, hits, rss, q1, u} = '0;
     {handoff_step_valid, handoff_result} = '0;
     {commit, load, bank_rollback, update, snap_take, ref_take} = '0;
     {upd_ofs_state, upd_gain, upd_state, upd_code} = '0;
@@ -362,7 +367,7 @@ module mth_formal_tb
     {guard_decide, guard_commit, guard_step_valid, guard_result, guard_move_valid} = '0;
     guard_blk_cfg = CFG_RESET;
     guard_prev_cfg = CFG_RESET;
-    {guard_move, guard_end_stop, guard_reverse} = '0;
+    {guard_move, guard_end_stop, guard_reverse, guard_jumped} = '0;
     {duty_wrap, duty_mode_req} = '0;
     duty_cfg_sw = CFG_RESET;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
@@ -436,6 +441,7 @@ module mth_formal_tb
           guard_prev_cfg.mode = ($urandom_range(1) == 0) ? MODE_TRACK : MODE_ACQUIRE;
         end
         guard_blk_cfg.track_entry &= guard_prev_cfg.mode != MODE_TRACK;
+        guard_jumped = $urandom_range(3) == 0;
       end
       if (guard_move_valid && u_guard.skew_adapt) begin
         guard_move = random_move(u_guard.code);
@@ -457,6 +463,8 @@ module mth_formal_tb
           hits[unit] = M'($urandom);
           rss[unit] = ACC_W'($signed(ACC_W'({$urandom, $urandom})) >>> $urandom_range(ACC_W - 1));
           q1[unit] = STAT_SQ_W'({$urandom, $urandom}) >> $urandom_range(STAT_SQ_W - 1);
+          u[unit] = U_W'({$urandom, $urandom}) >> $urandom_range(U_W - 1, 1);
+          if ($urandom_range(31) == 0) u[unit] = {1'b0, {(U_W - 1) {1'b1}}};
         end
       end
 

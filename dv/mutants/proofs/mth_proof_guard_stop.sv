@@ -14,7 +14,7 @@ module mth_proof_guard_stop
     input logic                                      i_trim_en,
     input logic     [ RUN_LIM_W-1:0]                 i_run_lim,
     input logic     [         M-1:0][DT_STATE_W-1:0] i_state_p,
-    input logic     [DT_STATE_W-1:0]                 i_state_ref,
+    input logic     [         M-1:0][DT_STATE_W-1:0] i_state,
     input logic     [         M-1:0][    TRIM_W-1:0] i_code,
     input logic                                      i_est,
     input logic                                      i_load,
@@ -28,7 +28,13 @@ module mth_proof_guard_stop
     input logic     [     ACC_W-1:0]                 i_rss,
     input logic     [ STAT_SQ_W-1:0]                 i_q1,
     input logic                                      i_sig_clean,
-    input logic     [STOP_SIG_W-1:0]                 i_stop_sig
+    input logic     [STOP_SIG_W-1:0]                 i_stop_sig,
+    input logic                                      i_stat_valid,
+    input logic     [       U_W-1:0]                 i_u,
+    input logic                                      i_skew_block,
+    input logic                                      i_jumped,
+    input logic     [QUAL_LIM_W-1:0]                 i_qual_lim,
+    input logic                                      i_drift
 );
 
   localparam int unsigned LANES = 2 * M;
@@ -52,6 +58,7 @@ module mth_proof_guard_stop
   logic [STOP_CNT_W-1:0] stop_count;
   logic [STOP_CAP_W-1:0] stop_exp;
   logic stop_wait;
+  logic stop_qual;
 
   logic gold_runaway;
   logic [M-1:1][DT_STATE_W-1:0] gold_event_state;
@@ -60,6 +67,7 @@ module mth_proof_guard_stop
   logic [STOP_CNT_W-1:0] gold_stop_count;
   logic [STOP_CAP_W-1:0] gold_stop_exp;
   logic gold_stop_wait;
+  logic gold_stop_qual;
 
   // BLOCK TIMER
   // Decision and commit come from the timer as in mth_top. The samples
@@ -97,7 +105,7 @@ module mth_proof_guard_stop
       .i_trim_en(i_trim_en),
       .i_run_lim(i_run_lim),
       .i_state_p(i_state_p),
-      .i_state_ref(i_state_ref),
+      .i_state(i_state),
       .i_code(i_code),
       .o_runaway(runaway),
       .o_event_state(event_state),
@@ -120,7 +128,14 @@ module mth_proof_guard_stop
       .i_q1(i_q1),
       .i_sig_clean(i_sig_clean),
       .i_stop_sig(i_stop_sig),
-      .o_stop_wait(stop_wait)
+      .o_stop_wait(stop_wait),
+      .i_stat_valid(i_stat_valid),
+      .i_u(i_u),
+      .i_skew_block(i_skew_block),
+      .i_jumped(i_jumped),
+      .i_qual_lim(i_qual_lim),
+      .i_drift(i_drift),
+      .o_stop_qual(stop_qual)
   );
 
   // UNCHANGED STOP
@@ -135,7 +150,7 @@ module mth_proof_guard_stop
       .i_trim_en(i_trim_en),
       .i_run_lim(i_run_lim),
       .i_state_p(i_state_p),
-      .i_state_ref(i_state_ref),
+      .i_state(i_state),
       .i_code(i_code),
       .o_runaway(gold_runaway),
       .o_event_state(gold_event_state),
@@ -158,7 +173,14 @@ module mth_proof_guard_stop
       .i_q1(i_q1),
       .i_sig_clean(i_sig_clean),
       .i_stop_sig(i_stop_sig),
-      .o_stop_wait(gold_stop_wait)
+      .o_stop_wait(gold_stop_wait),
+      .i_stat_valid(i_stat_valid),
+      .i_u(i_u),
+      .i_skew_block(i_skew_block),
+      .i_jumped(i_jumped),
+      .i_qual_lim(i_qual_lim),
+      .i_drift(i_drift),
+      .o_stop_qual(gold_stop_qual)
   );
 
   // FIRST CYCLE
@@ -186,8 +208,32 @@ module mth_proof_guard_stop
   // SHARED STATE
   // Every register of the stop except the release reference, its change
   // count and the signature change computed from it.
+  function automatic logic quality_same();
+    return (u_gold.quality_stage_r == u_stop.quality_stage_r) &&
+        (u_gold.quality_ready_r == u_stop.quality_ready_r) &&
+        (u_gold.u_lead_r == u_stop.u_lead_r) && (u_gold.u_frac_r == u_stop.u_frac_r) &&
+        (u_gold.u_log_r == u_stop.u_log_r) && (u_gold.u_lambda_r == u_stop.u_lambda_r) &&
+        (u_gold.u_zero_r == u_stop.u_zero_r) &&
+        (u_gold.quality_r == u_stop.quality_r) &&
+        (u_gold.quality_valid_r == u_stop.quality_valid_r) &&
+        (u_gold.quality_diff_r == u_stop.quality_diff_r) &&
+        (u_gold.quality_bound_r == u_stop.quality_bound_r) &&
+        (u_gold.level_diff_r == u_stop.level_diff_r) &&
+        (u_gold.quality_over_r == u_stop.quality_over_r) &&
+        (u_gold.quality_single_r == u_stop.quality_single_r) &&
+        (u_gold.quality_lower_r == u_stop.quality_lower_r) &&
+        (u_gold.level_moved_r == u_stop.level_moved_r) && (u_gold.qref_r == u_stop.qref_r) &&
+        (u_gold.lref_r == u_stop.lref_r) && (u_gold.qref_valid_r == u_stop.qref_valid_r) &&
+        (u_gold.over_flag_r == u_stop.over_flag_r) &&
+        (u_gold.level_count_r == u_stop.level_count_r) &&
+        (u_gold.qsnap_state_r == u_stop.qsnap_state_r) &&
+        (u_gold.qsnap_code_r == u_stop.qsnap_code_r) && (u_gold.stop_qual_r == u_stop.stop_qual_r);
+  endfunction
+
   function automatic logic shared_same();
     return (u_gold.rel_r == u_stop.rel_r) && (u_gold.wide_r == u_stop.wide_r) &&
+        (u_gold.flag_stage_r == u_stop.flag_stage_r) &&
+        (u_gold.quality_write_r == u_stop.quality_write_r) &&
         (u_gold.event_state_r == u_stop.event_state_r) &&
         (u_gold.event_code_r == u_stop.event_code_r) && (u_gold.sat_r == u_stop.sat_r) &&
         (u_gold.count_r == u_stop.count_r) && (u_gold.exp_r == u_stop.exp_r) &&
@@ -201,7 +247,7 @@ module mth_proof_guard_stop
         (u_gold.q_lead_r == u_stop.q_lead_r) && (u_gold.q_frac_r == u_stop.q_frac_r) &&
         (u_gold.q_log_r == u_stop.q_log_r) && (u_gold.q_lambda_r == u_stop.q_lambda_r) &&
         (u_gold.q_zero_r == u_stop.q_zero_r) && (u_gold.sigma_r == u_stop.sigma_r) &&
-        (u_gold.sigma_valid_r == u_stop.sigma_valid_r);
+        (u_gold.sigma_valid_r == u_stop.sigma_valid_r) && quality_same();
   endfunction
 
   function automatic logic reference_same();
@@ -223,8 +269,8 @@ module mth_proof_guard_stop
   a_same_outputs :
   assert property (@(posedge i_clk)
       {gold_runaway, gold_event_state, gold_event_code, gold_stop, gold_stop_count,
-       gold_stop_exp, gold_stop_wait}
-      == {runaway, event_state, event_code, stop, stop_count, stop_exp, stop_wait});
+       gold_stop_exp, gold_stop_wait, gold_stop_qual}
+      == {runaway, event_state, event_code, stop, stop_count, stop_exp, stop_wait, stop_qual});
 
   // INDUCTION INVARIANTS
   // Block timer, as in the handoff proof

@@ -27,6 +27,7 @@ module mth_guard_tb
     input logic [STOP_CAP_W-1:0] i_stop_cap,
     input logic [BLOCKS_W-1:0] i_stop_clean,
     input logic [STOP_SIG_W-1:0] i_stop_sig,
+    input logic [QUAL_LIM_W-1:0] i_qual_lim,
 
     // PROPOSALS
     input logic i_step_valid,
@@ -39,12 +40,14 @@ module mth_guard_tb
     input logic [M-1:0] i_hits,
     input logic [ACC_W-1:0] i_rss,
     input logic [STAT_SQ_W-1:0] i_q1,
+    input logic [U_W-1:0] i_u,
 
     // TRIM MOVES
     input logic i_move_valid,
     input logic [M-1:0][MOVE_W-1:0] i_move,
     input logic [M-1:0] i_end_stop,
     input logic [M-1:0] i_reverse,
+    input logic i_jumped,
 
     // FACTORY SET
     input logic [M-1:0][ OFS_W-1:0] i_fact_offset,
@@ -98,11 +101,21 @@ module mth_guard_tb
     output logic [STOP_CNT_W-1:0] o_st_stop_count,
     output logic [STOP_CAP_W-1:0] o_st_stop_exp,
     output logic o_st_stop_wait,
+    output logic o_st_stop_qual,
 
     // SIGNATURE
     output logic [mth_solve_tab_pkg::LOG_ENTRIES-1:0][mth_solve_tab_pkg::LOG_ENTRY_W-1:0] o_log,
     output logic [SIGMA_OUT_W-1:0] o_sigma,
-    output logic o_sigma_valid
+    output logic o_sigma_valid,
+
+    // QUALITY
+    output logic [SIGMA_OUT_W-1:0] o_quality,
+    output logic o_quality_valid,
+    output logic [SIGMA_OUT_W-1:0] o_qref,
+    output logic [SIGMA_OUT_W-1:0] o_lref,
+    output logic o_qref_valid,
+    output logic o_over_flag,
+    output logic [2:0] o_level_count
 );
 
 
@@ -132,6 +145,7 @@ module mth_guard_tb
     prev_cfg.loop.stop_cap = i_stop_cap;
     prev_cfg.loop.stop_clean = i_stop_clean;
     prev_cfg.loop.stop_sig = i_stop_sig;
+    prev_cfg.loop.qual_lim = i_qual_lim;
   end
 
   assign freeze = '{
@@ -164,10 +178,12 @@ module mth_guard_tb
       .i_hits(i_hits),
       .i_rss(i_rss),
       .i_q1(i_q1),
+      .i_u(i_u),
       .i_move_valid(i_move_valid),
       .i_move(i_move),
       .i_end_stop(i_end_stop),
       .i_reverse(i_reverse),
+      .i_jumped(i_jumped),
       .i_fact_offset(i_fact_offset),
       .i_fact_gain(i_fact_gain),
       .i_fact_dt(i_fact_dt),
@@ -228,6 +244,7 @@ module mth_guard_tb
   assign o_st_stop_count = status.stop_count;
   assign o_st_stop_exp = status.stop_exp;
   assign o_st_stop_wait = status.stop_wait;
+  assign o_st_stop_qual = status.stop_qual;
 
   // The signature of the last block has no port of its own
   for (genvar f = 0; f < mth_solve_tab_pkg::LOG_ENTRIES; f++) begin : g_log
@@ -235,5 +252,14 @@ module mth_guard_tb
   end
   assign o_sigma = SIGMA_OUT_W'($signed(u_guard.u_stop.sigma_r));
   assign o_sigma_valid = u_guard.u_stop.sigma_valid_r;
+
+  // The quality figure and its reference have no ports of their own
+  assign o_quality = SIGMA_OUT_W'($signed(u_guard.u_stop.quality_r));
+  assign o_quality_valid = u_guard.u_stop.quality_valid_r;
+  assign o_qref = SIGMA_OUT_W'($signed(u_guard.u_stop.qref_r));
+  assign o_lref = SIGMA_OUT_W'(u_guard.u_stop.lref_r);
+  assign o_qref_valid = u_guard.u_stop.qref_valid_r;
+  assign o_over_flag = u_guard.u_stop.over_flag_r;
+  assign o_level_count = 3'(u_guard.u_stop.level_count_r);
 
 endmodule

@@ -33,11 +33,16 @@ constexpr int MOVE_W = 8;
 constexpr int64_t TRIM_STATE_LSB = 65536;
 constexpr int CLEAN_MAX = 255;
 constexpr int RSS_W = 48;
+constexpr int U_W = 56;
+constexpr uint64_t U_MAX = (uint64_t{1} << (U_W - 1)) - 1;  // top of the correlators' U
+constexpr int LEVEL_LIM = 64;  // λ(Q_1) step of a level move
+constexpr int LEVEL_MOVES = 4;  // level moves in a row that take the quality reference
 constexpr int64_t GAIN_ONE = int64_t{1} << 22;
 constexpr int DECIDE_CYCLE = 300;
 constexpr int COMMIT_CYCLE = 320;
 constexpr int DECIDE_TO_COMMIT = COMMIT_CYCLE - 2 - DECIDE_CYCLE;
 constexpr int PROP_LAT = 4;
+constexpr int QUAL_LEAD = 4;  // cycles from i_stat_valid to i_decide, at least
 
 enum Mode { MODE_OFF = 0, MODE_BYPASS = 1, MODE_ACQUIRE = 2, MODE_TRACK = 3, MODE_HOLD = 4 };
 enum Phase { PHASE_OFFSET = 0, PHASE_GAIN = 1, PHASE_SKEW = 2, PHASE_NONE = 3 };
@@ -93,6 +98,23 @@ uint64_t log_value(int e, int f, uint64_t fill = 0) {
   return (top << (e - 6)) | (fill & below);
 }
 
+// A value below 2^55 whose λ is the nearest to the target that LOG reaches
+uint64_t value_with_log(int target) {
+  target = static_cast<int>(clamp(target, 1, 64 * 54 + 64));
+  uint64_t best = 1;
+  int best_error = 1 << 20;
+  for (int e = std::max(0, (target - 64) / 64); e <= std::min(54, target / 64); ++e) {
+    for (int f = 0; f < LOG_ENTRIES; ++f) {
+      const int error = std::abs(64 * e + log_entry(f) - target);
+      if (error < best_error) {
+        best_error = error;
+        best = log_value(e, f, 0x5555555555555555ull);
+      }
+    }
+  }
+  return best;
+}
+
 // MODEL
 
 struct BlockCfg {
@@ -109,6 +131,7 @@ struct BlockCfg {
   int stop_cap = 4;
   int stop_clean = 255;
   int stop_sig = 0;  // 1/64 octave
+  int qual_lim = 0;  // 1/64 octave
 };
 
 struct Coef {
@@ -142,8 +165,10 @@ struct BlockEnd {
   std::array<int64_t, M> gain{};
   unsigned why = 0;  // detector reasons, the hold bit never set
   unsigned hits = 0;
-  int64_t rss = 0;  // R'ss and Q_1 of the block that ended
+  int64_t rss = 0;  // R'ss, Q_1 and U of the block that ended
   uint64_t q1 = 0;
+  uint64_t u = 0;
+  bool jumped = false;  // some channel's JSIGN not zero before the commit
   std::array<Fact, M> fact{};
 };
 
@@ -154,6 +179,15 @@ struct Decision {
   unsigned why = 0;
   bool drift = false;  // drift or runaway event, which replaces the commit
   bool runaway = false;
+  bool limit = false;  // the limit test fired
+  bool quality = false;  // the quality check fired
+  bool quality_block = false;
+  bool level_move = false;  // |λ(Q_1) − L_ref| > 64 with the reference set
+  bool checked = false;  // the quality check runs at this commit
+  bool over = false;  // checked and V > V_ref + QUAL_LIM
+  bool single = false;  // checked and V > V_ref + 2·QUAL_LIM
+  int v = 0;  // V and λ(Q_1) of a quality block
+  int level = 0;
   bool stopped = false;  // skew loop frozen by the stop
   bool outside_half = false;  // some channel past half RUN_LIM, not a clean commit
   std::array<int64_t, M> step{};
@@ -193,6 +227,7 @@ struct Report {
   bool st_hold = false;
   bool st_stop = false;
   bool st_stop_wait = false;
+  bool st_stop_qual = false;
   unsigned st_stop_count = 0;
   unsigned st_stop_exp = 0;
 };
@@ -223,6 +258,33 @@ struct Cover {
   long released_no_ref = 0;
   long released_off = 0;
   long wait_cleared = 0;
+  long quality_single = 0;
+  long quality_second = 0;
+  long quality_with_limit = 0;
+  long quality_trim_off = 0;
+  long quality_checked = 0;
+  long quality_jumped = 0;
+  long quality_off = 0;
+  long u_large = 0;
+  long over_set = 0;
+  long over_cleared = 0;
+  long over_kept = 0;
+  long over_kept_level = 0;
+  long level_counted = 0;
+  long level_taken = 0;
+  long level_count_cleared = 0;
+  long level_kept = 0;
+  long level_edge = 0;
+  long qref_taken = 0;
+  long qref_lowered = 0;
+  long qsnap_moved = 0;
+  long clean_by_quality = 0;
+  long no_wait_quality = 0;
+  long qref_stopped = 0;
+  long qref_cleared = 0;
+  long qref_drift = 0;
+  long stop_qual_set = 0;
+  long stop_qual_cleared = 0;
   long hold_done = 0;
   long window_snapshot = 0;
   long window_marked = 0;
@@ -253,6 +315,13 @@ class Model {
     clear_release();
     wcount_ = 0;
     wmark_ = false;
+    qref_ = 0;
+    lref_ = 0;
+    qref_valid_ = false;
+    over_flag_ = false;
+    level_count_ = 0;
+    qsnap_.fill(Coef{});
+    stop_qual_ = false;
   }
 
   static int64_t static_skew(const Coef& c) { return c.state - TRIM_STATE_LSB * c.code; }
@@ -274,7 +343,7 @@ class Model {
     const bool all = has(QUIET) || has(DET_ODD) || has(HOLD);
     if (all || has(CLIPPED) || (has(DET_EVEN) && has(OFS_IMPL))) d.frozen |= LOOP_OFS;
     if (all || has(CLIPPED) || has(DET_EVEN)) d.frozen |= LOOP_GAIN;
-    if (all || has(DET_EVEN) || has(RSS_LOW) || has(FRAMES) || stopped()) {
+    if (all || has(CLIPPED) || has(DET_EVEN) || has(RSS_LOW) || has(FRAMES) || stopped()) {
       d.frozen |= LOOP_SKEW;
     }
     d.stopped = p.est && stopped();
@@ -313,10 +382,24 @@ class Model {
         const int64_t w = d.state_p[c] - TRIM_STATE_LSB * cur_[c].code - reference;
         const bool over = std::llabs(w) > TRIM_STATE_LSB * p.run_lim;
         const bool saturated = d.state_p[c] == top || d.state_p[c] == -top - 1;
-        if (p.run_lim != 0 && (over || saturated)) d.runaway = true;
+        if (p.run_lim != 0 && (over || saturated)) d.limit = true;
         if (2 * std::llabs(w) > TRIM_STATE_LSB * p.run_lim) d.outside_half = true;
       }
     }
+
+    // Quality check against the reference before the commit. A level move
+    // is not checked.
+    const bool jumped = b.jumped && p.mode == MODE_ACQUIRE && p.phase == PHASE_SKEW;
+    d.quality_block = (d.allowed & LOOP_SKEW) && (d.why & ~bit(OFS_IMPL)) == 0 && has_quality(b);
+    d.v = d.quality_block ? quality(b) : 0;
+    d.level = d.quality_block ? log_code(b.q1) : 0;
+    d.level_move = d.quality_block && qref_valid_ && std::abs(d.level - lref_) > LEVEL_LIM;
+    d.checked = d.quality_block && !d.level_move && (d.run & LOOP_SKEW) && qref_valid_ &&
+                p.qual_lim != 0 && !jumped;
+    d.over = d.checked && d.v > qref_ + p.qual_lim;
+    d.single = d.checked && d.v > qref_ + 2 * p.qual_lim;
+    d.quality = d.single || (d.over && over_flag_);
+    d.runaway = d.limit || d.quality;
     d.drift = d.drift || d.runaway;
     return d;
   }
@@ -324,6 +407,7 @@ class Model {
   Report commit(const BlockEnd& b, const Decision& d, const Moves& mv, Cover& cover) {
     Report r;
     const BlockCfg& p = b.prev;
+    const std::array<Coef, M> before = cur_;  // the set the block was measured with
     unsigned adapted = d.drift ? 0 : d.run;
     bool any_clamp = false;
     for (int c = 0; c < M; ++c) any_clamp = any_clamp || d.clamp[c];
@@ -343,6 +427,7 @@ class Model {
     r.st_hold = hold_ > 0;
     r.st_stop = stopped();
     r.st_stop_wait = wait_;
+    r.st_stop_qual = stop_qual_;
     r.st_stop_count = static_cast<unsigned>(stop_count_);
     r.st_stop_exp = static_cast<unsigned>(stop_exp_);
     r.st_hits = p.est ? b.hits : 0;
@@ -393,17 +478,19 @@ class Model {
       hold_ = 0;
       restart_window();
     } else if (d.runaway) {
-      // Zero correction relative to channel 1, which the snapshot then takes
+      // A limit event writes zero correction relative to channel 1, and a
+      // quality event alone the quality snapshot. The snapshot then takes it.
       ++cover.runaway;
       if (!p.trim_en) ++cover.runaway_trim_off;
       if (b.acq_entry) ++cover.runaway_acq_entry;
+      if (!d.limit && !p.trim_en) ++cover.quality_trim_off;
       for (int c = 1; c < M; ++c) {
+        const Coef& base = d.limit ? cur_[0] : qsnap_[c];
         if (p.trim_en) {
-          cur_[c].state = cur_[0].state;
-          cur_[c].code = cur_[0].code;
+          cur_[c].state = base.state;
+          cur_[c].code = base.code;
         } else {
-          cur_[c].state =
-              sat(cur_[0].state + TRIM_STATE_LSB * (cur_[c].code - cur_[0].code), STATE_W);
+          cur_[c].state = sat(base.state + TRIM_STATE_LSB * (cur_[c].code - base.code), STATE_W);
         }
       }
       snap_ = cur_;
@@ -492,12 +579,14 @@ class Model {
       if (p.stop_hold != 0) stop_exp_ = std::min(used + 1, p.stop_cap);
       stop_clean_ = 0;
       clear_release();
-      wait_ = p.stop_sig != 0 && stop_count_ != 0;
+      wait_ = d.limit && p.stop_sig != 0 && stop_count_ != 0;
       if (wait_) ++cover.stop_waits;
-    } else if ((adapted & LOOP_SKEW) && (moved || d.outside_half)) {
+      if (!d.limit && p.stop_sig != 0 && stop_count_ != 0) ++cover.no_wait_quality;
+    } else if ((adapted & LOOP_SKEW) && (moved || (d.outside_half && !(d.checked && !d.over)))) {
       stop_clean_ = 0;
       if (p.stop_clean == 0) stop_exp_ = 0;
     } else if (adapted & LOOP_SKEW) {
+      if (d.outside_half) ++cover.clean_by_quality;
       stop_clean_ = std::min(stop_clean_ + 1, CLEAN_MAX);
       if (stop_clean_ >= p.stop_clean) {
         if (stop_exp_ > 0) ++cover.exp_cleaned;
@@ -509,6 +598,75 @@ class Model {
       stop_exp_ = 0;
       stop_clean_ = 0;
       clear_release();
+    }
+
+    // Quality reference, in the order of the specification
+    const BlockCfg& q = b.prev;
+    const bool clears = d.drift || b.load || b.acq_entry;
+    if (d.checked) ++cover.quality_checked;
+    if (d.quality_block && !d.level_move && (d.run & LOOP_SKEW) && qref_valid_ &&
+        q.qual_lim != 0 && !d.checked) {
+      ++cover.quality_jumped;
+    }
+    if (d.quality_block && (d.run & LOOP_SKEW) && qref_valid_ && q.qual_lim == 0) {
+      ++cover.quality_off;
+    }
+    if (d.quality_block && b.u >= (uint64_t{1} << 52)) ++cover.u_large;
+    if (d.checked && d.level != lref_) ++cover.level_kept;
+    if (d.checked && std::abs(d.level - lref_) == LEVEL_LIM) ++cover.level_edge;
+    if (over_flag_ && !d.checked && !clears) ++cover.over_kept;
+    bool take = false;
+    if (d.level_move) {
+      if (over_flag_ && !clears) ++cover.over_kept_level;
+      ++level_count_;
+      if (level_count_ == LEVEL_MOVES) {
+        take = true;
+        ++cover.level_taken;
+      } else {
+        ++cover.level_counted;
+      }
+    } else if (d.quality_block) {
+      if (level_count_ > 0) ++cover.level_count_cleared;
+      level_count_ = 0;
+      if (!d.runaway && (!qref_valid_ || d.stopped)) {
+        if (qref_valid_ && qref_ != d.v) ++cover.qref_stopped;
+        take = true;
+      } else if (!d.runaway && d.checked) {
+        if (d.over && !over_flag_) ++cover.over_set;
+        if (!d.over && over_flag_) ++cover.over_cleared;
+        over_flag_ = d.over;
+        if (d.v + q.qual_lim < qref_) {
+          qref_ = d.v + q.qual_lim;
+          take_snapshot(before, cover);
+          ++cover.qref_lowered;
+        }
+      }
+    }
+    if (take) {
+      qref_ = d.v;
+      lref_ = d.level;
+      qref_valid_ = true;
+      over_flag_ = false;
+      level_count_ = 0;
+      take_snapshot(before, cover);
+      ++cover.qref_taken;
+    }
+    if (d.runaway) {
+      if (d.quality && !d.limit && d.single) ++cover.quality_single;
+      if (d.quality && !d.limit && !d.single) ++cover.quality_second;
+      if (d.quality && d.limit) ++cover.quality_with_limit;
+      if (!stop_qual_ && !d.limit) ++cover.stop_qual_set;
+      if (stop_qual_ && d.limit) ++cover.stop_qual_cleared;
+      stop_qual_ = !d.limit;
+    }
+    if (clears) {
+      if (qref_valid_) ++cover.qref_cleared;
+      if (qref_valid_ && d.drift && !d.runaway) ++cover.qref_drift;
+      qref_ = 0;
+      lref_ = 0;
+      qref_valid_ = false;
+      over_flag_ = false;
+      level_count_ = 0;
     }
 
     for (int c = 0; c < M; ++c) {
@@ -525,10 +683,21 @@ class Model {
   int stop_exp() const { return stop_exp_; }
   bool stop_wait() const { return wait_; }
   bool stopped() const { return stop_count_ > 0 || wait_; }
+  bool stop_qual() const { return stop_qual_; }
+  int qref() const { return qref_; }
+  int lref() const { return lref_; }
+  bool qref_valid() const { return qref_valid_; }
+  bool over_flag() const { return over_flag_; }
+  int level_count() const { return level_count_; }
+  const std::array<Coef, M>& qsnap() const { return qsnap_; }
 
   // σ of a block with |R'ss| and Q_1 not zero
   static bool has_signature(const BlockEnd& b) { return b.rss != 0 && b.q1 != 0; }
   static int signature(const BlockEnd& b) { return log_code(magnitude(b.rss)) - log_code(b.q1); }
+
+  // V of a block with U and Q_1 not zero
+  static bool has_quality(const BlockEnd& b) { return b.u != 0 && b.q1 != 0; }
+  static int quality(const BlockEnd& b) { return log_code(b.u) - log_code(b.q1); }
 
   static int64_t dt_of(int64_t state) { return sat(floor_div(state + 32, 64), DT_W); }
   static int64_t offset_of(int64_t state) { return sat(floor_div(state + 32, 64), OFS_W); }
@@ -537,6 +706,17 @@ class Model {
   void restart_window() {
     wcount_ = 0;
     wmark_ = false;
+  }
+
+  // Quality snapshot, the state and code of channels 2 to M
+  void take_snapshot(const std::array<Coef, M>& set, Cover& cover) {
+    bool moved = false;
+    for (int c = 1; c < M; ++c) {
+      moved = moved || qsnap_[c].state != set[c].state || qsnap_[c].code != set[c].code;
+      qsnap_[c].state = set[c].state;
+      qsnap_[c].code = set[c].code;
+    }
+    if (moved) ++cover.qsnap_moved;
   }
 
   void clear_release() {
@@ -603,6 +783,13 @@ class Model {
   bool first_stopped_ = true;  // no stopped commit since the event
   int wcount_ = 0;
   bool wmark_ = false;
+  int qref_ = 0;
+  int lref_ = 0;
+  bool qref_valid_ = false;
+  bool over_flag_ = false;
+  int level_count_ = 0;  // level moves in a row
+  std::array<Coef, M> qsnap_{};  // quality snapshot, channels 2 to M
+  bool stop_qual_ = false;
 };
 
 // HARNESS
@@ -640,6 +827,7 @@ class Bench {
     }
     top_->i_rst_n = 1;
     model_.reset();
+    stat_seen_ = false;
   }
 
   const Model& model() const { return model_; }
@@ -653,9 +841,11 @@ class Bench {
     ++blocks_;
     drive_cfg(b);
 
-    const int pre = uniform(3, 12);
+    // The statistics come at least QUAL_LEAD cycles before i_decide, so that
+    // the quality figure is ready for the runaway flag.
+    const int pre = uniform(QUAL_LEAD, 12);
     const int step_at = uniform(0, pre - 1);
-    const int stat_at = uniform(0, pre - 1);
+    const int stat_at = uniform(0, pre - QUAL_LEAD);
     const int det_at = uniform(0, pre - 1);
     const int fact_at = uniform(0, pre + DECIDE_TO_COMMIT - 1);
     for (int t = 0; t < pre; ++t) {
@@ -729,6 +919,7 @@ class Bench {
     }
     check_report(expected);
     check_signature(b);
+    check_quality(b);
     tick();
     top_->i_commit = 0;
     check_.expect(top_->o_st_hold == (model_.hold() > 0),
@@ -746,6 +937,23 @@ class Bench {
     check_.expect(top_->o_st_stop_exp == static_cast<unsigned>(model_.stop_exp()),
                   "stop exponent %u after the commit, expected %d", top_->o_st_stop_exp,
                   model_.stop_exp());
+    check_.expect(top_->o_st_stop_qual == model_.stop_qual(),
+                  "stop quality flag %d after the commit, expected %d", top_->o_st_stop_qual,
+                  model_.stop_qual());
+    check_.expect(top_->o_qref_valid == model_.qref_valid(),
+                  "quality reference valid %d after the commit, expected %d", top_->o_qref_valid,
+                  model_.qref_valid());
+    check_.expect(over_flag() == model_.over_flag(), "over flag %d after the commit, expected %d",
+                  over_flag(), model_.over_flag());
+    check_.expect(level_count() == model_.level_count(),
+                  "level count %d after the commit, expected %d", level_count(),
+                  model_.level_count());
+    if (model_.qref_valid()) {
+      check_.expect(qref() == model_.qref(), "quality reference %d after the commit, expected %d",
+                    qref(), model_.qref());
+      check_.expect(lref() == model_.lref(), "level reference %d after the commit, expected %d",
+                    lref(), model_.lref());
+    }
     check_set("after commit");
 
     // The trim unit clears its moves after the commit.
@@ -767,6 +975,14 @@ class Bench {
   unsigned stop_count() { return top_->o_st_stop_count; }
   unsigned stop_exp() { return top_->o_st_stop_exp; }
   bool stop_wait() { return top_->o_st_stop_wait; }
+  bool stop_qual() { return top_->o_st_stop_qual; }
+  int qref() {
+    return static_cast<int>(tb::sign_extend(tb::get(top_->o_qref, 0, SIGMA_OUT_W), SIGMA_OUT_W));
+  }
+  int lref() { return static_cast<int>(tb::get(top_->o_lref, 0, SIGMA_OUT_W)); }
+  bool qref_valid() { return top_->o_qref_valid; }
+  bool over_flag() { return top_->o_over_flag; }
+  int level_count() { return top_->o_level_count; }
   int sigma() {
     return static_cast<int>(tb::sign_extend(tb::get(top_->o_sigma, 0, SIGMA_OUT_W), SIGMA_OUT_W));
   }
@@ -824,8 +1040,11 @@ class Bench {
     top_->i_stop_cap = 0;
     top_->i_stop_clean = 0;
     top_->i_stop_sig = 0;
+    top_->i_qual_lim = 0;
     top_->i_rss = 0;
     top_->i_q1 = 0;
+    top_->i_u = 0;
+    top_->i_jumped = 0;
     top_->i_prev_mode = MODE_BYPASS;
     top_->i_prev_phase = PHASE_NONE;
     top_->i_prev_est = 0;
@@ -855,8 +1074,11 @@ class Bench {
     top_->i_stop_cap = b.prev.stop_cap;
     top_->i_stop_clean = b.prev.stop_clean;
     top_->i_stop_sig = b.prev.stop_sig;
+    top_->i_qual_lim = b.prev.qual_lim;
     tb::put(top_->i_rss, 0, RSS_W, static_cast<uint64_t>(b.rss));
     tb::put(top_->i_q1, 0, RSS_W, b.q1);
+    tb::put(top_->i_u, 0, U_W, b.u);
+    top_->i_jumped = b.jumped;
     top_->i_prev_mode = b.prev.mode;
     top_->i_prev_phase = b.prev.phase;
     top_->i_prev_est = b.prev.est;
@@ -875,6 +1097,8 @@ class Bench {
 
   void drive_stat(const BlockEnd& b) {
     top_->i_stat_valid = 1;
+    stat_seen_ = true;
+    stat_q1_ = b.q1;
     for (int c = 0; c < M; ++c) {
       tb::put(top_->i_ofs_step, c * OFS_STEP_W, OFS_STEP_W,
               static_cast<uint64_t>(c ? b.ofs[c] : 0));
@@ -961,20 +1185,43 @@ class Bench {
     check_.expect(top_->o_st_stop_exp == e.st_stop_exp,
                   "stop exponent %u in the commit cycle, expected %u", top_->o_st_stop_exp,
                   e.st_stop_exp);
+    check_.expect(top_->o_st_stop_qual == e.st_stop_qual,
+                  "stop quality flag %d in the commit cycle, expected %d", top_->o_st_stop_qual,
+                  e.st_stop_qual);
     seen_.runaway = top_->o_rep_runaway;
     seen_.stopped = top_->o_rep_stopped;
     seen_.rollback = top_->o_rep_rollback;
     seen_.adapted = top_->o_rep_adapted;
   }
 
-  // σ of the block that ended, in every block
+  // σ of the block that ended, in every block once statistics came. λ(Q_1)
+  // is the quality pipeline's, so it is that of the last statistics.
   void check_signature(const BlockEnd& b) {
-    const bool valid = Model::has_signature(b);
+    if (!stat_seen_) return;
+    BlockEnd read = b;
+    read.q1 = stat_q1_;
+    const bool valid = Model::has_signature(read);
     check_.expect(top_->o_sigma_valid == valid, "signature valid %d, expected %d",
                   top_->o_sigma_valid, valid);
     if (valid) {
-      check_.expect(sigma() == Model::signature(b), "sigma %d, expected %d (R'ss %lld, Q_1 %llu)",
-                    sigma(), Model::signature(b), static_cast<long long>(b.rss),
+      check_.expect(sigma() == Model::signature(read),
+                    "sigma %d, expected %d (R'ss %lld, Q_1 %llu)", sigma(),
+                    Model::signature(read), static_cast<long long>(read.rss),
+                    static_cast<unsigned long long>(read.q1));
+    }
+  }
+
+  // V of a block that gave statistics
+  void check_quality(const BlockEnd& b) {
+    if (!b.give_stat) return;
+    const bool valid = Model::has_quality(b);
+    check_.expect(top_->o_quality_valid == valid, "quality valid %d, expected %d",
+                  top_->o_quality_valid, valid);
+    if (valid) {
+      const int seen =
+          static_cast<int>(tb::sign_extend(tb::get(top_->o_quality, 0, SIGMA_OUT_W), SIGMA_OUT_W));
+      check_.expect(seen == Model::quality(b), "V %d, expected %d (U %llu, Q_1 %llu)", seen,
+                    Model::quality(b), static_cast<unsigned long long>(b.u),
                     static_cast<unsigned long long>(b.q1));
     }
   }
@@ -1057,6 +1304,8 @@ class Bench {
   Report seen_;
   long cycle_ = 0;
   long blocks_ = 0;
+  bool stat_seen_ = false;  // statistics came since the last reset
+  uint64_t stat_q1_ = 0;
   bool trace_ = Verilated::commandArgsPlusMatch("trace")[0] != 0;
 };
 
@@ -1133,6 +1382,8 @@ BlockCfg random_loop_cfg(Bench& bench) {
   cfg.stop_clean = bench.chance(60) ? bench.uniform(0, 6) : bench.uniform(7, 255);
   const int sig = bench.uniform(0, 99);
   cfg.stop_sig = sig < 40 ? 0 : sig < 88 ? bench.uniform(1, 12) : bench.uniform(13, 31);
+  const int qual = bench.uniform(0, 99);
+  cfg.qual_lim = qual < 20 ? 0 : qual < 85 ? bench.uniform(1, 24) : bench.uniform(25, 255);
   return cfg;
 }
 
@@ -1153,6 +1404,7 @@ class Sequence {
     cur_.stop_cap = loop_.stop_cap;
     cur_.stop_clean = loop_.stop_clean;
     cur_.stop_sig = loop_.stop_sig;
+    cur_.qual_lim = loop_.qual_lim;
     phase_blocks_ = 0;
   }
 
@@ -1193,6 +1445,8 @@ class Sequence {
       }
       if (bench_.chance(8)) b.hits = bench_.uniform(0, (1 << M) - 1);
       input_signature(b);
+      input_quality(b);
+      b.jumped = bench_.chance(25);
     }
     random_fact(bench_, b);
     return b;
@@ -1215,13 +1469,37 @@ class Sequence {
       rss_ = clamp(rss_ + rss_ / 256 * bench_.uniform(-8, 8), -top, top);
       if (rss_ == 0) rss_ = 1;
     }
-    const int level = 1 << bench_.uniform(0, 2);
-    b.q1 = static_cast<uint64_t>(q1_) * level;
-    b.rss = (rss_ + rss_ / 256 * bench_.uniform(-1, 1)) * level;
+    if (bench_.chance(30)) level_ = 1 << bench_.uniform(0, 2);
+    b.q1 = static_cast<uint64_t>(q1_) * level_;
+    b.rss = (rss_ + rss_ / 256 * bench_.uniform(-1, 1)) * level_;
     if (bench_.chance(4)) b.rss = 0;
     if (bench_.chance(2)) b.q1 = 0;
     if (bench_.chance(1)) b.rss = -(int64_t{1} << (RSS_W - 1));
     if (bench_.chance(1)) b.q1 = (uint64_t{1} << RSS_W) - 1;
+  }
+
+  // V mostly drifts by a few units, now and then steps up, as a wrong skew
+  // step does, by about QUAL_LIM or more, steps down or moves anywhere. U is
+  // rarely zero or at its top.
+  void input_quality(BlockEnd& b) {
+    const int draw = bench_.uniform(0, 99);
+    const int lim = std::max(b.prev.qual_lim, 2);
+    if (draw < 5) {
+      v_ = bench_.uniform(-400, 400);
+    } else if (draw < 15) {
+      v_ += bench_.uniform(10, 60);
+    } else if (draw < 30) {
+      v_ += bench_.uniform(lim / 2, lim + 2);
+    } else if (draw < 45) {
+      v_ -= bench_.uniform(lim / 2, lim / 2 + 60);
+    } else {
+      v_ += bench_.uniform(-3, 3);
+    }
+    v_ = static_cast<int>(clamp(v_, -600, 600));
+    b.u = value_with_log(v_ + (b.q1 ? log_code(b.q1) : 64 * 40));
+    if (bench_.chance(3)) b.u = 0;
+    if (bench_.chance(1)) b.u = U_MAX;
+    if (bench_.chance(1)) b.u = uint64_t{1} << 52;
   }
 
   Bench& bench_;
@@ -1230,6 +1508,8 @@ class Sequence {
   int phase_blocks_ = 0;
   int64_t rss_ = 0;
   int64_t q1_ = 0;
+  int level_ = 1;  // input level, a factor of Q_1
+  int v_ = 0;
 };
 
 // DIRECTED SEQUENCES
@@ -1895,8 +2175,10 @@ void directed_log_table(Bench& bench, const TrimPolicy& trim) {
   check.expect(table[0] == 1 && table[LOG_ENTRIES - 1] == 64, "LOG[0] %d and LOG[63] %d",
                table[0], table[LOG_ENTRIES - 1]);
 
+  // Q_1 reaches σ through the quality pipeline, so every block gives statistics.
   BlockEnd b;
   b.prev.mode = MODE_HOLD;
+  b.give_stat = true;
   for (int f = 0; f < LOG_ENTRIES; ++f) {
     b.rss = static_cast<int64_t>(log_value(38, f, random_fill(bench)));
     if (bench.chance(50)) b.rss = -b.rss;
@@ -1940,6 +2222,7 @@ void directed_level(Bench& bench, const TrimPolicy& trim) {
   const uint64_t scales[] = {1, 3, 5, 7, 11, 13, 100, 997};
   BlockEnd b;
   b.prev.mode = MODE_HOLD;
+  b.give_stat = true;
   for (double ratio : ratios) {
     int low = 1 << 20;
     int high = -(1 << 20);
@@ -2193,6 +2476,453 @@ void directed_release_clear(Bench& bench, const TrimPolicy& trim) {
   expect_adapts(bench, trim, cfg, "after the entry", 0);
 }
 
+// QUALITY CHECK
+
+BlockCfg quality_cfg(int mode, int run_lim, int hold, int lim) {
+  BlockCfg cfg = stop_cfg(run_lim, hold, 4, 255, false);
+  cfg.mode = mode;
+  cfg.phase = mode == MODE_ACQUIRE ? PHASE_SKEW : PHASE_NONE;
+  cfg.qual_lim = lim;
+  return cfg;
+}
+
+struct QualInput {
+  uint64_t u = 0;
+  uint64_t q1 = 0;
+  int level = 0;  // λ(Q_1)
+};
+
+// U and Q_1 whose V is the given value and whose λ(Q_1) lies in [low, high],
+// the lowest such level first, with a random fill below the mantissas
+QualInput quality_input(Bench& bench, int v, int low, int high) {
+  for (int level = std::max(low, 1); level <= high; ++level) {
+    const int eq = (level - 1) / 64;
+    const int target = v + level;
+    const int eu = (target - 1) / 64;
+    if (target < 1 || eu > U_W - 2 || eq > RSS_W - 2) continue;
+    for (int fq = 0; fq < LOG_ENTRIES; ++fq) {
+      if (64 * eq + log_entry(fq) != level) continue;
+      for (int fu = 0; fu < LOG_ENTRIES; ++fu) {
+        if (64 * eu + log_entry(fu) != target) continue;
+        QualInput in;
+        in.q1 = log_value(eq, fq, random_fill(bench));
+        in.u = log_value(eu, fu, random_fill(bench));
+        in.level = level;
+        return in;
+      }
+    }
+  }
+  bench.checker().expect(false, "no U and Q_1 give V %d at a level in [%d, %d]", v, low, high);
+  return QualInput{};
+}
+
+// Skew block whose U and Q_1 give V, with a random R'ss
+BlockEnd quality_block(Bench& bench, const BlockCfg& cfg, const QualInput& in,
+                       int64_t last_step = 0) {
+  BlockEnd b = skew_block(bench, cfg, last_step);
+  b.q1 = in.q1;
+  b.u = in.u;
+  b.rss = static_cast<int64_t>(log_value(38, bench.uniform(0, LOG_ENTRIES - 1)));
+  if (bench.chance(50)) b.rss = -b.rss;
+  return b;
+}
+
+// Q_1 at λ 64·40 + LOG[f] for some f
+BlockEnd quality_block(Bench& bench, const BlockCfg& cfg, int v, int64_t last_step = 0) {
+  const int start = 64 * Q_LEVEL + log_entry(bench.uniform(0, LOG_ENTRIES / 2));
+  return quality_block(bench, cfg, quality_input(bench, v, start, 64 * Q_LEVEL + 64), last_step);
+}
+
+struct QualState {
+  bool stop_qual = false;  // STOP_STAT.QUAL
+  bool valid = false;  // reference set
+  int qref = 0;
+  bool over = false;  // over flag
+};
+
+void expect_quality(Bench& bench, const char* what, const QualState& q) {
+  tb::Checker& check = bench.checker();
+  check.expect(bench.stop_qual() == q.stop_qual, "%s: STOP_STAT.QUAL %d, expected %d", what,
+               bench.stop_qual(), q.stop_qual);
+  check.expect(bench.qref_valid() == q.valid, "%s: reference valid %d, expected %d", what,
+               bench.qref_valid(), q.valid);
+  check.expect(bench.over_flag() == q.over, "%s: over flag %d, expected %d", what,
+               bench.over_flag(), q.over);
+  if (q.valid) {
+    check.expect(bench.qref() == q.qref, "%s: reference %d, expected %d", what, bench.qref(),
+                 q.qref);
+  }
+}
+
+void quality_step(Bench& bench, const TrimPolicy& trim, const BlockEnd& b, const char* what,
+                  bool runaway, bool stopped, unsigned count, unsigned exp, const QualState& q) {
+  bench.block(b, trim);
+  expect_outcome(bench, what, runaway, stopped, count, exp);
+  expect_quality(bench, what, q);
+}
+
+constexpr QualState CLEARED_BY_LIMIT{false, false, 0, false};
+constexpr QualState CLEARED_BY_QUALITY{true, false, 0, false};
+
+// Reference taken and lowered to QUAL_LIM above the best figure, the over
+// flag across checked commits, an event at the second commit over the limit
+// and at one past twice the limit, a reference that follows the stopped
+// loop, and the limit test with and without the quality check
+void directed_quality_track(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const BlockCfg cfg = quality_cfg(MODE_TRACK, 0, 1, 16);
+  quality_step(bench, trim, quality_block(bench, cfg, 100), "first quality block", false, false, 0,
+               0, {false, true, 100, false});
+  quality_step(bench, trim, quality_block(bench, cfg, 116), "at the limit", false, false, 0, 0,
+               {false, true, 100, false});
+  quality_step(bench, trim, quality_block(bench, cfg, 60), "better", false, false, 0, 0,
+               {false, true, 76, false});
+  quality_step(bench, trim, quality_block(bench, cfg, 93), "once over", false, false, 0, 0,
+               {false, true, 76, true});
+  quality_step(bench, trim, quality_block(bench, cfg, 92), "back at the limit", false, false, 0, 0,
+               {false, true, 76, false});
+  quality_step(bench, trim, quality_block(bench, cfg, 100), "over again", false, false, 0, 0,
+               {false, true, 76, true});
+  quality_step(bench, trim, quality_block(bench, cfg, 101), "second over", true, false, 1, 1,
+               CLEARED_BY_QUALITY);
+  quality_step(bench, trim, quality_block(bench, cfg, 150), "stopped, clear reference", false,
+               true, 0, 1, {true, true, 150, false});
+  quality_step(bench, trim, quality_block(bench, cfg, 183), "past twice the limit", true, false, 2,
+               2, CLEARED_BY_QUALITY);
+  quality_step(bench, trim, quality_block(bench, cfg, 150), "second stop", false, true, 1, 2,
+               {true, true, 150, false});
+  quality_step(bench, trim, quality_block(bench, cfg, 140), "stopped, followed", false, true, 0, 2,
+               {true, true, 140, false});
+  quality_step(bench, trim, quality_block(bench, cfg, 172), "at twice the limit", false, false, 0,
+               2, {true, true, 140, true});
+  quality_step(bench, trim, quality_block(bench, cfg, 130), "under after over", false, false, 0, 2,
+               {true, true, 140, false});
+
+  // A block that is no quality block keeps the over flag.
+  quality_step(bench, trim, quality_block(bench, cfg, 157), "over before frames", false, false, 0,
+               2, {true, true, 140, true});
+  BlockEnd b = quality_block(bench, cfg, 300);
+  b.why = bit(FRAMES);
+  quality_step(bench, trim, b, "frames", false, false, 0, 2, {true, true, 140, true});
+  quality_step(bench, trim, quality_block(bench, cfg, 157), "over after frames", true, false, 4, 3,
+               CLEARED_BY_QUALITY);
+  quality_step(bench, trim, quality_block(bench, cfg, 0), "third stop", false, true, 3, 3,
+               {true, true, 0, false});
+  for (unsigned count : {2u, 1u, 0u}) {
+    quality_step(bench, trim, quality_block(bench, cfg, 0), "third stop", false, true, count, 3,
+                 {true, true, 0, false});
+  }
+
+  // The limit test alone, then both at one commit, clear STOP_STAT.QUAL.
+  BlockCfg limit = cfg;
+  limit.run_lim = 1;
+  quality_step(bench, trim, quality_block(bench, limit, 0, 2 * TRIM_STATE_LSB), "limit event",
+               true, false, 8, 4, CLEARED_BY_LIMIT);
+  for (unsigned count = 7; count != ~0u; --count) {
+    quality_step(bench, trim, quality_block(bench, limit, 0), "limit stop", false, true, count, 4,
+                 {false, true, 0, false});
+  }
+  quality_step(bench, trim, quality_block(bench, limit, 33), "quality after the limit", true, false,
+               16, 4, CLEARED_BY_QUALITY);
+  for (unsigned count = 15; count != ~0u; --count) {
+    quality_step(bench, trim, quality_block(bench, limit, 0), "quality stop", false, true, count, 4,
+                 {true, true, 0, false});
+  }
+  quality_step(bench, trim, quality_block(bench, limit, 40, 2 * TRIM_STATE_LSB), "both tests",
+               true, false, 16, 4, CLEARED_BY_LIMIT);
+}
+
+// After a jump of the acquire skew phase, with QUAL_LIM zero and after
+// blocks that are no quality blocks, nothing is checked or lowered, and the
+// over flag stays. A clipped block freezes the skew loop and is no quality
+// block, and a block with an implausible offset is one.
+void directed_quality_skip(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const BlockCfg cfg = quality_cfg(MODE_ACQUIRE, 0, 1, 16);
+  quality_step(bench, trim, quality_block(bench, cfg, 0), "acquire reference", false, false, 0, 0,
+               {false, true, 0, false});
+  BlockEnd b = quality_block(bench, cfg, 100);
+  b.jumped = true;
+  quality_step(bench, trim, b, "after a jump", false, false, 0, 0, {false, true, 0, false});
+  b = quality_block(bench, cfg, -100);
+  b.jumped = true;
+  quality_step(bench, trim, b, "better after a jump", false, false, 0, 0, {false, true, 0, false});
+  quality_step(bench, trim, quality_block(bench, cfg, 100), "no jump", true, false, 1, 1,
+               CLEARED_BY_QUALITY);
+  quality_step(bench, trim, quality_block(bench, cfg, 0), "acquire stop", false, true, 0, 1,
+               {true, true, 0, false});
+
+  // The jumps count in the acquire skew phase only.
+  const BlockCfg track = quality_cfg(MODE_TRACK, 0, 1, 16);
+  b = quality_block(bench, track, 33);
+  b.jumped = true;
+  quality_step(bench, trim, b, "track ignores jumps", true, false, 2, 2, CLEARED_BY_QUALITY);
+  for (unsigned count : {1u, 0u}) {
+    quality_step(bench, trim, quality_block(bench, track, 0), "track stop", false, true, count, 2,
+                 {true, true, 0, false});
+  }
+
+  BlockCfg off = track;
+  off.qual_lim = 0;
+  quality_step(bench, trim, quality_block(bench, off, 300), "QUAL_LIM zero", false, false, 0, 2,
+               {true, true, 0, false});
+  quality_step(bench, trim, quality_block(bench, track, 20), "over before the skips", false, false,
+               0, 2, {true, true, 0, true});
+  b = quality_block(bench, track, 300);
+  b.why = bit(CLIPPED);
+  quality_step(bench, trim, b, "clipped block", false, false, 0, 2, {true, true, 0, true});
+  bench.checker().expect((bench.seen().adapted & LOOP_SKEW) == 0,
+                         "clipped block: the skew loop adapted");
+  b = quality_block(bench, track, 300);
+  b.u = 0;
+  quality_step(bench, trim, b, "U zero", false, false, 0, 2, {true, true, 0, true});
+  b = quality_block(bench, track, 300);
+  b.q1 = 0;
+  quality_step(bench, trim, b, "Q_1 zero", false, false, 0, 2, {true, true, 0, true});
+  b = quality_block(bench, track, 300);
+  b.give_step = false;
+  quality_step(bench, trim, b, "stale step", false, false, 0, 2, {true, true, 0, true});
+  b = quality_block(bench, track, -50);
+  b.why = bit(FRAMES);
+  quality_step(bench, trim, b, "frames", false, false, 0, 2, {true, true, 0, true});
+  quality_step(bench, trim, quality_block(bench, off, 300), "QUAL_LIM zero while over", false,
+               false, 0, 2, {true, true, 0, true});
+  b = quality_block(bench, track, 17);
+  b.why = bit(OFS_IMPL);
+  quality_step(bench, trim, b, "implausible offset", true, false, 4, 3, CLEARED_BY_QUALITY);
+
+  // U has no saturation test, so one at the top of its range reads as a
+  // large V.
+  for (unsigned count : {3u, 2u, 1u, 0u}) {
+    quality_step(bench, trim, quality_block(bench, track, 0), "fourth stop", false, true, count, 3,
+                 {true, true, 0, false});
+  }
+  b = quality_block(bench, track, 0);
+  b.u = U_MAX;
+  quality_step(bench, trim, b, "U at the top", true, false, 8, 4, CLEARED_BY_QUALITY);
+}
+
+// A load, a drift event and an acquire entry clear the reference, and a
+// track entry keeps it.
+void directed_quality_clear(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const BlockCfg cfg = quality_cfg(MODE_ACQUIRE, 0, 1, 16);
+  // STOP_STAT.QUAL keeps the cause of the last event through a load.
+  quality_step(bench, trim, quality_block(bench, cfg, 30), "reference before a load", false, false,
+               0, 0, {true, true, 30, false});
+  BlockEnd b = quality_block(bench, cfg, 200);
+  b.load = true;
+  for (int c = 0; c < M; ++c) b.fact[c] = Fact{};
+  quality_step(bench, trim, b, "load", false, false, 0, 0, {true, false, 0, false});
+
+  quality_step(bench, trim, quality_block(bench, cfg, 30), "reference before track", false, false,
+               0, 0, {true, true, 30, false});
+  b = quality_block(bench, cfg, 47);
+  b.track_entry = true;
+  quality_step(bench, trim, b, "track entry", false, false, 0, 0, {true, true, 30, true});
+
+  const BlockCfg track = quality_cfg(MODE_TRACK, 0, 1, 16);
+  b = quality_block(bench, track, 63);
+  b.acq_entry = true;
+  quality_step(bench, trim, b, "event at an acquire entry", true, false, 0, 0, CLEARED_BY_QUALITY);
+  quality_step(bench, trim, quality_block(bench, cfg, 200), "after the entry", false, false, 0, 0,
+               {true, true, 200, false});
+  b = quality_block(bench, cfg, 217);
+  b.acq_entry = true;
+  quality_step(bench, trim, b, "acquire entry", false, false, 0, 0, {true, false, 0, false});
+
+  // A drift event clears the reference and the over flag, and the hold
+  // blocks after it are no quality blocks.
+  BlockCfg drift = track;
+  drift.drift_lim = 40000;
+  quality_step(bench, trim, quality_block(bench, drift, 0), "before the drift", false, false, 0, 0,
+               {true, true, 0, false});
+  quality_step(bench, trim, quality_block(bench, drift, 20), "over before the drift", false, false,
+               0, 0, {true, true, 0, true});
+  b = quality_block(bench, drift, 0, 300000);
+  b.prev.qual_lim = 0;
+  quality_step(bench, trim, b, "drift event", false, false, 0, 0, {true, false, 0, false});
+  for (int k = 0; k < drift.hold; ++k) {
+    quality_step(bench, trim, quality_block(bench, drift, 0), "hold", false, false, 0, 0,
+                 {true, false, 0, false});
+  }
+  quality_step(bench, trim, quality_block(bench, drift, 20), "after the hold", false, false, 0, 0,
+               {true, true, 20, false});
+}
+
+// A block whose level is more than 64 from L_ref is a level move. It is not
+// checked, changes nothing but the level count, and the fourth in a row
+// takes the reference. A quality block at the reference level clears the
+// count, and a level 64 away is still checked.
+void directed_quality_level(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  const BlockCfg cfg = quality_cfg(MODE_TRACK, 0, 1, 16);
+  tb::Checker& check = bench.checker();
+  auto expect_count = [&](const char* what, int count) {
+    check.expect(bench.level_count() == count, "%s: level count %d, expected %d", what,
+                 bench.level_count(), count);
+  };
+  const int base = 64 * Q_LEVEL + 1;
+  QualInput in = quality_input(bench, 0, base, base + 63);
+  quality_step(bench, trim, quality_block(bench, cfg, in), "level reference", false, false, 0, 0,
+               {true, true, 0, false});
+  check.expect(bench.lref() == in.level, "level reference %d, expected %d", bench.lref(), in.level);
+  const int level = in.level;
+
+  in = quality_input(bench, 300, level + LEVEL_LIM + 1, level + LEVEL_LIM + 40);
+  quality_step(bench, trim, quality_block(bench, cfg, in), "first level move", false, false, 0, 0,
+               {true, true, 0, false});
+  expect_count("first level move", 1);
+  in = quality_input(bench, 17, level - 20, level + 20);
+  quality_step(bench, trim, quality_block(bench, cfg, in), "over at the reference level", false,
+               false, 0, 0, {true, true, 0, true});
+  expect_count("over at the reference level", 0);
+
+  // Four moves in a row, up and down, keep the over flag until the fourth.
+  const int moves[4][3] = {{300, 1, 40}, {-200, 1, 40}, {300, -40, -1}, {250, 1, 40}};
+  int moved_level = 0;
+  for (int k = 0; k < 4; ++k) {
+    const int low = moves[k][1] > 0 ? level + LEVEL_LIM + moves[k][1]
+                                    : level - LEVEL_LIM + moves[k][1];
+    in = quality_input(bench, moves[k][0], low, low + 39);
+    if (k < 3) {
+      quality_step(bench, trim, quality_block(bench, cfg, in), "level move while over", false,
+                   false, 0, 0, {true, true, 0, true});
+      expect_count("level move while over", k + 1);
+    } else {
+      quality_step(bench, trim, quality_block(bench, cfg, in), "fourth level move", false, false, 0,
+                   0, {true, true, 250, false});
+      expect_count("fourth level move", 0);
+      check.expect(bench.lref() == in.level, "level reference %d after four moves, expected %d",
+                   bench.lref(), in.level);
+      moved_level = in.level;
+    }
+  }
+
+  in = quality_input(bench, 267, moved_level + LEVEL_LIM - 30, moved_level + LEVEL_LIM);
+  quality_step(bench, trim, quality_block(bench, cfg, in), "over within the level limit", false,
+               false, 0, 0, {true, true, 250, true});
+  in = quality_input(bench, 267, moved_level - LEVEL_LIM, moved_level - LEVEL_LIM + 30);
+  quality_step(bench, trim, quality_block(bench, cfg, in), "second over within the level limit",
+               true, false, 1, 1, CLEARED_BY_QUALITY);
+  expect_count("event", 0);
+}
+
+// A quality event alone writes the quality snapshot, the set before the
+// commit that took or last lowered the reference. With TRIM_EN set the
+// channels take its codes and states, and with TRIM_EN clear they keep
+// their codes and take its states moved by the code difference.
+void directed_quality_snapshot(Bench& bench) {
+  const TrimPolicy still{100, 0, 0, 0};
+  for (bool trim_en : {true, false}) {
+    std::array<int64_t, M> dt{};
+    std::array<int64_t, M> code{};
+    for (int c = 0; c < M; ++c) {
+      dt[c] = 100 * c - 150;
+      code[c] = c % 3 - 1;
+    }
+    load_set(bench, still, dt, code);
+    BlockCfg cfg = quality_cfg(MODE_TRACK, 0, 2, 16);
+    cfg.trim_en = trim_en;
+    const int64_t steps[3] = {3000, 5000, 7000};
+    const int64_t shifts[3] = {1, 1, -2};
+    const int values[3] = {100, 60, 70};
+    const QualState after[3] = {{true, true, 100, false}, {true, true, 76, false},
+                                {true, true, 76, false}};
+    for (int k = 0; k < 3; ++k) {
+      Moves mv;
+      for (int c = 1; c < M; ++c) mv.move[c] = shifts[k];
+      bench.block(quality_block(bench, cfg, values[k], steps[k]), still, Cut::NONE, &mv);
+      expect_outcome(bench, "snapshot run", false, false, 0, 0);
+      expect_quality(bench, "snapshot run", after[k]);
+    }
+    // The set after the first commit, which the second took as the snapshot
+    bench.block(quality_block(bench, cfg, 120), still);
+    expect_outcome(bench, "snapshot event", true, false, 2, 1);
+    expect_quality(bench, "snapshot event", CLEARED_BY_QUALITY);
+    expect_channel(bench, "snapshot event", 0, 64 * dt[0], code[0]);
+    for (int c = 1; c < M; ++c) {
+      const int64_t step = c == M - 1 ? steps[0] : 0;
+      const int64_t state = 64 * dt[c] + step + TRIM_STATE_LSB;
+      if (trim_en) {
+        expect_channel(bench, "snapshot event", c, state, code[c] + 1);
+      } else {
+        expect_channel(bench, "snapshot event", c, state - TRIM_STATE_LSB, code[c]);
+      }
+    }
+  }
+}
+
+// With STOP_SIG set, a stop after a quality event alone ends at its counter,
+// and a stop after a limit event waits for a change of the input.
+void directed_quality_wait(Bench& bench, const TrimPolicy& trim) {
+  load_set(bench, trim, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+  BlockCfg cfg = quality_cfg(MODE_TRACK, 0, 2, 16);
+  cfg.stop_sig = 16;
+  const int base = 64 * Q_LEVEL + 1;
+  const int64_t rss = static_cast<int64_t>(log_value(38, 20));
+  auto block = [&](const BlockCfg& c, int v, int64_t last_step) {
+    BlockEnd b = quality_block(bench, c, quality_input(bench, v, base, base + 63), last_step);
+    b.rss = rss;
+    return b;
+  };
+  tb::Checker& check = bench.checker();
+  bench.block(block(cfg, 0, 0), trim);
+  bench.block(block(cfg, 40, 0), trim);
+  expect_outcome(bench, "quality event with STOP_SIG", true, false, 2, 1);
+  check.expect(!bench.stop_wait(), "quality event with STOP_SIG: the stop waits");
+  bench.block(block(cfg, 0, 0), trim);
+  expect_outcome(bench, "quality stop", false, true, 1, 1);
+  bench.block(block(cfg, 0, 0), trim);
+  expect_outcome(bench, "quality stop ends", false, true, 0, 1);
+  check.expect(!bench.stop_wait(), "quality stop ends: the stop waits");
+  bench.block(block(cfg, 0, 0), trim);
+  expect_outcome(bench, "after the quality stop", false, false, 0, 1);
+  check.expect((bench.seen().adapted & LOOP_SKEW) != 0,
+               "after the quality stop: the skew loop did not adapt");
+
+  BlockCfg limit = cfg;
+  limit.run_lim = 1;
+  limit.qual_lim = 0;
+  bench.block(block(limit, 0, 2 * TRIM_STATE_LSB), trim);
+  expect_outcome(bench, "limit event with STOP_SIG", true, false, 4, 2);
+  check.expect(bench.stop_wait(), "limit event with STOP_SIG: the stop does not wait");
+  for (unsigned count = 3; count != ~0u; --count) {
+    bench.block(block(limit, 0, 0), trim);
+    expect_outcome(bench, "limit stop", false, true, count, 2);
+  }
+  bench.block(block(limit, 0, 0), trim);
+  expect_outcome(bench, "limit stop waits", false, true, 0, 2);
+  check.expect(bench.stop_wait(), "limit stop waits: the wait ended on a stationary input");
+}
+
+// A checked commit that is not over counts as clean past half the limit,
+// so a loop that settles there clears the exponent. With the check off the
+// same commits are not clean.
+void directed_quality_clean(Bench& bench) {
+  const TrimPolicy still{100, 0, 0, 0};
+  for (bool checked : {true, false}) {
+    load_set(bench, still, std::array<int64_t, M>{}, std::array<int64_t, M>{});
+    BlockCfg cfg = quality_cfg(MODE_TRACK, 4, 1, 16);
+    cfg.stop_clean = 3;
+    // The first round follows the limit event of the wait case.
+    quality_step(bench, still, quality_block(bench, cfg, 0), "clean reference", false, false, 0, 0,
+                 {!checked, true, 0, false});
+    quality_step(bench, still, quality_block(bench, cfg, 40), "clean event", true, false, 1, 1,
+                 CLEARED_BY_QUALITY);
+    quality_step(bench, still, quality_block(bench, cfg, 0), "clean stop", false, true, 0, 1,
+                 {true, true, 0, false});
+    BlockCfg run = cfg;
+    if (!checked) run.qual_lim = 0;
+    for (int k = 0; k < 3; ++k) {
+      bench.block(quality_block(bench, run, 0, k == 0 ? 3 * TRIM_STATE_LSB : 0), still);
+      const unsigned exp = (checked && k == 2) ? 0 : 1;
+      expect_outcome(bench, checked ? "checked past half" : "unchecked past half", false, false, 0,
+                     exp);
+    }
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2231,6 +2961,13 @@ int main(int argc, char** argv) {
   directed_release_off(bench, trim);
   directed_release_track(bench);
   directed_release_clear(bench, trim);
+  directed_quality_track(bench, trim);
+  directed_quality_skip(bench, trim);
+  directed_quality_clear(bench, trim);
+  directed_quality_level(bench, trim);
+  directed_quality_snapshot(bench);
+  directed_quality_wait(bench, trim);
+  directed_quality_clean(bench);
 
   // Random block ends, with resets cut into some of them
   Sequence seq(bench);
@@ -2238,7 +2975,7 @@ int main(int argc, char** argv) {
   // Every other stretch moves few codes, so that commits with no move on
   // any channel, which the clean count needs, also occur for M = 8 and 16.
   const TrimPolicy calm{97, 3, 0, 5};
-  const int RANDOM_BLOCKS = 4000;
+  const int RANDOM_BLOCKS = 6000;
   for (int n = 0; n < RANDOM_BLOCKS; ++n) {
     BlockEnd b = seq.next();
     Cut cut = Cut::NONE;
@@ -2288,6 +3025,33 @@ int main(int argc, char** argv) {
       {"stop released with no reference", cv.released_no_ref, 3},
       {"stop released with STOP_SIG or RUN_LIM zero", cv.released_off, 2},
       {"wait cleared by a load or an acquire entry", cv.wait_cleared, 2},
+      {"quality event past twice the limit", cv.quality_single, 10},
+      {"quality event at a second commit over the limit", cv.quality_second, 5},
+      {"quality and limit event at one commit", cv.quality_with_limit, 3},
+      {"quality event alone with TRIM_EN clear", cv.quality_trim_off, 3},
+      {"checked commit", cv.quality_checked, 100},
+      {"quality check skipped after a jump", cv.quality_jumped, 10},
+      {"quality check off", cv.quality_off, 10},
+      {"quality block with U at 2^52 or more", cv.u_large, 3},
+      {"over flag set", cv.over_set, 10},
+      {"over flag cleared by a checked commit", cv.over_cleared, 3},
+      {"over flag kept over an unchecked commit", cv.over_kept, 5},
+      {"over flag kept over a level move", cv.over_kept_level, 3},
+      {"level move counted", cv.level_counted, 5},
+      {"quality reference taken at the fourth level move", cv.level_taken, 2},
+      {"level count cleared", cv.level_count_cleared, 3},
+      {"checked commit at another level", cv.level_kept, 20},
+      {"checked commit at a level 64 away", cv.level_edge, 2},
+      {"quality reference taken", cv.qref_taken, 20},
+      {"quality reference lowered", cv.qref_lowered, 10},
+      {"quality snapshot moved", cv.qsnap_moved, 10},
+      {"clean commit past half the limit that the check passed", cv.clean_by_quality, 1},
+      {"quality stop with STOP_SIG set and no wait", cv.no_wait_quality, 3},
+      {"quality reference following a stop", cv.qref_stopped, 10},
+      {"quality reference cleared", cv.qref_cleared, 20},
+      {"quality reference cleared by a drift event", cv.qref_drift, 2},
+      {"STOP_STAT.QUAL set", cv.stop_qual_set, 5},
+      {"STOP_STAT.QUAL cleared", cv.stop_qual_cleared, 5},
       {"hold reaching zero", cv.hold_done, 4},
       {"window with snapshot", cv.window_snapshot, 10},
       {"marked window", cv.window_marked, 5},
@@ -2320,6 +3084,19 @@ int main(int argc, char** argv) {
   std::printf("cover: released on four changes %ld with no reference %ld switched off %ld,"
               " waits cleared %ld\n",
               cv.released_change, cv.released_no_ref, cv.released_off, cv.wait_cleared);
+  std::printf("cover: quality events %ld single %ld second %ld with limit %ld trim off %ld,"
+              " checked %ld after a jump %ld off %ld\n",
+              cv.quality_single + cv.quality_second, cv.quality_single, cv.quality_second,
+              cv.quality_with_limit, cv.quality_trim_off, cv.quality_checked, cv.quality_jumped,
+              cv.quality_off);
+  std::printf("cover: over flag set %ld cleared %ld kept %ld over level moves %ld, level moves"
+              " %ld fourth %ld cleared %ld, other levels %ld at 64 %ld, U large %ld\n",
+              cv.over_set, cv.over_cleared, cv.over_kept, cv.over_kept_level, cv.level_counted,
+              cv.level_taken, cv.level_count_cleared, cv.level_kept, cv.level_edge, cv.u_large);
+  std::printf("cover: references taken %ld lowered %ld stopped %ld cleared %ld by drift %ld,"
+              " snapshots moved %ld, clean by the check %ld, quality stops without wait %ld\n",
+              cv.qref_taken, cv.qref_lowered, cv.qref_stopped, cv.qref_cleared, cv.qref_drift,
+              cv.qsnap_moved, cv.clean_by_quality, cv.no_wait_quality);
   std::printf("%s: %ld blocks, %ld checks, %ld failures\n", check.failures ? "FAIL" : "PASS",
               bench.blocks(), check.checks, check.failures);
   return check.failures ? 1 : 0;

@@ -22,6 +22,7 @@ module mth_regs_status_tb
 
     // STOP STATE
     input logic i_stop_wait,
+    input logic i_stop_qual,
     input logic [STOP_CNT_W-1:0] i_stop_count,
     input logic [STOP_CAP_W-1:0] i_stop_exp,
 
@@ -59,6 +60,7 @@ module mth_regs_status_tb
     status.stop_wait = i_stop_wait;
     status.stop_count = i_stop_count;
     status.stop_exp = i_stop_exp;
+    status.stop_qual = i_stop_qual;
     seq_status = '0;
     seq_status.phase = PHASE_NONE;
   end

@@ -24,6 +24,7 @@ constexpr int STOP_CNT_W = 15;
 constexpr int STOP_WAIT_BIT = 15;
 constexpr int STOP_EXP_LSB = 16;
 constexpr int STOP_EXP_W = 3;
+constexpr int STOP_QUAL_BIT = 19;
 constexpr int RUNS_LSB = 24;
 
 enum Field { FRZ, CLMP, ROLL, MOVE, RUNS, FIELDS };
@@ -47,6 +48,7 @@ struct StopState {
   uint32_t count = 0;
   bool wait = false;
   uint32_t exp = 0;
+  bool qual = false;
 };
 
 std::array<uint32_t, FIELDS> increments(const Commit& c) {
@@ -94,6 +96,7 @@ class Bench {
     dut_->i_stop_count = 0;
     dut_->i_stop_wait = 0;
     dut_->i_stop_exp = 0;
+    dut_->i_stop_qual = 0;
     dut_->i_rst_n = 0;
     drive(nullptr, false);
     for (int i = 0; i < 4; ++i) clock();
@@ -159,6 +162,7 @@ class Bench {
       dut_->i_stop_count = next_stop_.count;
       dut_->i_stop_wait = next_stop_.wait;
       dut_->i_stop_exp = next_stop_.exp;
+      dut_->i_stop_qual = next_stop_.qual;
     }
   }
 
@@ -187,7 +191,7 @@ class Bench {
     }
     const uint32_t low = static_cast<uint32_t>(tb::get(stop, 0, RUNS_LSB));
     const uint32_t expected = stop_.count | (uint32_t{stop_.wait} << STOP_WAIT_BIT) |
-                              (stop_.exp << STOP_EXP_LSB);
+                              (stop_.exp << STOP_EXP_LSB) | (uint32_t{stop_.qual} << STOP_QUAL_BIT);
     check.expect(low == expected, "cycle %ld: STOP_STAT bits 23:0 0x%06x, expected 0x%06x",
                  cycle_, low, expected);
   }
@@ -225,6 +229,7 @@ StopState random_stop(std::mt19937& rng) {
   s.count = rng() & channels(STOP_CNT_W);
   s.wait = rng() & 1;
   s.exp = rng() & channels(STOP_EXP_W);
+  s.qual = rng() & 1;
   return s;
 }
 
@@ -311,7 +316,7 @@ int main(int argc, char** argv) {
     c.clamp = true;
     c.rollback = true;
     c.runaway = true;
-    bench.set_stop(StopState{128, true, 1});
+    bench.set_stop(StopState{128, true, 1, true});
     bench.step(&c, true);
     check.expect(bench.value(RUNS) == 1 && bench.value(MOVE) == 0,
                  "reference after CMD.CLR with a runaway commit");

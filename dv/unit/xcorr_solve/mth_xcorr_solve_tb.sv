@@ -31,6 +31,7 @@ module mth_xcorr_solve_tb
     output logic o_blk_done,
     output logic [M-2:0][ACC_W-1:0] o_d,
     output logic [ACC_W-1:0] o_r,
+    output logic [U_W-1:0] o_u,
     output logic [M-1:0][CNT_W-1:0] o_cnt,
     output logic o_solve_done,
     output logic [M-1:0][DT_STATE_W-1:0] o_step
@@ -71,6 +72,7 @@ module mth_xcorr_solve_tb
       .o_blk_done(o_blk_done),
       .o_d(o_d),
       .o_r(o_r),
+      .o_u(o_u),
       .o_cnt(o_cnt)
   );
 

@@ -1,4 +1,4 @@
-// Unit testbench of mth_xcorr and mth_solve against the estimator model.
+// Unit testbench of mth_xcorr and mth_solve against the estimator model, and of U against its own sum.
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
@@ -24,6 +24,7 @@ constexpr int M = TB_M;
 constexpr int LANES = 2 * M;
 constexpr int OUT_W = 16;
 constexpr int ACC_W = 48;
+constexpr int U_W = 56;
 constexpr int CNT_W = 17;
 constexpr int STEP_W = 24;
 constexpr int BLK_DONE_LIMIT = 40;
@@ -39,6 +40,58 @@ struct Tap {
   int32_t y[LANES] = {};
   uint8_t ovr[LANES] = {};
   mth::TapSide side = {};
+};
+
+// U = sum over accumulated frames of (y(m-1) + y(m))^2 for m = 1 to M, a pair
+// only when both samples are good, both groups of a cycle added before the
+// 56-bit saturation at 2^55 - 1. Kept here apart from the estimator model.
+class PairPower {
+ public:
+  static constexpr int64_t kMax = (int64_t{1} << (U_W - 1)) - 1;
+
+  void reset() {
+    sum_ = 0;
+    block_ = 0;
+    prev_y_ = 0;
+    prev_good_ = false;
+    saturated_ = false;
+  }
+
+  void cycle(const Tap& tap) {
+    int64_t add = 0;
+    for (int group = 0; group < 2; ++group) {
+      const bool accumulate = tap.side.est && (group == 0 ? tap.side.acc_g0 : tap.side.acc_g1);
+      int64_t before = group == 0 ? prev_y_ : tap.y[M - 1];
+      bool before_good = group == 0 ? prev_good_ : good(tap, M - 1);
+      for (int m = 1; m <= M; ++m) {
+        const int lane = group * M + m - 1;
+        const int64_t pair = before + tap.y[lane];
+        if (accumulate && before_good && good(tap, lane)) add += pair * pair;
+        before = tap.y[lane];
+        before_good = good(tap, lane);
+      }
+    }
+    sum_ = std::min(sum_ + add, kMax);
+    saturated_ = saturated_ || sum_ == kMax;
+    prev_y_ = tap.y[LANES - 1];
+    prev_good_ = good(tap, LANES - 1);
+    if (tap.side.blk_last) {
+      block_ = sum_;
+      sum_ = 0;
+    }
+  }
+
+  int64_t block() const { return block_; }
+  bool saturated() const { return saturated_; }
+
+ private:
+  static bool good(const Tap& tap, int lane) { return tap.side.clean && !tap.ovr[lane]; }
+
+  int64_t sum_ = 0;
+  int64_t block_ = 0;
+  int64_t prev_y_ = 0;
+  bool prev_good_ = false;
+  bool saturated_ = false;
 };
 
 class Bench {
@@ -62,6 +115,7 @@ class Bench {
     for (int i = 0; i < cycles; ++i) tick();
     top_->i_rst_n = 1;
     model_.reset();
+    pair_power_.reset();
     block_pending_ = false;
     solve_pending_ = false;
   }
@@ -74,12 +128,14 @@ class Bench {
   // One tap cycle through the RTL and the model
   void step(const Tap& tap) {
     drive(tap);
+    pair_power_.cycle(tap);
     if (model_.cycle(tap.y, tap.ovr, tap.side)) {
       check_.expect(!block_pending_, "block closed at cycle %lu before the previous o_blk_done",
                     static_cast<unsigned long>(cycle_));
       block_pending_ = true;
       block_edge_ = cycle_ + 1;
       expected_block_ = model_.block();
+      expected_u_ = pair_power_.block();
       ++blocks_closed_;
     }
     tick();
@@ -123,6 +179,7 @@ class Bench {
 
   std::vector<int32_t> last_step() const { return last_step_; }
   const mth::XcorrModel& model() const { return model_; }
+  const PairPower& pair_power() const { return pair_power_; }
   long blocks_closed() const { return blocks_closed_; }
   long solves_checked() const { return solves_checked_; }
 
@@ -206,6 +263,9 @@ class Bench {
     check_.expect(seen_r == expected_block_.r, "block %ld R'ss expected %lld seen %lld",
                   blocks_closed_, static_cast<long long>(expected_block_.r),
                   static_cast<long long>(seen_r));
+    const int64_t seen_u = static_cast<int64_t>(tb::get(top_->o_u, 0, U_W));
+    check_.expect(seen_u == expected_u_, "block %ld U expected %lld seen %lld", blocks_closed_,
+                  static_cast<long long>(expected_u_), static_cast<long long>(seen_u));
     for (int k = 0; k < M; ++k) {
       const uint64_t seen = tb::get(top_->o_cnt, k * CNT_W, CNT_W);
       check_.expect(seen == expected_block_.cnt[k], "block %ld count %d expected %u seen %lu",
@@ -228,6 +288,8 @@ class Bench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmth_xcorr_solve_tb> top_;
   mth::XcorrModel model_;
+  PairPower pair_power_;
+  int64_t expected_u_ = 0;
   uint64_t cycle_ = 0;
   int mu_k_ = 6;
 
@@ -547,6 +609,18 @@ void test_pairing(Bench& bench, tb::Checker& check) {
   check.expect(static_cast<int>(sums.cnt[M - 1]) == 2 * window, "pairing: R count %u",
                sums.cnt[M - 1]);
 
+  // U of the same pattern: pair m = 1 of group 0 and pair m = M of group 1
+  // hold the bad lane, every other pair of lanes l-1 and l enters.
+  int64_t per_cycle = 0;
+  for (int lane = 1; lane < LANES - 1; ++lane) {
+    const int64_t pair = (100 * lane - 700) + (100 * (lane + 1) - 700);
+    per_cycle += pair * pair;
+  }
+  check.expect(bench.pair_power().block() == window * per_cycle,
+               "pairing: U of the bench %lld, rule gives %lld",
+               static_cast<long long>(bench.pair_power().block()),
+               static_cast<long long>(window * per_cycle));
+
   // An unclean cycle spoils group 0 of the next cycle through y(0)
   for (int cycle = 0; cycle < 300 + window; ++cycle) {
     Tap tap;
@@ -602,6 +676,33 @@ void test_saturation(Bench& bench, tb::Checker& check) {
                static_cast<long long>(seen_max), static_cast<long long>(seen_min));
 }
 
+// U at its saturation. Every third sample is bad, so no P_m or R'ss term and
+// no count enters, and a third of the pairs add 2^32 each until U saturates.
+void test_u_saturation(Bench& bench, tb::Checker& check) {
+  const int64_t good_pairs = LANES / 3;  // at least, per cycle
+  const int64_t to_top = ((int64_t{1} << (U_W - 1)) >> 32) / good_pairs + 1000;
+  int64_t sample = 0;
+  for (int64_t cycle = 0; cycle < 300 + to_top; ++cycle) {
+    Tap tap;
+    tap.side.valid = true;
+    tap.side.clean = true;
+    tap.side.est = true;
+    tap.side.acc_g0 = cycle >= 300;
+    tap.side.acc_g1 = cycle >= 300;
+    tap.side.blk_last = cycle == 300 + to_top - 1;
+    for (int lane = 0; lane < LANES; ++lane, ++sample) {
+      tap.y[lane] = -32768;
+      tap.ovr[lane] = sample % 3 == 2;
+    }
+    bench.step(tap);
+  }
+  bench.drain();
+  check.expect(bench.pair_power().saturated() &&
+                   bench.pair_power().block() == (int64_t{1} << (U_W - 1)) - 1,
+               "U saturation coverage: U of the bench %lld",
+               static_cast<long long>(bench.pair_power().block()));
+}
+
 // Reset in mid-window clears the sums
 void test_reset(Bench& bench, std::mt19937_64& rng) {
   Stream stream(rng);
@@ -649,6 +750,7 @@ int main(int argc, char** argv) {
       {"stream", [&] { test_stream(bench, check, rng); }},
       {"pairing", [&] { test_pairing(bench, check); }},
       {"saturation", [&] { test_saturation(bench, check); }},
+      {"U saturation", [&] { test_u_saturation(bench, check); }},
       {"reset", [&] { test_reset(bench, rng); }},
   };
 
