@@ -602,8 +602,8 @@ state lies within DRIFT_LIM of the loaded one. Bounds on converged values
 are set from the plant and from ``dv/scripts/double_model.py`` runs of the
 same stimulus. Every case of this list runs in the ci suite except
 guard_fs8_acquire_reset_m4, guard_fs16_reset_default,
-guard_stop_release_s07 and guard_stop_wait_stationary_s07, which run in the
-full suite.
+guard_stop_release_s07, guard_stop_wait_stationary_s07 and
+guard_quality_retry_s07, which run in the full suite.
 guard_quiet_dc_m4, guard_quiet_gap_m4 and guard_config_mid_block, like
 seq_timeout_m4 and seq_settle_restart_m4, write DET_CFG 0, because their
 channel means differ on a DC input and read as an even-k tone at the reset
@@ -676,8 +676,8 @@ guard_quiet_dc_m4                  acquire at the reset QUIET_THR, every channel
                                    power
 guard_overrange_burst              bursts of 10 to 200 cycles on channel 3 in either
                                    window half: RESULT_CNT of every correlator, the
-                                   clipped freeze (offset and gain) and the frames
-                                   freeze (skew), COUNT0
+                                   clipped freeze (offset, gain and skew) and the
+                                   frames freeze (skew), COUNT0
 guard_config_mid_block             k_off, L and QUIET_THR written mid-block on DC
                                    input: exact offset readback (in offset LSBs)
                                    after each commit shows the latched values
@@ -750,8 +750,8 @@ seq_duty_track_m4                  DUTY 2 and then 3: SEQ_STATUS.EST and the BLK
 regs_reset_default                 reset values of the loop and status registers,
                                    RUN_CFG with RUN_LIM 104 on 23 taps and STOP_SIG
                                    16, every RUN_CFG bit writable, STOP_STAT
-                                   read-only, read-only writes ignored, reserved
-                                   word 0x07C
+                                   read-only, read-only writes ignored, QUAL_CFG
+                                   at QUAL_LIM 8 with bits 31:8 reading zero
 regs_loop_pstrb_default            PSTRB on every loop register, field widths, the
                                    KGAIN floor of 2, ten IRQ_EN bits
 regs_count_clear_m4                CMD.CLR away from a commit, in the commit cycle
@@ -835,8 +835,9 @@ guard_stop_release_s07             the stimulus of trim_track_noise_k252_s07 wit
                                    tone, the fourth ends it with a frozen commit,
                                    the loop adapts again and the SNDR ends within
                                    3 dB of zero skew (full suite)
-guard_stop_wait_stationary_s07     the same stimulus with the tone and noise kept:
-                                   an event in track with COUNT 64 and WAIT, the
+guard_stop_wait_stationary_s07     the same stimulus with the tone and noise kept
+                                   and QUAL_LIM 0: a limit event in track with
+                                   COUNT 64 and WAIT, the
                                    stop still waiting at COUNT 0 260 blocks later
                                    with one event and no ROLL or DTSAT, SNDR not
                                    more than 0.5 dB below bypass (full suite)
@@ -869,12 +870,11 @@ guard_stop_wait_run_m4             four signature commits in a row: a quiet bloc
                                    of the old tone after three changes clears it,
                                    and four more end the stop
 guard_stop_clip_m4                 a tone 1.3 times full scale from reset in track,
-                                   every commit clipped: with RUN_LIM 4 and STOP_SIG
-                                   16 an event sets COUNT 4 and WAIT, the clipped
-                                   first stopped commit leaves the reference clear,
-                                   the counter ends the stop (WAIT clear, EXP 1) and
-                                   the skew loop adapts again, and a second stop of
-                                   8 ends the same way
+                                   every commit clipped: with RUN_LIM 4 and a plant
+                                   skew of 10 trim LSBs the skew loop stays frozen
+                                   and at zero with no event for 40 blocks, and at
+                                   half scale it adapts into a limit event with
+                                   COUNT 4 and WAIT
 guard_stop_glide_band_s07          the stop of guard_stop_wait_stationary_s07
                                    waiting at COUNT 0, then the tone gliding from
                                    252/512 to 224/512 fs, inside the band, in 32
@@ -943,6 +943,50 @@ seq_stop_auto_track_m4             AUTO with the skew loop stopped: track entry 
                                    again, the stop and its WAIT held through it
 seq_stop_timeout_m4                stopped skew-phase commits advancing the phase
                                    counter to TSKEW and TOUT with TIMEOUT 8
+guard_stop_before_event_s07        the wrong-signed loop of set s07 at 252/512
+                                   unchecked after its first acquire jump, the
+                                   quality event at the commit that reports on the
+                                   first track block, and every one of the first 15
+                                   track windows within 0.5 dB of bypass (known
+                                   failure for the first)
+guard_quality_before_event_s07     the same stimulus read through the skew phase:
+                                   codes −18, −18 and −4 after the first jump,
+                                   −42, −54 and −1 at its end with no event, the
+                                   quality event at the first track commit with
+                                   QUAL set, no WAIT and the zero codes of the
+                                   snapshot, and the 15 track windows (known
+                                   failure for the first)
+guard_quality_right_sign_k249_s01  a right-signed loop at 249/512 with 0.5 LSB of
+                                   noise: its first jump overshoots 37 units past
+                                   the reference in the unchecked skew phase, RUNS
+                                   stays 0 and the SNDR ends within 3 dB of the
+                                   zero-skew figure
+guard_quality_input_change_s07     set s07 calibrated at 97/512, then 252/512 with
+                                   no event and every window above bypass less
+                                   0.5 dB, then 97/512 again: a quality event at
+                                   the first commit on it that goes back to the
+                                   calibrated set, every window after it within
+                                   0.5 dB of the bypass at 97/512
+guard_quality_retry_s07            STOP_HOLD 4 on the s07 stimulus: each stop ends
+                                   at its counter without WAIT, each try ends in a
+                                   quality event with the back-off doubled and EXP
+                                   grown to a STOP_CAP of 2, every stop window
+                                   within 0.5 dB of bypass and every try window
+                                   within 1.6 dB (full suite)
+guard_quality_level_m4             a 7 dB level drop with a skew step: three level
+                                   moves skipped, the fourth taking the reference,
+                                   no event, and the loop on to τ/g
+guard_quality_off_s07              the s07 stimulus with QUAL_LIM 0: no event in
+                                   acquire or in the first 14 track blocks, the
+                                   limit test at the 14th with QUAL clear and WAIT
+                                   set, and the window after it within 0.5 dB of
+                                   bypass
+regs_quality_m4                    QUAL_CFG reset, readback and byte strobes, a
+                                   quality event from a skew step (COUNT 64, EXP 1,
+                                   QUAL, no WAIT), QUAL kept through CMD.CLR and a
+                                   load and cleared by a limit event with WAIT,
+                                   and QUAL_LIM 0 in the shadow only, committed
+                                   too late for a commit and committed in time
 guard_fs8_acquire_m4               fs/8 on M = 4 from reset in acquire with DET_THR
                                    4096 and the skews of set s01: det_odd freezes
                                    every commit, the offset phase holds, RB stays at
@@ -968,7 +1012,7 @@ seq_clip_acquire_m4                persistent clipping in acquire with TIMEOUT 4
                                    count for the entry commit of an acquire request
                                    from acquire or for a factory load commit, and a
                                    track request leaves the phase with the skew loop
-                                   adapting
+                                   frozen as clipped
 seq_tout_quiet_m4                  the input goes silent in the first gain block:
                                    with TIMEOUT 6, TGAIN and TOUT at the sixth quiet
                                    commit and not the fifth; AUTO enters track when
@@ -1061,7 +1105,10 @@ The runaway stop is covered by the cases below. guard_stop_release_s07,
 guard_stop_wait_stationary_s07, trim_track_noise_k252_s07 and
 trim_track_noise_k251_s11 run in the full suite and the others in the ci
 suite. The two trim_track_noise cases are described in the estimator
-verification note.
+verification note. A stop after a quality event alone never waits, so the
+s07 cases that test the wait after 30 skew-phase blocks
+(guard_stop_wait_stationary_s07, guard_stop_glide_band_s07 and
+guard_stop_drift_lim_s07) write QUAL_LIM 0 to keep the limit test's stop.
 
 ==========================  ===============================================
 Rule                        Cases
@@ -1075,15 +1122,16 @@ Zero relative write         guard_stop_relative_m4 (channel 1 off zero),
                             guard_runaway_load_m4,
                             guard_stop_trim_off_k252_s01, _s03 (codes kept)
 Stop length and back-off    regs_stop_length_m4, guard_runaway_load_m4,
-                            regs_stop_wait_m4, guard_stop_clip_m4 (a
-                            second stop of 8 with EXP 2)
+                            regs_stop_wait_m4, guard_quality_retry_s07
+                            (stops of 4, 8, 16 and 16 at STOP_CAP 2)
 Clean count                 regs_stop_length_m4
 Wait flag at the event      regs_stop_wait_m4, guard_runaway_load_m4,
-                            regs_stop_length_m4 (clear with STOP_SIG 0)
+                            regs_stop_length_m4 (clear with STOP_SIG 0),
+                            regs_quality_m4, guard_quality_retry_s07 (clear
+                            after a quality event alone)
 Reference at the first      guard_stop_wait_back_off_m4 (DUTY 0 and 1, a
 stopped commit only         quiet first commit), regs_stop_wait_m4,
-                            guard_stop_wait_gap_m4, guard_stop_clip_m4 (a
-                            clipped first commit)
+                            guard_stop_wait_gap_m4
 Signature commits only      guard_stop_wait_quiet_m4 (quiet, clipped and
                             ofs_implausible blocks), guard_stop_wait_run_m4
 LOG table and σ             model_check (LOG, λ and σ against doubles),
@@ -1112,21 +1160,91 @@ Mirror about fs/4           guard_stop_mirror_s09 (a wait at 4/512 with
                             quarter of a bin off the mirror)
 Stop end with DRIFT_LIM     guard_stop_drift_lim_s07 (a rollback to the
                             event's set every 14 blocks)
-Persistent clipping ends    guard_stop_clip_m4 (two stops under a tone at
-the stop at its counter     1.3 times full scale)
+Persistent clipping         guard_stop_clip_m4 (no event under a tone at
+freezes the skew loop       1.3 times full scale), guard_overrange_burst,
+                            seq_clip_acquire_m4
 Acquire-entry order         seq_stop_acquire_entry_m4
 Load and acquire entry      regs_stop_wait_clear_m4, regs_stop_commit_m4
 clear a waiting stop
 AUTO and timeout            seq_stop_auto_track_m4, seq_stop_timeout_m4
 Register outcomes           regs_stop_commit_m4, regs_stop_length_m4 (RUNS
                             and CMD.CLR), regs_reset_default (RUN_CFG.SIG
-                            at 16, STOP_STAT read-only)
+                            at 16, QUAL_CFG at 8, STOP_STAT read-only)
 STOP cause                  regs_stop_irq_m4, regs_irq_trim_m4 (none with
                             RUN_LIM 0)
 RUN_LIM reset per taps      regs_reset_default (23 taps),
                             regs_stop_length_m4 (31 taps),
                             guard_stop_right_sign_m8_t15 (15 taps)
 ==========================  ===============================================
+
+The quality check of the runaway stop is covered by the cases below, all
+in the ci suite but guard_quality_retry_s07 (full suite), and by
+model_check, whose closed loops replay the rule on
+every commit record of a run. The specification lets the wrong steps of a
+run stay in place for at least one estimation interval (2^DUTY blocks in
+track) before the event replaces them, and longer when the first wrong
+steps are small, and puts the loss of a run at up to about 0.8 dB before
+it is over and 1.6 dB at one commit. guard_quality_retry_s07 therefore
+holds the windows of each try to 1.6 dB below bypass and every other window
+after the first event to 0.5 dB.
+
+==========================  ===============================================
+Rule                        Cases
+==========================  ===============================================
+U and V                     model_check (U against a sum over the samples in
+                            time order with random bad samples and groups,
+                            the 56-bit width, V against doubles and at its
+                            13-bit ends)
+Reference and snapshot      guard_quality_before_event_s07 (the event writes
+from the first quality      the set of the first skew-phase block),
+block                       regs_quality_m4, model_check
+Over, two in a row, or      regs_quality_m4 (past twice QUAL_LIM at once),
+past twice QUAL_LIM         guard_quality_retry_s07,
+                            plan_reverse_move_k252_s03, guard_image_drift
+                            (two in a row), model_check
+No check after the first    guard_quality_right_sign_k249_s01 (37 units past
+jump of a skew phase        the reference), guard_quality_before_event_s07,
+                            model_check
+Level moves                 guard_quality_level_m4 (three skipped, the fourth
+                            taking the reference), model_check
+Reference follows a stop    guard_quality_retry_s07, model_check
+Lowered reference and       guard_quality_input_change_s07,
+its snapshot                plan_reverse_move_k252_s03 (events that go back
+                            to the best set), model_check
+Event set at a quality      guard_quality_input_change_s07 and
+event alone                 guard_quality_before_event_s07 (TRIM_EN set),
+                            regs_quality_m4 (TRIM_EN clear), model_check
+No wait after a quality     regs_quality_m4, guard_quality_retry_s07,
+event alone                 model_check
+Clean count at a checked    model_check (a right-signed loop settled past
+commit that is not over     half of RUN_LIM clears the exponent with the
+                            check on and keeps it with the check off)
+Clears at a load, any       regs_quality_m4 (load and events), model_check
+event, a drift event and    (load, events, acquire entry, and a track entry
+an acquire entry            that keeps it)
+QUAL_LIM 0 off              guard_quality_off_s07, regs_quality_m4, the s07
+                            cases of the wait, model_check
+STOP_STAT.QUAL              regs_quality_m4 (set by the check, kept through
+                            CMD.CLR and a load, cleared by the limit test),
+                            guard_quality_off_s07 (clear)
+QUAL_CFG reset, readback    regs_quality_m4 (a commit in the measured block
+and shadow commit           is too late for its commit), regs_reset_default
+Tries on the same input     guard_quality_retry_s07
+Input change in track       guard_quality_input_change_s07, guard_image_drift
+==========================  ===============================================
+
+A drift event's clear of the reference and a quality event with TRIM_EN
+clear whose codes differ from the snapshot's are exercised by model_check
+and by no directed top-level case, and the 56-bit saturation of U cannot be
+reached by any input.
+
+guard_quality_before_event_s07 and guard_stop_before_event_s07 stay in as
+known failures. No commit of the acquire skew phase is checked after its
+first jump, so the first track block of set s07 at 252/512 is measured with
+the set that acquire left and reads 12.91 dB against a bypass of 23.12 dB
+before the event at the commit that reports on it. The specification keeps
+the acquire skew phase out of the check, and the windows after the event
+are at bypass.
 
 unit_guard_m4, _m8 and _m16 check the same rules at the unit against the
 testbench's reference, with directed blocks for the limit in both signs,
@@ -1344,6 +1462,10 @@ Loops, guard, trim and sequencing
        _m8, _m16, mth_formal_guard
      - STOP cause, STOP_STAT, SEQ_STATUS.STOP, RB and ``o_trim_code`` after
        an event, the zero relative write and the stop counter proved
+   * - Quality check of the runaway stop
+     - the cases of the quality check table in Test plan, model_check
+     - STOP_STAT with QUAL, QUAL_CFG, ``o_trim_code`` after an event, windows
+       against bypass, and every commit against the model
    * - Modes off, bypass, acquire, track and hold
      - seq_off_acquire_m4, bypass_hold_boundary_default,
        regs_collisions_default, seq_request_collision_m4

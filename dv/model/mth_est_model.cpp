@@ -35,9 +35,11 @@ XcorrModel::XcorrModel(int m) : m_(m) {
 void XcorrModel::reset() {
   sum_.assign(m_, 0);
   count_.assign(m_, 0);
+  pairs_ = 0;
   block_.d.assign(m_ - 1, 0);
   block_.r = 0;
   block_.cnt.assign(m_, 0);
+  block_.u = 0;
   prev_y_ = 0;
   prev_good_ = false;
 }
@@ -45,6 +47,7 @@ void XcorrModel::reset() {
 bool XcorrModel::cycle(const int32_t* y, const uint8_t* ovr, const TapSide& side) {
   std::vector<__int128> add(m_, 0);
   std::vector<uint32_t> inc(m_, 0);
+  __int128 add_pairs = 0;
 
   for (int group = 0; group < 2; ++group) {
     // y(0) of group 0 is channel M of the previous cycle's group 1
@@ -76,6 +79,12 @@ bool XcorrModel::cycle(const int32_t* y, const uint8_t* ovr, const TapSide& side
       add[m_ - 1] += static_cast<__int128>(v[1]) * (v[3] - v[1]);
       inc[m_ - 1] += 1;
     }
+    for (int k = 1; k <= m_; ++k) {
+      if (good[k - 1] && good[k]) {
+        const __int128 pair = v[k - 1] + v[k];
+        add_pairs += pair * pair;
+      }
+    }
   }
 
   // Both groups of a cycle enter the sum together, then saturate
@@ -83,6 +92,7 @@ bool XcorrModel::cycle(const int32_t* y, const uint8_t* ovr, const TapSide& side
     sum_[k] = sat_signed(static_cast<__int128>(sum_[k]) + add[k], kAccW);
     count_[k] += inc[k];
   }
+  pairs_ = sat_signed(static_cast<__int128>(pairs_) + add_pairs, kPairW);
 
   prev_y_ = y[2 * m_ - 1];
   prev_good_ = side.clean && !ovr[2 * m_ - 1];
@@ -92,8 +102,10 @@ bool XcorrModel::cycle(const int32_t* y, const uint8_t* ovr, const TapSide& side
   for (int k = 0; k < m_ - 1; ++k) block_.d[k] = sum_[k];
   block_.r = sum_[m_ - 1];
   block_.cnt = count_;
+  block_.u = pairs_;
   sum_.assign(m_, 0);
   count_.assign(m_, 0);
+  pairs_ = 0;
   return true;
 }
 

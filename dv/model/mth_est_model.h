@@ -16,6 +16,7 @@ struct BlockSums {
   std::vector<int64_t> d;     // M-1 entries, d_1 first
   int64_t r;                  // R'ss
   std::vector<uint32_t> cnt;  // M entries: d_1..d_{M-1}, then R
+  int64_t u = 0;              // U of the quality check, 56 bits, no count
 };
 
 class XcorrModel {
@@ -30,6 +31,7 @@ class XcorrModel {
   int m_;
   std::vector<int64_t> sum_;  // d_1..d_{M-1}, then R
   std::vector<uint32_t> count_;
+  int64_t pairs_;  // U
   BlockSums block_;
   int32_t prev_y_;  // channel M of the previous tap cycle's group 1
   bool prev_good_;
@@ -45,6 +47,7 @@ int recip_entry(int f);
 
 // Shared constants of the estimator arithmetic
 constexpr int kAccW = 48;
+constexpr int kPairW = 56;  // U
 constexpr int kDtStateW = 24;
 constexpr int kDtW = 18;
 

@@ -307,7 +307,7 @@ void stop_update(StopState* s, const LoopCfg& cfg, const StopCommit& c) {
     s->count = cfg.stop_hold << std::min(s->exp, cfg.stop_cap);
     if (cfg.stop_hold != 0) s->exp = std::min(s->exp + 1, cfg.stop_cap);
     s->clean = 0;
-    s->wait = cfg.stop_sig != 0 && s->count != 0;
+    s->wait = c.limit && cfg.stop_sig != 0 && s->count != 0;
     s->first = true;
     s->has_ref = false;
     s->ref = 0;
@@ -317,6 +317,65 @@ void stop_update(StopState* s, const LoopCfg& cfg, const StopCommit& c) {
     if (s->clean >= cfg.stop_clean) s->exp = 0;
   }
   if (c.clear) *s = StopState{};
+}
+
+// QUALITY CHECK
+
+int quality_figure(int64_t u, int64_t q1) {
+  return signature_log(static_cast<uint64_t>(u)) - signature_log(static_cast<uint64_t>(q1));
+}
+
+bool jumped(const std::vector<int>& jsign) {
+  for (size_t c = 1; c < jsign.size(); ++c) {
+    if (jsign[c] != 0) return true;
+  }
+  return false;
+}
+
+QualityDecision quality_decide(const QualityState& s, int qual_lim, const QualityCommit& c) {
+  QualityDecision d;
+  if (!c.block) return d;
+  d.level_move = s.set && std::abs(c.level - s.level) > kLevelMove;
+  d.checked = !d.level_move && c.adapts && s.set && qual_lim != 0 && !c.jumped;
+  d.over = d.checked && c.v > s.ref + qual_lim;
+  d.event = d.checked && (c.v > s.ref + 2 * qual_lim || (d.over && s.over));
+  return d;
+}
+
+bool quality_update(QualityState* s, int qual_lim, const QualityCommit& c,
+                    const QualityDecision& d, bool event, bool clear) {
+  bool snapshot = false;
+  auto take = [&] {
+    s->set = true;
+    s->ref = c.v;
+    s->level = c.level;
+    s->over = false;
+    s->moves = 0;
+    snapshot = true;
+  };
+
+  if (c.block && d.level_move) {
+    if (++s->moves == kLevelMoves) take();
+  } else if (c.block) {
+    s->moves = 0;
+    if (!event && (!s->set || c.stopped)) {
+      take();
+    } else if (!event && d.checked) {
+      s->over = d.over;
+      if (c.v + qual_lim < s->ref) {
+        s->ref = c.v + qual_lim;
+        snapshot = true;
+      }
+    }
+  }
+
+  // Clears come last
+  if (event || clear) {
+    s->set = false;
+    s->over = false;
+    s->moves = 0;
+  }
+  return snapshot;
 }
 
 }  // namespace mth

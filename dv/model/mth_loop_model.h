@@ -10,7 +10,7 @@
 namespace mth {
 
 // LOOP CONFIGURATION
-// Software fields of LOOP_CFG to TRIM_CFG and RUN_CFG, with their reset
+// Software fields of LOOP_CFG to TRIM_CFG, RUN_CFG and QUAL_CFG, with their reset
 // values. The reset of run_lim depends on the build, see run_lim_reset.
 struct LoopCfg {
   int k_off = 2;
@@ -40,6 +40,7 @@ struct LoopCfg {
   int stop_cap = 4;
   int stop_clean = 255;
   int stop_sig = 16;  // 1/64 octave of |R'ss|/Q_1, 0 off
+  int qual_lim = 8;   // 1/64 octave of U/Q_1, 0 off
 };
 
 // Loop indices of settle counters, flags and masks
@@ -173,12 +174,56 @@ struct StopCommit {
   bool signature = false;  // stopped, no reason but ofs_implausible, |R'ss| and Q_1 not zero
   int sigma = 0;
   bool event = false;
+  bool limit = false;    // the limit test raised the event
   bool adapted = false;  // the skew loop adapted and no event replaced the commit
   bool clean = false;
   bool clear = false;  // a factory load or the commit of an acquire entry, applied last
 };
 
 void stop_update(StopState* s, const LoopCfg& cfg, const StopCommit& c);
+
+// QUALITY CHECK
+constexpr int kLevelMove = 64;  // |lambda(Q_1) - L_ref| of a level move
+constexpr int kLevelMoves = 4;  // level moves in a row that take the reference
+
+// V = lambda(U) - lambda(Q_1), both not zero
+int quality_figure(int64_t u, int64_t q1);
+
+// A skew phase in which a jump has been made: some channel 2 to M has JSIGN
+// not zero. Entry 0 is channel 1 and is not read.
+bool jumped(const std::vector<int>& jsign);
+
+struct QualityState {
+  bool set = false;  // V_ref, L_ref and the snapshot are valid
+  int ref = 0;       // V_ref
+  int level = 0;     // L_ref
+  bool over = false;
+  int moves = 0;  // level moves in a row, 0 to 4
+};
+
+// Inputs of the quality check at one commit
+struct QualityCommit {
+  bool block = false;  // a quality block, so v and level are valid
+  int v = 0;
+  int level = 0;          // lambda(Q_1)
+  bool adapts = false;    // the skew loop adapts, before any event replaces the commit
+  bool stopped = false;   // the skew loop is stopped at this commit
+  bool jumped = false;    // a skew-phase block after a jump of the phase
+};
+
+struct QualityDecision {
+  bool level_move = false;
+  bool checked = false;
+  bool over = false;
+  bool event = false;
+};
+
+QualityDecision quality_decide(const QualityState& s, int qual_lim, const QualityCommit& c);
+// State after the commit. event is a runaway event of either test, and clear
+// a factory load, a drift event or the commit of an acquire entry. Returns
+// true when the snapshot takes the set that the block was measured with.
+bool quality_update(QualityState* s, int qual_lim, const QualityCommit& c,
+                    const QualityDecision& d, bool event, bool clear);
 
 }  // namespace mth
 

@@ -75,6 +75,7 @@ constexpr uint32_t kCount0 = 0x06C;
 constexpr uint32_t kCount1 = 0x070;
 constexpr uint32_t kRunCfg = 0x074;
 constexpr uint32_t kStopStat = 0x078;
+constexpr uint32_t kQualCfg = 0x07C;
 constexpr uint32_t kResult = 0x080;
 constexpr uint32_t kResultCnt = 0x100;
 constexpr uint32_t kFact = 0x200;
@@ -117,7 +118,7 @@ int reg_address(const std::string& name, int index) {
       {"WINDOW_CFG", {0x054, 0}},  {"TRIM_CFG", {0x058, 0}},    {"SEQ_STATUS", {0x05C, 0}},
       {"FREEZE_STAT", {0x060, 0}}, {"CLAMP_STAT", {0x064, 0}},  {"TRIM_STAT", {0x068, 0}},
       {"COUNT0", {0x06C, 0}},      {"COUNT1", {0x070, 0}},      {"RUN_CFG", {0x074, 0}},
-      {"STOP_STAT", {0x078, 0}},
+      {"STOP_STAT", {0x078, 0}},   {"QUAL_CFG", {0x07C, 0}},
   };
   auto it = table.find(name);
   if (it == table.end()) return -1;
@@ -181,6 +182,9 @@ void TopModel::reset() {
   z_ref_.assign(b_.m, 0);
   hold_count_ = 0;
   stop_ = StopState{};
+  quality_ = QualityState{};
+  quality_set_.assign(b_.m, Bank{});
+  stop_qual_ = false;
   window_count_ = 0;
   window_mark_ = false;
   trim_.assign(b_.m, TrimState{});
@@ -444,7 +448,7 @@ void TopModel::finish_cycle(Aligned& a) {
 
 bool TopModel::mapped(uint32_t addr) const {
   addr &= 0xFFCu;
-  if (addr < kResult) return true;  // the reserved range is mapped
+  if (addr < kResult) return true;
   if (addr >= kResult && addr < kResult + 8u * b_.m) return true;
   if (addr >= kResultCnt && addr < kResultCnt + 4u * b_.m) return true;
   if (addr >= kFact && addr < kFact + 16u * b_.m) return true;
@@ -513,11 +517,13 @@ uint32_t TopModel::read_reg(uint32_t addr) const {
       return count_roll_ | count_move_ << 16;
     case kStopStat:
       return uint32_t(stop_.count) | uint32_t(stop_.wait) << 15 | uint32_t(stop_.exp) << 16 |
-             count_runs_ << 24;
+             uint32_t(stop_qual_) << 19 | count_runs_ << 24;
     default:
       break;
   }
-  if ((addr >= kLoopCfg && addr <= kTrimCfg) || addr == kRunCfg) return read_loop_reg(addr);
+  if ((addr >= kLoopCfg && addr <= kTrimCfg) || addr == kRunCfg || addr == kQualCfg) {
+    return read_loop_reg(addr);
+  }
   if (addr >= kResult && addr < kResult + 8u * m) {
     const int i = (addr - kResult) / 8;
     const int64_t v = result_[i];
@@ -598,7 +604,7 @@ void TopModel::write_reg(uint32_t addr, uint32_t data, uint32_t strb, uint32_t* 
     default:
       break;
   }
-  if ((addr >= kLoopCfg && addr <= kTrimCfg) || addr == kRunCfg) {
+  if ((addr >= kLoopCfg && addr <= kTrimCfg) || addr == kRunCfg || addr == kQualCfg) {
     write_loop_reg(addr, merge_bytes(read_loop_reg(addr), data, strb));
     return;
   }
@@ -622,7 +628,7 @@ void TopModel::write_reg(uint32_t addr, uint32_t data, uint32_t strb, uint32_t* 
   }
 }
 
-// Shadow loop registers, LOOP_CFG to TRIM_CFG and RUN_CFG
+// Shadow loop registers, LOOP_CFG to TRIM_CFG, RUN_CFG and QUAL_CFG
 uint32_t TopModel::read_loop_reg(uint32_t addr) const {
   const LoopCfg& l = shadow_.loop;
   switch (addr) {
@@ -652,6 +658,8 @@ uint32_t TopModel::read_loop_reg(uint32_t addr) const {
     case kRunCfg:
       return uint32_t(l.run_lim) | uint32_t(l.stop_hold) << 8 | uint32_t(l.stop_cap) << 16 |
              uint32_t(l.stop_sig) << 19 | uint32_t(l.stop_clean) << 24;
+    case kQualCfg:
+      return uint32_t(l.qual_lim);
     default:
       return 0;
   }
@@ -710,6 +718,9 @@ void TopModel::write_loop_reg(uint32_t addr, uint32_t v) {
       l.stop_cap = (v >> 16) & 7;
       l.stop_sig = (v >> 19) & 31;
       l.stop_clean = (v >> 24) & 0xFF;
+      break;
+    case kQualCfg:
+      l.qual_lim = v & 0xFF;
       break;
     default:
       break;
@@ -840,7 +851,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     const bool all = f.quiet || f.det_odd || f.hold;
     frozen[kLoopOffset] = all || f.clipped || (f.det_even && f.ofs_implausible);
     frozen[kLoopGain] = all || f.clipped || f.det_even;
-    frozen[kLoopSkew] = all || f.det_even || f.rss_low || f.frames || stopped;
+    frozen[kLoopSkew] = all || f.clipped || f.det_even || f.rss_low || f.frames || stopped;
   }
   bool frozen_any = false;
   bool adapt[3];
@@ -879,8 +890,34 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   // Runaway check, relative to channel 1 with the codes before the commit
   std::vector<int32_t> old_code(m);
   for (int c = 0; c < m; ++c) old_code[c] = old[c].code;
-  const bool runaway =
+  const bool limit =
       adapt[kLoopSkew] && runaway_event(state_p, old_code, old[0].state, lc.run_lim);
+
+  // Quality check, with the acquire state from before the commit
+  const Freeze& why = checks.why;
+  const bool plain = !(why.quiet || why.det_odd || why.det_even || why.rss_low || why.frames ||
+                       why.clipped || why.hold);
+  QualityCommit qc;
+  if (est && (skew_phase || track)) {
+    const int64_t u = xcorr_->block().u;
+    const int64_t q1 = stat_->block().sq[0];
+    qc.block = plain && u != 0 && q1 != 0;
+    if (qc.block) {
+      qc.v = quality_figure(u, q1);
+      qc.level = signature_log(static_cast<uint64_t>(q1));
+    }
+  }
+  qc.adapts = adapt[kLoopSkew];
+  qc.stopped = stopped;
+  if (skew_phase) {
+    std::vector<int> jsign(m);
+    for (int c = 0; c < m; ++c) jsign[c] = trim_[c].jsign;
+    qc.jumped = jumped(jsign);
+  }
+  const QualityDecision qd = quality_decide(quality_, lc.qual_lim, qc);
+  const bool quality = qd.event;
+
+  const bool runaway = limit || quality;
   if (runaway) rollback = false;
   const bool replaced = rollback || runaway;
   if (replaced) {
@@ -1039,9 +1076,11 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   } else if (rollback) {
     bank_ = snapshot_;
   } else if (runaway) {
+    // A quality event alone goes back to the quality snapshot
     bank_ = old;
     for (int c = 1; c < m; ++c) {
-      const RunawaySet set = runaway_set(lc.trim_en, old[0].state, old[0].code, old[c].code);
+      const Bank& base = limit ? old[0] : quality_set_[c];
+      const RunawaySet set = runaway_set(lc.trim_en, base.state, base.code, old[c].code);
       bank_[c].state = set.state;
       bank_[c].code = set.code;
     }
@@ -1091,19 +1130,22 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   StopCommit sc;
   sc.stopped = stopped;
   if (stopped) {
-    const Freeze& f = checks.why;
     const int64_t rss = xcorr_->block().r;
     const int64_t q1 = stat_->block().sq[0];
-    sc.signature = !(f.quiet || f.det_odd || f.det_even || f.rss_low || f.frames || f.clipped ||
-                     f.hold) &&
-                   rss != 0 && q1 != 0;
+    sc.signature = plain && rss != 0 && q1 != 0;
     if (sc.signature) sc.sigma = signature(rss, q1);
   }
   sc.event = runaway;
+  sc.limit = limit;
   sc.adapted = adapt[kLoopSkew];
-  sc.clean = clean_commit(state_p, old_code, old[0].state, lc.run_lim, moved != 0);
+  sc.clean = clean_commit(state_p, old_code, old[0].state, lc.run_lim, moved != 0) ||
+             (moved == 0 && qd.checked && !qd.over);
   sc.clear = load || blk_cfg_.acquire_entry;
   stop_update(&stop_, lc, sc);
+  if (runaway) stop_qual_ = !limit;
+  const bool snapshot =
+      quality_update(&quality_, lc.qual_lim, qc, qd, runaway, sc.clear || rollback);
+  if (snapshot) quality_set_ = old;
 
   // Settle windows, on steps scaled by the inverse step size. Only a block of
   // the present mode and phase counts, so not the one before an entry. A
@@ -1206,6 +1248,18 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   rec.signature = sc.signature;
   rec.sigma = sc.sigma;
   rec.frozen = frozen_any;
+  rec.quality = qc.block;
+  rec.v = qc.v;
+  rec.jumped = qc.jumped;
+  rec.level_move = qd.level_move;
+  rec.checked = qd.checked;
+  rec.over = qd.over;
+  rec.quality_event = quality;
+  rec.ref_set = quality_.set;
+  rec.ref = quality_.ref;
+  rec.over_flag = quality_.over;
+  rec.moves = quality_.moves;
+  rec.snapshot = snapshot;
   blocks_.push_back(std::move(rec));
 
   step_ready_ = false;

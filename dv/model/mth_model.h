@@ -95,6 +95,18 @@ struct BlockRecord {
   bool signature;  // a stopped commit that reads the block's signature
   int sigma;
   bool frozen;  // an allowed loop was frozen
+  bool quality;        // a quality block, with its figure v
+  int v;
+  bool jumped;         // a skew-phase block after a jump of the phase
+  bool level_move;
+  bool checked;        // the quality check judged the commit
+  bool over;
+  bool quality_event;  // the check fired, with or without the limit test
+  bool ref_set;        // quality state after the commit
+  int ref;
+  bool over_flag;
+  int moves;
+  bool snapshot;  // the quality snapshot took the set before this commit
 };
 
 class TopModel {
@@ -304,6 +316,9 @@ class TopModel {
   std::vector<int64_t> z_ref_;
   int hold_count_ = 0;
   StopState stop_;
+  QualityState quality_;
+  std::vector<Bank> quality_set_;  // snapshot of the quality check
+  bool stop_qual_ = false;         // STOP_STAT.QUAL
   int window_count_ = 0;
   bool window_mark_ = false;
   std::vector<TrimState> trim_;

@@ -1,4 +1,5 @@
 // Self-check of the top-level model and the plant against double-precision arithmetic.
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <random>
@@ -403,6 +404,7 @@ mth::StopCommit commit(bool stopped, bool event, bool adapted, bool clean, bool 
   mth::StopCommit c;
   c.stopped = stopped;
   c.event = event;
+  c.limit = event;
   c.adapted = adapted;
   c.clean = clean;
   c.clear = clear;
@@ -1039,6 +1041,7 @@ mth::StopCommit stopped_commit(bool signature, int sigma) {
 mth::StopCommit event_commit() {
   mth::StopCommit c;
   c.event = true;
+  c.limit = true;
   return c;
 }
 
@@ -1188,6 +1191,18 @@ void check_release_arithmetic() {
   mth::stop_update(&s, cfg, event_commit());
   check(!s.wait && !s.stopped(), "STOP_HOLD 0 sets no wait");
 
+  // A quality event alone sets no wait, so its stop ends at the counter
+  cfg = mth::LoopCfg{};
+  cfg.stop_hold = 2;
+  s = mth::StopState{};
+  mth::StopCommit quality = event_commit();
+  quality.limit = false;
+  mth::stop_update(&s, cfg, quality);
+  check(s.count == 2 && !s.wait && s.first, "a quality event alone sets no wait");
+  mth::stop_update(&s, cfg, stopped_commit(true, 7));
+  mth::stop_update(&s, cfg, stopped_commit(true, 7));
+  check(!s.stopped(), "the stop of a quality event ends at its counter");
+
   // A second event clears the reference and the change count
   cfg = mth::LoopCfg{};
   s = mth::StopState{};
@@ -1209,6 +1224,455 @@ void check_release_arithmetic() {
   mth::stop_update(&s, cfg, clear);
   check(!s.stopped() && !s.has_ref && !s.first && s.count == 0,
         "event at an acquire-entry commit");
+}
+
+// QUALITY CHECK
+// U against a sum over the samples in time order: every pair of an
+// accumulated frame, y(0) being the sample before it, with both samples good
+void check_pair_sum() {
+  const int m = 4;
+  mth::XcorrModel x(m);
+  std::mt19937_64 rng(41);
+  std::vector<int64_t> sample;
+  std::vector<bool> good;
+  __int128 want = 0;
+  int blocks = 0;
+  for (int cycle = 0; cycle < 3 * 64; ++cycle) {
+    mth::TapSide side{};
+    side.valid = true;
+    side.clean = rng() % 10 != 0;
+    const int pick = static_cast<int>(rng() % 4);
+    side.acc_g0 = pick == 0 || pick == 1;
+    side.acc_g1 = pick == 0 || pick == 2;
+    side.blk_last = cycle % 64 == 63;
+    int32_t y[2 * m];
+    uint8_t ovr[2 * m];
+    for (int l = 0; l < 2 * m; ++l) {
+      y[l] = static_cast<int32_t>(rng() % 65536) - 32768;
+      ovr[l] = rng() % 20 == 0;
+      sample.push_back(y[l]);
+      good.push_back(side.clean && !ovr[l]);
+    }
+    for (int g = 0; g < 2; ++g) {
+      if (!(g == 0 ? side.acc_g0 : side.acc_g1)) continue;
+      for (int c = 0; c < m; ++c) {
+        const size_t at = (2 * static_cast<size_t>(cycle) + g) * m + c;
+        if (at == 0 || !good[at - 1] || !good[at]) continue;
+        const __int128 pair = sample[at - 1] + sample[at];
+        want += pair * pair;
+      }
+    }
+    if (x.cycle(y, ovr, side)) {
+      ++blocks;
+      check(x.block().u == static_cast<int64_t>(want), "U of block " + std::to_string(blocks));
+      want = 0;
+    }
+  }
+  check(blocks == 3, "three blocks of U");
+
+  // Full-scale pairs on M = 16: the sum stays exact up to 2^55 - 1, then saturates
+  const int wide = 16;
+  mth::XcorrModel big(wide);
+  const __int128 term = static_cast<__int128>(65534) * 65534;
+  const __int128 top = (static_cast<__int128>(1) << 55) - 1;
+  const int length = static_cast<int>((top / term + 1) / (2 * wide)) + 1;
+  for (int cycles : {length - 1, length}) {
+    mth::TapSide side{};
+    side.valid = side.clean = side.acc_g0 = side.acc_g1 = true;
+    int32_t y[2 * wide];
+    uint8_t ovr[2 * wide] = {};
+    for (int l = 0; l < 2 * wide; ++l) y[l] = 32767;
+    big.reset();
+    // The first pair of the first cycle has a bad y(0) after reset
+    for (int i = 0; i < cycles; ++i) {
+      side.blk_last = i == cycles - 1;
+      big.cycle(y, ovr, side);
+    }
+    const __int128 exact = (2 * wide * static_cast<__int128>(cycles) - 1) * term;
+    check(big.block().u == static_cast<int64_t>(exact > top ? top : exact),
+          "U of " + std::to_string(cycles) + " full-scale cycles");
+    check((exact > top) == (cycles == length), "U saturation reached at the expected cycle");
+  }
+}
+
+mth::QualityCommit quality_commit(int v, bool adapts) {
+  mth::QualityCommit c;
+  c.block = true;
+  c.v = v;
+  c.level = 40 * 64;
+  c.adapts = adapts;
+  return c;
+}
+
+// One commit through the rule, returning its decision
+mth::QualityDecision quality_step(mth::QualityState* s, int lim, const mth::QualityCommit& c,
+                                  bool* snapshot, bool clear = false) {
+  const mth::QualityDecision d = mth::quality_decide(*s, lim, c);
+  *snapshot = mth::quality_update(s, lim, c, d, d.event, clear);
+  return d;
+}
+
+void check_quality_arithmetic() {
+  // V against the double reference, and of sums a power of two apart
+  std::mt19937_64 rng(43);
+  for (int i = 0; i < 10000; ++i) {
+    const int64_t u = static_cast<int64_t>(rng() >> (9 + rng() % 48)) + 1;
+    const int64_t q = static_cast<int64_t>(rng() >> (17 + rng() % 40)) + 1;
+    check(mth::quality_figure(u, q) == lambda_of(double(u)) - lambda_of(double(q)),
+          "V against the double reference");
+  }
+  check(mth::quality_figure(int64_t{3} << 30, int64_t{3} << 33) == -192, "V of U = Q_1/8");
+  check(mth::quality_figure(int64_t{1} << 40, 1) == 40 * 64, "V of U = 2^40 Q_1");
+  check(mth::quality_figure((int64_t{1} << 55) - 1, 1) == 54 * 64 + 64 - 1 &&
+            mth::quality_figure(1, (int64_t{1} << 47) - 1) == 1 - 46 * 64 - 64,
+        "V at its ends fits 13 bits");
+
+  // A jump of the skew phase: channels 2 to M only
+  check(!mth::jumped({0, 0, 0, 0}), "no jump");
+  check(mth::jumped({0, 0, -1, 0}), "a jump of channel 3");
+  check(!mth::jumped({1, 0, 0, 0}), "channel 1 has no jump");
+
+  // The first quality block takes the reference and the snapshot
+  const int lim = 8;
+  mth::QualityState s;
+  bool snap = false;
+  mth::QualityDecision d = quality_step(&s, lim, quality_commit(-250, true), &snap);
+  check(!d.checked && s.set && s.ref == -250 && s.level == 40 * 64 && snap,
+        "reference and snapshot from the first quality block");
+
+  // Over past V_ref + QUAL_LIM, an event at the second over in a row
+  d = quality_step(&s, lim, quality_commit(-242, true), &snap);
+  check(d.checked && !d.over && !d.event && !s.over && s.ref == -250 && !snap,
+        "V_ref + QUAL_LIM is not over");
+  d = quality_step(&s, lim, quality_commit(-241, true), &snap);
+  check(d.over && !d.event && s.over && s.ref == -250, "one over is no event");
+  d = quality_step(&s, lim, quality_commit(-245, true), &snap);
+  check(!d.over && !d.event && !s.over, "a checked commit that is not over clears the flag");
+  d = quality_step(&s, lim, quality_commit(-241, true), &snap);
+  check(d.over && !d.event && s.over, "over again");
+  d = quality_step(&s, lim, quality_commit(-241, true), &snap);
+  check(d.event && !s.set && !s.over, "two overs in a row make an event that clears");
+
+  // One commit past twice the limit, none at it
+  s = mth::QualityState{};
+  quality_step(&s, lim, quality_commit(-250, true), &snap);
+  d = quality_step(&s, lim, quality_commit(-234, true), &snap);
+  check(d.over && !d.event, "V_ref + 2 QUAL_LIM is over only");
+  s.over = false;
+  d = quality_step(&s, lim, quality_commit(-233, true), &snap);
+  check(d.event, "past V_ref + 2 QUAL_LIM at one commit");
+
+  // The over flag holds across commits that are not checked
+  s = mth::QualityState{};
+  quality_step(&s, lim, quality_commit(-250, true), &snap);
+  quality_step(&s, lim, quality_commit(-240, true), &snap);
+  mth::QualityCommit c = quality_commit(0, true);
+  c.jumped = true;
+  d = quality_step(&s, lim, c, &snap);
+  check(!d.checked && !d.event && s.over && s.ref == -250, "no check after a jump");
+  d = quality_step(&s, lim, quality_commit(0, false), &snap);
+  check(!d.checked && s.over && s.ref == -250, "no check when the loop does not adapt");
+  c = quality_commit(0, true);
+  c.block = false;
+  d = quality_step(&s, lim, c, &snap);
+  check(!d.checked && s.set && s.over && s.ref == -250, "no quality block leaves the state");
+  d = quality_step(&s, 0, quality_commit(0, true), &snap);
+  check(!d.checked && s.over && s.ref == -250, "QUAL_LIM 0 turns the check off");
+  d = quality_step(&s, lim, quality_commit(-240, true), &snap);
+  check(d.event, "the over flag kept across unchecked commits");
+
+  // The min update lowers V_ref to QUAL_LIM above a better V with the snapshot
+  s = mth::QualityState{};
+  quality_step(&s, lim, quality_commit(-250, true), &snap);
+  quality_step(&s, lim, quality_commit(-257, true), &snap);
+  check(s.ref == -250 && !snap, "V + QUAL_LIM above V_ref keeps it");
+  quality_step(&s, lim, quality_commit(-258, true), &snap);
+  check(s.ref == -250 && !snap, "V + QUAL_LIM at V_ref keeps it");
+  quality_step(&s, lim, quality_commit(-259, true), &snap);
+  check(s.ref == -251 && snap, "V_ref lowered with the snapshot");
+  quality_step(&s, lim, quality_commit(-300, true), &snap);
+  check(s.ref == -292 && snap && s.level == 40 * 64, "V_ref lowered, L_ref kept");
+
+  // A stopped block takes the reference both ways
+  c = quality_commit(-180, false);
+  c.stopped = true;
+  quality_step(&s, lim, c, &snap);
+  check(s.ref == -180 && snap, "a stopped commit takes a worse V");
+  c.v = -320;
+  c.jumped = true;
+  s.over = true;
+  quality_step(&s, lim, c, &snap);
+  check(s.ref == -320 && snap && !s.over, "a stopped commit takes V and clears the over flag");
+
+  // Level moves: three in a row change nothing, the fourth takes the reference
+  s = mth::QualityState{};
+  quality_step(&s, lim, quality_commit(-250, true), &snap);
+  c = quality_commit(100, true);
+  c.level = 40 * 64 + 65;
+  for (int i = 1; i <= 3; ++i) {
+    d = quality_step(&s, lim, c, &snap);
+    check(d.level_move && !d.checked && !d.event && s.moves == i && s.ref == -250 && !snap,
+          "level move " + std::to_string(i) + " is skipped");
+  }
+  d = quality_step(&s, lim, c, &snap);
+  check(d.level_move && s.ref == 100 && s.level == 40 * 64 + 65 && s.moves == 0 && snap,
+        "the fourth level move takes the reference");
+  c.level = 40 * 64 + 1;
+  d = quality_step(&s, lim, c, &snap);
+  check(!d.level_move && d.checked, "a level within 64 units of L_ref is checked");
+  c.level = 40 * 64 + 130;
+  c.v = 100;
+  quality_step(&s, lim, c, &snap);
+  quality_step(&s, lim, c, &snap);
+  check(s.moves == 2 && s.ref == 100, "two level moves counted");
+  c.level = 40 * 64 + 65;
+  quality_step(&s, lim, c, &snap);
+  check(s.moves == 0 && s.ref == 100, "a block back at the level clears the count");
+  c.level = 40 * 64;
+  s.over = true;
+  d = quality_step(&s, lim, c, &snap);
+  check(d.level_move && !d.event && s.over && s.moves == 1, "a level move is never checked");
+
+  // Clears, last of all: an event, a load, a drift event or an acquire entry
+  s = mth::QualityState{};
+  quality_step(&s, lim, quality_commit(-250, true), &snap);
+  s.over = true;
+  s.moves = 2;
+  d = quality_step(&s, lim, quality_commit(-250, true), &snap, true);
+  check(!s.set && !s.over && s.moves == 0, "a clear after the commit's own check");
+  d = mth::quality_decide(s, lim, quality_commit(-250, true));
+  mth::quality_update(&s, lim, quality_commit(-250, true), d, true, false);
+  check(!s.set, "an event of the limit test clears the reference");
+  d = quality_step(&s, 0, quality_commit(-100, true), &snap);
+  check(s.set && s.ref == -100 && snap, "QUAL_LIM 0 still takes a clear reference");
+}
+
+// Set s07 at 252/512 with 0.5 LSB of noise reads the wrong sign
+void s07_bench(Bench* bench, uint32_t qual_cfg, uint32_t run_cfg) {
+  mth::Plant& p = bench->plant();
+  p.add_tone({252.0 / 512, 0.9, 0.0});
+  p.set_noise(0.5);
+  p.set_skew(1, -0.002679);
+  p.set_skew(2, -0.035935);
+  p.set_skew(3, 0.027696);
+  p.enable_trim(12, 7107);
+  bench->reset();
+  bench->write("CONFIG", 0x0c01050c);  // L 4096, mu 1/32, TLAT 12
+  bench->write("LOOP_CFG", 0x2032);    // trim, duty 0
+  bench->write("QUAL_CFG", qual_cfg);
+  bench->write("RUN_CFG", run_cfg);
+  bench->write("CMD", 1);
+  bench->write("CTRL", mth::kAcquire);
+}
+
+// Replays the rule on the records. clears lists the commits of a load or an
+// acquire entry.
+void check_quality_records(const std::vector<mth::BlockRecord>& all, size_t from, int lim,
+                           const std::vector<size_t>& clears) {
+  for (size_t i = from; i < all.size(); ++i) {
+    const mth::BlockRecord& r = all[i];
+    const mth::BlockRecord& prev = all[i - 1];
+    const std::string at = " at record " + std::to_string(i);
+    const bool estimates = !r.d.empty();
+    check(!r.quality || (estimates && (r.mode == mth::kTrack || r.phase == mth::kPhaseSkew)),
+          "quality block outside the skew phase and track" + at);
+    check(!r.checked || (r.quality && !r.jumped && !r.stopped && !r.level_move && prev.ref_set &&
+                         lim != 0),
+          "checked commit" + at);
+    check(r.over == (r.checked && r.v > prev.ref + lim), "over" + at);
+    check(r.quality_event ==
+              (r.checked && (r.v > prev.ref + 2 * lim || (r.over && prev.over_flag))),
+          "quality event" + at);
+    check(!r.quality_event || r.runaway, "a quality event is a runaway event" + at);
+    // rollback is a drift or runaway event
+    const bool cleared =
+        r.rollback || std::find(clears.begin(), clears.end(), i) != clears.end();
+    if (cleared) {
+      check(!r.ref_set && !r.over_flag && r.moves == 0, "the commit clears the state" + at);
+    } else if (r.quality && r.level_move) {
+      check(r.moves == (prev.moves + 1) % 4 && (r.moves != 0 || (r.ref == r.v && r.snapshot)) &&
+                (r.moves == 0 || (r.ref == prev.ref && !r.snapshot)),
+            "a level move" + at);
+    } else if (r.quality && (!prev.ref_set || r.stopped)) {
+      check(r.ref_set && r.ref == r.v && r.snapshot && !r.over_flag, "the reference is taken" + at);
+    } else if (r.checked) {
+      const bool lower = r.v + lim < prev.ref;
+      check(r.ref == (lower ? r.v + lim : prev.ref) && r.snapshot == lower &&
+                r.over_flag == r.over,
+            "the checked commit's update" + at);
+    } else {
+      check(r.ref_set == prev.ref_set && r.ref == prev.ref && r.over_flag == prev.over_flag &&
+                !r.snapshot,
+            "the state holds" + at);
+    }
+  }
+}
+
+void check_quality_loop() {
+  const mth::Build b{4, 12, 31, 1};
+  const uint32_t qual = 1u << 19;
+
+  // QUAL_CFG reset and readback
+  {
+    Bench bench(b, 1);
+    bench.reset();
+    check(bench.read("QUAL_CFG") == 8, "QUAL_CFG reset");
+    bench.write("QUAL_CFG", 0xFFFFFFFFu);
+    check(bench.read("QUAL_CFG") == 0xFF, "QUAL_CFG reads LIM only");
+  }
+
+  // No check after the first jump of the skew phase, then the first track
+  // commits judge the set that acquire left against the reference from
+  // before the jump. Back-off of two estimation commits.
+  Bench bench(b, 7107252);
+  s07_bench(&bench, 8, 0xFF840258u);  // limit 88, hold 2, cap 4, SIG 16
+  const std::vector<mth::BlockRecord>& all = bench.model().blocks();
+  size_t first = 0;
+  for (int i = 0; i < 40 && first == 0; ++i) {
+    bench.next_commit();
+    if (all.back().quality) first = all.size() - 1;
+  }
+  check(first > 0 && all[first].phase == mth::kPhaseSkew && all[first].ref_set &&
+            all[first].ref == all[first].v && all[first].snapshot,
+        "the first skew-phase block takes the reference and the snapshot");
+  if (first == 0) return;
+  const mth::BlockRecord start = all[first - 1];
+  for (int i = 0; i < 30; ++i) bench.next_commit();
+  bool checked_after_jump = false;
+  bool jumped = false;
+  for (size_t i = first; i < all.size(); ++i) {
+    jumped = jumped || all[i].jumped;
+    checked_after_jump = checked_after_jump || (all[i].jumped && all[i].checked);
+  }
+  check(jumped && !checked_after_jump, "no check after the first jump of the skew phase");
+  check(bench.read("STOP_STAT") == 0, "no event in the skew phase");
+
+  bench.write("CTRL", mth::kTrack);
+  size_t event = 0;
+  for (int i = 0; i < 6 && event == 0; ++i) {
+    bench.next_commit();
+    if (all.back().runaway) event = all.size() - 1;
+  }
+  check(event > 0 && all[event].quality_event && all[event].mode == mth::kTrack,
+        "a quality event at the first checked track commit");
+  if (event == 0) return;
+  std::printf("quality: event at V %d against a reference of %d\n", all[event].v,
+              all[event - 1].ref);
+  size_t taken = first;
+  for (size_t i = first; i < event; ++i) {
+    if (all[i].snapshot) taken = i;
+  }
+  const mth::BlockRecord& measured = all[taken - 1];
+  for (int c = 1; c < 4; ++c) {
+    const std::string ch = " of channel " + std::to_string(c + 1);
+    check(all[event].code[c] == measured.code[c] && all[event].state[c] == measured.state[c],
+          "the event writes the quality snapshot" + ch);
+  }
+  check(taken > first || (measured.code == start.code && measured.state == start.state),
+        "the snapshot is the set that the block was measured with");
+  check(bench.read("STOP_STAT") == (stop_stat(2, 1, 1) | qual),
+        "STOP_STAT.QUAL and no wait after a quality event alone");
+  check((bench.read("IRQ_RAW") & (kIrqStop | kIrqRoll)) == kIrqStop, "STOP cause of the event");
+
+  // The stop ends at its counter and the tries end in events
+  for (int i = 0; i < 150; ++i) bench.next_commit();
+  int events = 0;
+  for (size_t i = event; i < all.size(); ++i) events += all[i].runaway;
+  std::printf("quality: %d events in 150 commits after the first\n", events - 1);
+  check(events >= 3, "the tries on the same input end in events");
+  check((bench.read("STOP_STAT") >> 16 & 7) >= 3, "the exponent grows with the events");
+
+  // A limit event clears STOP_STAT.QUAL and sets the wait flag
+  bench.write("RUN_CFG", 0xFF840201u);
+  bench.write("CMD", 1);
+  size_t limit = 0;
+  for (int i = 0; i < 300 && limit == 0; ++i) {
+    bench.next_commit();
+    if (all.back().runaway && !all.back().quality_event) limit = all.size() - 1;
+  }
+  const uint32_t stat = bench.read("STOP_STAT");
+  check(limit > 0 && (stat & qual) == 0 && (stat & 0x8000u) != 0,
+        "a limit event clears STOP_STAT.QUAL and waits");
+  for (int c = 1; c < 4 && limit > 0; ++c) {
+    check(all[limit].code[c] == all[limit].code[0] && all[limit].state[c] == all[limit].state[0],
+          "a limit event writes zero relative correction");
+  }
+  bench.write("RUN_CFG", 0xFF040258u);
+  bench.write("CMD", 1);
+
+  // A factory load clears the reference, and the next quality block sets it
+  std::vector<size_t> clears;
+  bench.write("FACT_DT", 1000, 1);
+  bench.write("CMD", 2);
+  for (int i = 0; i < 3 && clears.empty(); ++i) {
+    bench.next_commit();
+    if (all.back().state[1] == 64000) clears.push_back(all.size() - 1);
+  }
+  check(clears.size() == 1 && !all.back().ref_set && !all.back().runaway,
+        "the load clears the reference");
+  bench.next_commit();
+  check(all.back().quality && all.back().ref_set && all.back().ref == all.back().v,
+        "the first block after the load takes the reference");
+
+  // A track entry keeps it, and an acquire entry clears it after its own check
+  bench.blocks(3);
+  check(all.back().ref_set, "the reference kept in track");
+  bench.write("CTRL", mth::kAcquire);
+  bench.blocks(1);
+  const mth::BlockRecord& entry = bench.next_commit();
+  clears.push_back(all.size() - 1);
+  check(entry.mode == mth::kTrack && !entry.ref_set, "the acquire entry clears the reference");
+  for (int i = 0; i < 14; ++i) bench.next_commit();
+  check_quality_records(all, first, 8, clears);
+
+  // QUAL_LIM 0: no check, and the limit test alone acts
+  Bench off(b, 7107252);
+  s07_bench(&off, 0, 0xFF844058u);
+  for (int i = 0; i < 40; ++i) off.next_commit();
+  off.write("CTRL", mth::kTrack);
+  for (int i = 0; i < 30; ++i) off.next_commit();
+  const std::vector<mth::BlockRecord>& plain = off.model().blocks();
+  bool checked = false;
+  bool event_limit = false;
+  for (const mth::BlockRecord& r : plain) {
+    checked = checked || r.checked || r.quality_event;
+    event_limit = event_limit || r.runaway;
+  }
+  check(!checked, "QUAL_LIM 0 checks no commit");
+  check(event_limit && (off.read("STOP_STAT") & (qual | 0x8000u)) == 0x8000u,
+        "QUAL_LIM 0 leaves the limit test, which waits");
+  check_quality_records(plain, 1, 0, {});
+}
+
+// A right-signed loop above the band settles at τ/g (10.4 trim LSBs), past
+// half of a RUN_LIM of 16, so only the quality check's clean commits clear
+// the exponent
+int clean_exponent(uint32_t qual_cfg) {
+  const mth::Build b{4, 12, 31, 1};
+  Bench bench(b, 53);
+  mth::Plant& p = bench.plant();
+  p.add_tone({252.0 / 512, 0.9, 0.0});
+  p.set_skew(1, 3.0 / 512);
+  bench.reset();
+  bench.write("CONFIG", 0x0801050a);    // L 2^10, mu 2^-5, TLAT 8
+  bench.write("LOOP_CFG", 0x0032);      // no trim, duty 0
+  bench.write("RUN_CFG", 0x14020210u);  // limit 16, hold 2, cap 2, SIG 0, CLEAN 20
+  bench.write("QUAL_CFG", qual_cfg);
+  bench.write("FACT_DT", static_cast<uint32_t>(-131072), 1);
+  bench.write("CMD", 3);
+  bench.write("CTRL", mth::kTrack);
+  for (int i = 0; i < 150; ++i) bench.next_commit();
+  const mth::BlockRecord& r = bench.model().blocks().back();
+  const double w = (r.state[1] - r.state[0]) / 65536.0;
+  std::printf("quality: clean count with QUAL_LIM %u, w %.2f trim LSBs, STOP_STAT 0x%08x\n",
+              qual_cfg, w, bench.read("STOP_STAT"));
+  check(w > 8.0 && w < 16.0, "loop settled between half the limit and the limit");
+  return static_cast<int>(bench.read("STOP_STAT") >> 16 & 7);
+}
+
+void check_quality_clean() {
+  check(clean_exponent(8) == 0, "checked commits that are not over clear the exponent");
+  check(clean_exponent(0) == 1, "without the check the exponent stays");
 }
 
 // TRIM_LAT of a block, and its commit frame with a latency below the floor
@@ -1406,6 +1870,10 @@ int main() {
   check_runaway_digital();
   check_runaway_acquire();
   check_release_arithmetic();
+  check_pair_sum();
+  check_quality_arithmetic();
+  check_quality_loop();
+  check_quality_clean();
   check_trim_latency();
   check_release_loop();
   check_frozen_timeout();
