@@ -125,13 +125,18 @@ checked commits.
 Findings without a covering test
 --------------------------------
 
-Six findings have no covering test: C9, D12, G4, G6, I4 and J12.
-None of them changed the design. C9 is a limit of the smallest step size,
+Ten findings have no covering test: C9, D12, G4, G6, I4, J12, K8, L4, L7
+and L8. None of them changed the design. C9 is a limit of the smallest step size,
 which the README lists, and no case runs the five-tone set at μ = 2^−15.
 D12 is a rounding margin that we accepted. The other four are limits that
 the specification states. G4 shows only with DRIFT_LIM set above the band,
 and no case runs it. No case reads back the clamp of G6, and I4 and J12
-need codes that software has loaded far apart with TRIM_EN clear.
+need codes that software has loaded far apart with TRIM_EN clear. K8, L4,
+L7 and L8 are inputs on which the quality check is blind or raises a
+needless event, which the specification states, and no case places a tone
+or a skew pattern there. K1 and K6 are covered by the model's self-check,
+the guard's unit bench and its proof, and no top-level case runs a noise-like
+input at L = 1024 or a drift event with the quality reference set.
 
 Parts of three covered findings are not run either. No case fills a settle
 window of 255 commits (F8) or changes a settle threshold in mid-window (F9),

@@ -706,9 +706,12 @@ frequency, a change of the common DC (which the offset loop does not
 remove and which enters U four times as strongly as Q_1), and in track a
 tone within about 0.2·fs/L of (2j+1)·fs/(4M), whose V depends on its phase
 because each half window holds one group. Such a rise raises a quality
-event as well, and the loop then pauses at the best set it had, which is a
-good correction for the hardware whatever the input, and takes a new
-reference during the stop. The level test keeps a change of the input
+event as well, and the loop then pauses at the best set it had and takes a
+new reference during the stop. That set corrects the hardware, except that
+above the band its digital part holds τ/g rather than τ: in
+guard_quality_input_change_s07 a set taken at 252/512 gives 53.5 dB when
+the tone returns to 97/512, against 31.4 dB in bypass, until the loop
+adapts again after the stop. The level test keeps a change of the input
 level, which moves the noise and offset parts of U against Q_1, from being
 read as a change of quality, and takes a new reference when the new level
 holds for four quality blocks. Input whose level moves by more than 3 dB

@@ -1231,6 +1231,13 @@ QUAL_CFG reset, readback    regs_quality_m4 (a commit in the measured block
 and shadow commit           is too late for its commit), regs_reset_default
 Tries on the same input     guard_quality_retry_s07
 Input change in track       guard_quality_input_change_s07, guard_image_drift
+Quality and limit event     guard_quality_cover_limit_m4 (STOP_STAT.QUAL
+at one commit               clear, WAIT set, ROLL counted)
+Over flag cleared, kept     guard_quality_cover_over_m4 (a checked commit
+across an unchecked         under the limit clears it, QUAL_LIM 0 for one
+commit and across level     block and two level moves keep it, and a block
+moves, level count          back at the old level clears the level count)
+cleared
 ==========================  ===============================================
 
 A drift event's clear of the reference and a quality event with TRIM_EN

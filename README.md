@@ -12,9 +12,10 @@ residual digital. The RTL is SystemVerilog for ASAP7.
 This is release 1.0 of the block, and its ID register reads 0x4D54_4810.
 It is not ready for tape-out. The items listed first under Known issues
 block it: the power share and the full sweep grid are not measured, not
-every unit is laid out on this RTL, and above the differentiator band a
-wrong-signed skew loop leaves the output below its bypass quality until the
-runaway stop acts.
+every unit is laid out on this RTL, and above the differentiator band the
+runaway stop still lets a wrong-signed skew loop take the output below its
+bypass quality for a few estimation intervals (the window after acquire,
+and each retry) before its quality check acts.
 
 ```
  i_data ─► ingress ─► level ─► x' ─► x'' ─► skew ─► output reg ─► o_data
@@ -51,14 +52,21 @@ runaway stop acts.
   critical-frequency detectors with a time-shared twiddle MAC; a plausible
   offset rule under even-k detections; a skew step limit; a windowed drift
   limit on the static skew Δt − 1024·code; last-good snapshot, exact rollback
-  and a hold after a drift event. A runaway stop checks every channel's whole
-  correction (trim code and Δt) relative to channel 1 against RUN_LIM, with
-  trim moves on or off, writes zero relative correction, and stops the skew
-  loop. The stop lasts at least a back-off length that doubles on repeated
-  events, and then waits until the input changes, which a signature of the
-  input (log2 of \|R'ss\| over channel 1's power, from a 64-entry table)
-  shows by moving past STOP_SIG in four commits in a row. The loop then
-  adapts again by itself. The detectors are on from reset (DET_THR 1024).
+  and a hold after a drift event. A runaway stop with two tests. The
+  quality check sums (y(m−1) + y(m))² over adjacent output samples, which
+  near fs/2 holds the interleaving mismatch, compares log2 of that sum over
+  channel 1's power with the best figure the run has seen, and at a loss of
+  QUAL_LIM twice in a row (or twice that once) writes back the set of the
+  best figure. The limit test checks every channel's whole correction (trim
+  code and Δt) relative to channel 1 against RUN_LIM and writes zero
+  relative correction. Either event stops the skew loop for a back-off
+  length that doubles on repeated events. A stop after a quality event ends
+  at its counter, and after a limit event it also waits until the input
+  changes, which a signature of the input (log2 of \|R'ss\| over channel 1's
+  power, from a 64-entry table) shows by moving past STOP_SIG in four
+  commits in a row. The loop then adapts again by itself. Persistent
+  clipping freezes the skew loop. The detectors are on from reset
+  (DET_THR 1024).
 - Trim handoff: acquire jumps of the whole integer part of Δt after every
   channel has waited for the loop to settle, bounded by the bracket that
   holds the skew once a jump has passed it, so the loop cannot run away above
@@ -133,27 +141,37 @@ the RTL.
 | Five-tone SFDR from reset, M = 4, 23 taps | reported | 81.84 dB at block 510 | `python3 dv/run_tests.py --suite full est_five_tone_m4_t23` |
 | Single-tone sweep, CI subset (112 points on four skew sets) | within 3 dB of zero skew, never below bypass | 112 of 112 within (71.50 to 73.98 dB), 249/512 included, every point at least 11.44 dB above its bypass SNDR | `make test` (sweep_ci_*) |
 | Single tones above the differentiator band from reset, 252/512 | no runaway, within 3 dB, not more than 0.5 dB below bypass | no end stop and no saturation on any set; 2 of 4 sets within 3 dB (73.17 and 73.40 dB), s01 62.07 dB, s03 24.91 dB (0.04 dB below bypass) | `make test` (trim_runaway_k252_*) |
-| The same with 0.5 LSB of noise, set s07 | not more than 0.5 dB below bypass | one runaway event, after which the stop holds zero relative correction on the unchanged tone; the output ends at 23.11 dB, 0.01 dB below bypass | `python3 dv/run_tests.py --suite full trim_track_noise_k252_s07` |
-| The same set before its stop: 14 track windows between track entry and the event | not more than 0.5 dB below bypass | missed: 12.91 dB falling to 11.68 dB against a bypass of 23.12 dB, see Known issues; 23.09 dB in the window after the event | `make test` (guard_stop_before_event_s07) |
-| Code walk in track, 251/512, 0.5 LSB of noise, set s11, 120 track blocks | not more than 0.5 dB below bypass | 23.79 dB against a bypass of 23.80 dB (the earlier stop let the codes walk to 38 and 54 and end 11.4 dB below bypass in the double model) | `python3 dv/run_tests.py --suite full trim_track_noise_k251_s11` |
+| The same with 0.5 LSB of noise, set s07 | not more than 0.5 dB below bypass | the loop reads the wrong sign and the runaway stop holds the output at 23.11 dB, 0.01 dB below bypass | `python3 dv/run_tests.py --suite full trim_track_noise_k252_s07` |
+| The same set from acquire into track, the first 15 track windows | not more than 0.5 dB below bypass | missed for the first window only: 12.91 dB against a bypass of 23.12 dB, measured with the set that acquire left before the quality event at that commit (see Known issues); the 14 windows after it 23.11 to 23.12 dB. Before the quality check the output stayed at 11.68 to 12.91 dB until RUN_LIM acted 14 windows later | `make test` (guard_quality_before_event_s07, guard_stop_before_event_s07) |
+| Tries on the same wrong-signed input, set s07, STOP_HOLD 4 | stop windows within 0.5 dB of bypass, try windows within the about 1.6 dB that the specification admits | stop windows 23.11 to 23.12 dB; try windows down to 21.63 dB (1.49 dB below bypass), each try ended by a quality event with the back-off doubled | `python3 dv/run_tests.py --suite full guard_quality_retry_s07` |
+| A loop that reads the right sign above the band, with acquire jumps, 249/512, set s01, 0.5 LSB of noise | no quality event, within 3 dB of zero skew | no event, 67.00 dB | `make test` (guard_quality_right_sign_k249_s01) |
+| Input changes in track: s07 calibrated at 97/512, then 252/512, then 97/512 again | every window at least bypass less 0.5 dB, calibration kept | at least 22.08 dB above bypass in every window; the move back raises a quality event that writes the best set, 53.46 dB against a bypass of 31.4 dB until the loop adapts again | `make test` (guard_quality_input_change_s07) |
+| A level drop of 7 dB with a skew step at 251/512 | no quality event, the loop goes on | no event, the loop state within 10 % of τ/g 24 commits later | `make test` (guard_quality_level_m4) |
+| Code walk in track, 251/512, 0.5 LSB of noise, set s11, 120 track blocks | not more than 0.5 dB below bypass | 24.21 dB against a bypass of 23.80 dB (the earlier stop let the codes walk to 38 and 54 and end 11.4 dB below bypass in the double model) | `python3 dv/run_tests.py --suite full trim_track_noise_k251_s11` |
 | Recovery without software: s07 at 252/512 stops in track, then the tone moves to 97/512 | within 3 dB of zero skew, no register write | 67.14 dB against a limit of 64.10 dB | `python3 dv/run_tests.py --suite full guard_stop_release_s07` |
-| A waiting stop on inputs that do not end it: a tone that glides into the band, the mirror 4/512 | the output at its bypass quality | 24.14 dB against a bypass of 24.14 dB after a glide from 252/512 to 224/512, 57.80 dB against 57.80 dB at 4/512; a quarter of a bin off the mirror ends the stop | `make test` (guard_stop_glide_band_s07, guard_stop_mirror_s09, guard_stop_mirror_quarter_bin_s09) |
-| Double model, 20 sets at 249 to 252/512, with and without 0.5 LSB of noise, acquire then 120 track blocks | none more than 0.5 dB below bypass | none (worst s12 at 252/512, 0.30 dB below); no end stop and no saturation | `python3 dv/scripts/double_model.py --grid --k 249 250 251 252 --sets s00 … s19 --preset reverse --track-blocks 120 --noise 0` (and `--noise 0.5`) |
-| Right-signed loops against the reset RUN_LIM (double model, 20 sets, 249 to 252/512, reset values) | no event on any shipped build | none with trim moves on (largest \|w\| 68.0, 76.0 and 105.0 trim LSBs against 88, 104 and 120 for 31, 23 and 15 taps); with trim moves off none on 31 and 23 taps (81.4 and 93.5), one set on 15 taps (126.2 against 120) | `python3 dv/scripts/double_model.py --grid --preset reset --run-rule off [--trim-off] --taps 31` (23, 15) |
+| A waiting stop after a limit event on inputs that do not end it: a tone that glides into the band (QUAL_LIM 0), the mirror 4/512 | the output at its bypass quality | 24.14 dB against a bypass of 24.14 dB after a glide from 252/512 to 224/512, 57.80 dB against 57.80 dB at 4/512; a quarter of a bin off the mirror ends the stop | `make test` (guard_stop_glide_band_s07, guard_stop_mirror_s09, guard_stop_mirror_quarter_bin_s09) |
+| Double model with the limit test alone (QUAL_LIM 0), 20 sets at 249 to 252/512, with and without 0.5 LSB of noise, acquire then 120 track blocks | none more than 0.5 dB below bypass | none (worst s12 at 252/512, 0.30 dB below); no end stop and no saturation | `python3 dv/scripts/double_model.py --grid --k 249 250 251 252 --sets s00 … s19 --preset reverse --track-blocks 120 --qual-lim 0 --noise 0` (and `--noise 0.5`) |
+| Right-signed loops against the reset RUN_LIM (double model, 20 sets, 249 to 252/512, reset values) | no event on any shipped build | none with trim moves on (largest \|w\| 68.0, 76.0 and 105.0 trim LSBs against 88, 104 and 120 for 31, 23 and 15 taps); with trim moves off none on 31 and 23 taps (81.4 and 93.5), one set on 15 taps (126.2 against 120) | `python3 dv/scripts/double_model.py --grid --preset reset --run-rule off --qual-lim 0 [--trim-off] --taps 31` (23, 15) |
 | Acquire then track at 249 and 252/512 | within 3 dB, no code moved back | 7 of 8 within (72.60 to 74.88 dB), 252/512 s03 25.05 dB | `make test` (plan_reverse_move_*) |
 | Single-tone sweep, full grid (252 frequencies, 20 sets) | within 3 dB of zero skew, never below bypass | not measured on the release RTL. The tables of sets s00 to s03 in `dv/sweep` were made on the RTL before the stop release, and sets s04 to s19 have not been run | `make sweep`, `make sweep-summary` |
 | Tone at a critical frequency from reset (fs/8 on M = 4, fs/16 on M = 8) | guard holds the last-good set | held, 46.09 and 72.23 dB, equal to bypass | `python3 dv/run_tests.py --suite full guard_fs8_acquire_reset_m4 guard_fs16_reset_default` |
 | A weak tone at fs/8 (1/200 of the power) beside a tone at 97/512, from reset | within 3 dB of zero skew | missed: 51.49 dB against a limit of 70.13 dB (15.63 dB above bypass), see Known issues | `make test` (guard_det_weak_fs8_m4) |
 | Gain settle at coherent tones 96, 112 and 224/512, reset thresholds | skew phase reached, within 3 dB | all three (94.34, 77.65 and 93.44 dB) | `make test` (plan_gain_settle_*) |
 | Trim handoff, total applied skew | change within the DAC nonlinearity | within the bound at every handoff of every test that moves a code | `make test` (handoff check) |
-| Cells, M = 4 target build | none stated | 359,298 (mth_correct 81,577, x' 67,350, x'' 60,600, mth_guard_det 39,159, mth_gainoff 28,180, mth_xcorr 23,093, mth_guard 19,830, mth_regs 14,090, mth_pwrseq 8,528, mth_solve 7,749, mth_ingress 5,900, mth_trim 3,233) | `make synth MTH_BUILD=m4` (table `syn/results/synth_m4.txt`) |
-| Worst setup slack before placement, M = 4 | ≥ 0 | +438.5 ps at WC, no failing endpoint | `make synth MTH_BUILD=m4` |
-| Cells and setup slack before placement, default build | ≥ 0 | 571,313 cells, +371.1 ps at WC, no failing endpoint | `make synth` (table `syn/results/synth_default.txt`) |
-| Gate level, M = 4 netlist from X | control outputs known after reset, one test | pass: reset from X, 47 valid bypass output cycles at LAT 22, ID, BUILD and CTRL reads | `make gls` |
-| Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | met by every unit laid out on the release RTL (rows below, tables `syn/results/pnr_<unit>.txt`). The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). The other eleven units are not laid out on this RTL (see Known issues). | `make pnr MTH_UNIT=<unit>` |
-| mth_guard with its bank and stop (20,699 cells) | | 0 unrouted, 0 DRC; setup +273.5 ps WC, +579.1 ps BC; hold +68.1 ps WC, +8.1 ps BC | `make pnr MTH_UNIT=mth_guard` |
-| mth_pwrseq with its settle windows (8,485 cells) | | 0 unrouted, 0 DRC; setup +245.9 ps WC, +592.5 ps BC; hold +71.3 ps WC, +9.8 ps BC | `make pnr MTH_UNIT=mth_pwrseq` |
-| mth_regs with its configuration and status parts (14,044 cells) | | 0 unrouted, 0 DRC; setup +106.1 ps WC, +473.5 ps BC; hold +70.6 ps WC, +9.1 ps BC | `make pnr MTH_UNIT=mth_regs` |
+| Cells, M = 4 target build, on the RTL before the quality check | none stated | 359,298 (mth_correct 81,577, x' 67,350, x'' 60,600, mth_guard_det 39,159, mth_gainoff 28,180, mth_xcorr 23,093, mth_guard 19,830, mth_regs 14,090, mth_pwrseq 8,528, mth_solve 7,749, mth_ingress 5,900, mth_trim 3,233) | `make synth MTH_BUILD=m4` (table `syn/results/synth_m4.txt`) |
+| Worst setup slack before placement, M = 4, on the RTL before the quality check | ≥ 0 | +438.5 ps at WC, no failing endpoint | `make synth MTH_BUILD=m4` |
+| Cells and setup slack before placement, default build, on the RTL before the quality check | ≥ 0 | 571,313 cells, +371.1 ps at WC, no failing endpoint | `make synth` (table `syn/results/synth_default.txt`) |
+| Gate level, M = 4 netlist from X, on the RTL before the quality check | control outputs known after reset, one test | pass: reset from X, 47 valid bypass output cycles at LAT 22, ID, BUILD and CTRL reads | `make gls` |
+| Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | met by every unit laid out on the release RTL (rows below, tables `syn/results/pnr_<unit>.txt`, each keyed on the unit as synthesis elaborates it). The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). Not laid out on this RTL: mth_xcorr, mth_guard, mth_regs, mth_trim and mth_gainoff (see Known issues) | `make pnr MTH_UNIT=<unit>` |
+| mth_correct_level (30,468 cells) | | 0 unrouted, 0 DRC; setup +669.2 ps WC, +1290.9 ps BC; hold +66.2 ps WC, +7.8 ps BC | `make pnr MTH_UNIT=mth_correct_level` |
+| mth_correct_coef (3,694 cells) | | 0 unrouted, 0 DRC; setup +1411.0 ps WC, +1624.2 ps BC; hold +76.4 ps WC, +10.0 ps BC | `make pnr MTH_UNIT=mth_correct_coef` |
+| mth_correct_skew_lane (5,502 cells) | | 0 unrouted, 0 DRC; setup +1250.0 ps WC, +1567.3 ps BC; hold +72.7 ps WC, +10.0 ps BC | `make pnr MTH_UNIT=mth_correct_skew_lane` |
+| mth_deriv_lane (8,300 cells) | | 0 unrouted, 0 DRC; setup +523.2 ps WC, +1230.1 ps BC; hold +78.7 ps WC, +11.7 ps BC | `make pnr MTH_UNIT=mth_deriv_lane` |
+| mth_deriv_lane_x2 (7,933 cells) | | 0 unrouted, 0 DRC; setup +499.5 ps WC, +1224.4 ps BC; hold +92.6 ps WC, +18.1 ps BC | `make pnr MTH_UNIT=mth_deriv_lane_x2` |
+| mth_solve (7,948 cells) | | 0 unrouted, 0 DRC; setup +551.6 ps WC, +1269.8 ps BC; hold +68.5 ps WC, +7.1 ps BC | `make pnr MTH_UNIT=mth_solve` |
+| mth_guard_det (39,291 cells) | | 0 unrouted, 0 DRC; setup +1189.1 ps WC, +1563.0 ps BC; hold +65.1 ps WC, +5.2 ps BC; 40 minutes alone | `make pnr MTH_UNIT=mth_guard_det` |
+| mth_ingress (7,840 cells) | | 0 unrouted, 0 DRC; setup +1147.3 ps WC, +1536.8 ps BC; hold +70.2 ps WC, +5.4 ps BC | `make pnr MTH_UNIT=mth_ingress` |
+| mth_pwrseq with its settle windows (8,465 cells) | | 0 unrouted, 0 DRC; setup +237.7 ps WC, +588.0 ps BC; hold +71.3 ps WC, +9.3 ps BC | `make pnr MTH_UNIT=mth_pwrseq` |
 | Formal, M = 4 | proofs complete | 8 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback, frozen blocks and the runaway stop's write and counter, duty cycle, block-end order for every L with off blocks, track order) and the 2,000,000-cycle twin simulation clean; the order proof took 555 s of its 1,800 s limit beside the other CI stages | `make formal` |
 | Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.2 % of lines, 98.1 % of branches, 25 of 25 cover points | `make coverage` |
 | Mutants | every one killed, at most two waived | 71 rows: 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy, m44 and m78 with mcy, each from any power-up state), none waived, 469 s | `make mutants MUTANT_UNITS=ci` |
@@ -165,79 +183,80 @@ the RTL.
 Each item is a missed target, a failing test, a weakness or a check that is
 not met. The tests that miss a figure run in every suite and are listed with
 that figure in `dv/tests/known_failures.txt`, which excuses them for that
-check only. The first six items keep release 1.0 from tape-out.
+check only. The first seven items keep release 1.0 from tape-out.
 
 - The power share is not measured. `make power` replays a unit only from a
-  layout made on the current rtl/ tree, and three of the 14 layout units
-  were laid out and replayed on tree ddb5746 (mth_guard 0.148 mW,
-  mth_pwrseq 0.078 mW, mth_regs 1.043 mW). The other eleven are not
-  replayed, and on the release tree the three tables count as stale, so
-  `make power` and `make power-summary` fail and name every unit. Each replayed unit's table is committed in
-  `dv/power/results` with the rtl/ tree it ran on, so the remaining units
-  can be added one layout at a time.
-- Eleven of the 14 layout units are not laid out on the release RTL:
-  mth_ingress, mth_correct_level, mth_correct_coef, mth_correct_skew_lane,
-  mth_deriv_lane, mth_deriv_lane_x2, mth_xcorr, mth_solve, mth_gainoff,
-  mth_guard_det and mth_trim. Their own files are unchanged since their
-  last layouts, which routed with 0 DRC and no negative slack (mth_guard_det
-  in 73 minutes alone on the machine), but the package they import has
-  changed since, and those layouts were made on another machine and are not
-  kept. Each takes from about 10 to 75 minutes alone, one at a time, and
-  `make pnr` now records its figures in `syn/results/pnr_<unit>.txt`.
+  layout whose recorded key equals the key of the unit as synthesis
+  elaborates it now, and its tables are keyed on the rtl/ tree and the
+  five-tone case. On the release RTL nine of the 14 layout units are laid
+  out (rows under Measured results), and no unit is replayed yet, so
+  `make power` and `make power-summary` fail and name every unit.
+- Five of the 14 layout units are not laid out on the release RTL:
+  mth_xcorr, mth_guard, mth_regs and mth_trim, which the quality check
+  changed, and mth_gainoff, whose configuration port it widened. Their
+  layouts on the RTL before it routed clean (mth_guard and mth_regs at
+  +273.5 and +106.1 ps WC setup). Each takes 6 to 45 minutes alone, one at
+  a time.
 - The full sweep grid is not measured on the release RTL. The tables of
-  sets s00 to s03 in `dv/sweep` were made on the RTL before the stop
-  release, so `make sweep` runs them again, and sets s04 to s19 have not
-  been run. A set takes about 15 minutes on five cores. On the earlier RTL
-  937 of 940 judged points of s00 to s03 were within 3 dB and none was
-  below bypass. The misses were 252/512 on s01 and s03 in the estimator's
-  capture range (59.70 and 24.98 dB) and 56/512 on s02 (68.40 dB against
-  70.40 dB), where the loop is still settling after six trim handoffs when
-  the record is taken and the same case recorded 30 blocks later reaches
-  73.55 dB.
-- Above the differentiator band a wrong-signed skew loop runs away from
-  the skew until the runaway stop acts at RUN_LIM, and until then the output
-  is well below its bypass quality. In guard_stop_before_event_s07 (252/512,
-  0.5 LSB of noise) the output falls below bypass less 0.5 dB from the
-  sixth block of the acquire skew phase, ends that phase at 12.98 dB, and
-  reads 12.91 to 11.68 dB in the 14 track windows before the event against
-  a bypass of 23.12 dB. After the event it is 23.09 dB. The reset RUN_LIM
-  sits at about 1.24·τ/g so that loops which read the right sign above the
-  band stay below it, so a lower limit would stop right-signed loops too.
-- Some stops end at their counter, and a wrong-signed loop then runs away
-  again with a doubled back-off and falls below bypass as above (in the
-  double model the second run of s07 at 252/512 falls to 16.5 dB). This
-  happens under persistent clipping from the first stopped commit on, where
-  no commit gives a signature and the reference stays clear
-  (guard_stop_clip_m4 runs such a stop inside the band, with no bypass
-  check), and with level loops that move the signature by more than
-  STOP_SIG in four commits in a row. Two fixes are open: give clipped blocks
-  a signature, and count a change only while the offset and gain loops are
-  settled.
-- A stop that waits can hold the skew at its bypass quality after the
-  input has become one the loop would calibrate, until the input changes
-  faster or software requests acquire: a tone that glides into the band by
-  less than STOP_SIG per commit (guard_stop_glide_band_s07, 24.14 dB against
-  a bypass of 24.14 dB at 224/512), a tone that jumps to the mirror 4/512
-  while \|r₃ − r₁\| is below about 1.4 trim LSB (guard_stop_mirror_s09),
-  and a loop that would settle right-signed when it adapts again on the
-  same input (in the double model s09 at 252/512 with noise stays at
-  22.41 dB, where a stop that ends at its counter lets it settle at
-  66.79 dB). Software that accepts second runs can set STOP_SIG to zero.
+  sets s00 to s03 in `dv/sweep` were made on an earlier RTL, so `make sweep`
+  runs them again, and sets s04 to s19 have not been run. A set takes about
+  15 minutes on five cores. On that earlier RTL 937 of 940 judged points of
+  s00 to s03 were within 3 dB and none was below bypass.
+- Above the differentiator band the acquire skew phase is not held to the
+  bypass quality. Acquire jumps overshoot at g < 1 whichever sign the loop
+  reads, so the quality check makes no check after the first jump of a
+  skew phase, and a wrong-signed loop is caught at the first track commit.
+  The track window measured before that commit is below bypass: in
+  guard_stop_before_event_s07 and guard_quality_before_event_s07 (252/512,
+  set s07, 0.5 LSB of noise) it reads 12.91 dB against a bypass of
+  23.12 dB, listed for that window, and the 14 windows after the event read
+  23.11 to 23.12 dB (before the quality check they stayed at 11.68 to
+  12.91 dB until RUN_LIM acted 14 windows later).
+- A retry on an unchanged input that the loop reads with the wrong sign
+  walks the same path again, and the quality check ends it after about ten
+  adapting commits, because V rises by about 2 units a commit against a
+  limit of 8 that must be passed twice. In guard_quality_retry_s07 (full
+  suite) the try windows reach 1.49 dB below bypass, and in the double
+  model a try leaves about six track windows more than 0.5 dB below bypass
+  (s07 at 252/512, worst 1.34 dB below). The back-off doubles at every such
+  event up to STOP_HOLD·2^STOP_CAP = 1024 estimation blocks between tries.
+  In the double model a loop can also end acquire on a set whose figure is
+  the best seen but whose SNDR is 0.44 dB below bypass (251/512, set s11,
+  0.5 LSB of noise), and the quality snapshot then keeps it.
+- The quality check is blind or raises needless events on some inputs, as
+  the specification states: below fs/4 it catches little; input whose
+  level moves by more than 3 dB at least every fourth quality block leaves
+  it blind; on M = 4 a set with the bypass figure can be up to 3 dB worse,
+  and on M = 8 and 16 a slow skew pattern is seen weakly (design review K8
+  and L8); a tone that changes frequency, a moving common DC and, in track,
+  a tone within about 0.2·fs/L of (2j+1)·fs/(4M) raise events that pause
+  the loop at its best set; at L = 1024 on noise-like input the reset
+  QUAL_LIM of 8 raises a false event about once in 260 checked commits.
+  Where it is blind the limit test acts as before, and a stop after a limit
+  event with STOP_SIG set waits for a change of the input: a tone that
+  glides into the band by less than STOP_SIG per commit, or jumps to the
+  mirror of its frequency, keeps that wait until software requests acquire
+  (guard_stop_glide_band_s07 and guard_stop_mirror_s09 run these with
+  QUAL_LIM 0).
+- `make synth` (both builds) and `make gls` were not run on the release
+  RTL. Their figures under Measured results are from the RTL before the
+  quality check, which adds the pair sum U to mth_xcorr and the quality
+  state and snapshot to mth_guard.
 - Near fs/2 the estimator itself fails for large skew differences. At
   252/512 with the sweep's skews, trim_runaway_k252_s01 ends at 62.07 dB
   (limit 70.33 dB), and set s03, whose channels 2 and 3 differ by
   21.3 trim LSBs against a capture range of about 16 trim LSBs, ends at
   24.91 dB in trim_runaway_k252_s03 (0.04 dB below its bypass SNDR, inside
-  the 0.5 dB margin) and 25.05 dB in plan_reverse_move_k252_s03. No code
-  reaches an end stop and no state saturates in these cases. Two acquire
-  rules were tried: the halving rule passed s01 and left s03 0.76 dB above
-  bypass, which is the best figure, and the bracket rule that replaced it
-  fixes a stall found by the design review but loses s01. The
-  specification's notes under Loop gain above the differentiator band give
-  the mechanism.
+  the 0.5 dB margin) and 26.48 dB in plan_reverse_move_k252_s03, where the
+  quality check returns to the set of its best figure (1.53 dB above
+  bypass). No code reaches an end stop and no state saturates in these
+  cases. Two acquire rules were tried: the halving rule passed s01 and left
+  s03 0.76 dB above bypass, and the bracket rule that replaced it fixes a
+  stall found by the design review but loses s01. The specification's notes
+  under Loop gain above the differentiator band give the mechanism.
 - trim_track_noise_k252_s07 ends at 23.11 dB against a bypass of 23.12 dB,
   listed for its 3 dB limit: its loop reads the wrong sign above the band,
-  runs away once, and the stop then holds zero relative correction.
+  and the stop then holds the set it goes back to.
 - DET_THR resets to 1024, so from reset a tone at a critical frequency is
   frozen only when it holds more than 1/64 of the power, and a weaker one
   pulls the skew loop by about ρ·T. In guard_det_weak_fs8_m4 a tone at fs/8
@@ -246,14 +265,14 @@ check only. The first six items keep release 1.0 from tape-out.
   70.13 dB (15.63 dB above bypass). Software must lower DET_THR to guard
   such tones. In track each window half holds one group, so a tone at any
   critical frequency reads as quiet there and freezes every loop.
-- With DRIFT_LIM set, a stop that ends in track restarts the loop from zero
-  relative correction, so the static skew moves by up to the relative skew,
-  and a DRIFT_LIM below that rolls the loop back and holds it at every
-  window. In guard_stop_drift_lim_s07 (DRIFT_LIM 4 trim LSBs) the rollback
-  repeats every 14 blocks and the output in the hold is 31.07 dB against a
-  bypass of 31.42 dB, because the rollback restores the event's gains. Only
-  software that raises DRIFT_LIM or requests acquire ends it. DRIFT_LIM is
-  off at reset.
+- With DRIFT_LIM set, a stop after a limit event that ends in track
+  restarts the loop from zero relative correction, so the static skew
+  moves by up to the relative skew, and a DRIFT_LIM below that rolls the
+  loop back and holds it at every window. In guard_stop_drift_lim_s07
+  (DRIFT_LIM 4 trim LSBs, QUAL_LIM 0) the rollback repeats every 14 blocks
+  and the output in the hold is 31.07 dB against a bypass of 31.42 dB,
+  because the rollback restores the event's gains. Only software that
+  raises DRIFT_LIM or requests acquire ends it. DRIFT_LIM is off at reset.
 - With 15 or 17 taps and trim moves off, a loop that reads the right sign
   can need nearly the whole state range at 252/512 (126.2 trim LSBs on
   set s12 in the double model against a RUN_LIM of 120), so the stop acts on
@@ -274,15 +293,11 @@ check only. The first six items keep release 1.0 from tape-out.
   step after a move. After two reversals of a drift the digital Δt carries
   the rest, because a track code does not move back twice.
 - Under persistent clipping (fewer than L − L/64 whole frames) the clipped
-  reason freezes the offset loop in every block, so acquire cannot leave its
-  offset phase while the clipping lasts. The phase times out (TOFS and the
-  TOUT interrupt) and continues (seq_clip_acquire_m4). est_clip_zero_skew
-  runs in track for this reason.
-- Under persistent clipping of a tone at 1.3 times full scale the skew loop
-  settles with a bias: in guard_stop_clip_m4 a channel with no skew ends at
-  about 0.0024 T (1.2 trim LSBs). The model shows the same, no case compares
-  that output with bypass, and the specification states no accuracy under
-  clipping.
+  reason freezes the offset, gain and skew loops in every block, so acquire
+  cannot leave its offset phase while the clipping lasts. The phase times out (TOFS and the TOUT interrupt) and continues
+  (seq_clip_acquire_m4). The skew loop keeps the set it had before the
+  clipping, so a loop that has never adapted (est_clip_zero_skew) stays at
+  zero correction.
 - The second-order term is subtracted, y = x − Δt·x' − ½Δt²·x'', while the
   requirements write it with a plus. The differentiator gives derivatives at
   the nominal instant, for which the minus is right (see the Skew stage
@@ -299,7 +314,9 @@ check only. The first six items keep release 1.0 from tape-out.
 - Formal proofs run at M = 4 only. The clock gate cells and the proposal
   arithmetic are not proved. The block-end order proof covers off blocks
   and took 555 s of its 1,800 s limit in the CI run.
-- Six findings of the design review have no covering test (C9, D12, G4, G6,
-  I4 and J12), each a limit or margin that the specification states, and
+- Ten findings of the design review have no covering test (C9, D12, G4, G6,
+  I4, J12, K8, L4, L7 and L8), each a limit, margin or blind spot that the
+  specification states, two more (K1 and K6) are covered below the top
+  level only, and
   the requirements map of the verification notes marks idle logic kept from
   toggling as not tested.
