@@ -369,34 +369,35 @@ Results
 -------
 
 The proofs were run with Yosys 0.69, SBY 0.68 and Yices 2.7.0. ``make
-formal`` passed on the release RTL (rtl/ tree 59225ea) in the ``bash
-.ci/run`` of the release commit, where it started first and ran beside the
-other stages on 8 cores. Every proof ended with status PASS, and the random
-simulation passed. The target took 555 s of wall-clock time, which is the
+formal`` passed on the release RTL in the ``bash .ci/run`` of commit
+5f8f8f7, where it started first and ran beside the other stages and a unit
+layout on 8 cores. Every proof ended with status PASS, and the random
+simulation passed. The target took 684 s of wall-clock time, which is the
 time of the order proof. The times below are the SBY elapsed times of that
 run.
 
 =============================  ==================  ===================  ==========
 Property                       Wrapper             Result               Time
 =============================  ==================  ===================  ==========
-handoff alignment              mth_formal_handoff  proved, unbounded    6 s
-exact rollback                 mth_formal_guard    proved, unbounded    58 s
-runaway stop                   mth_formal_guard    proved, unbounded    58 s
-no adaptation while frozen     mth_formal_guard    proved, unbounded    58 s
-commit only on commit frame    mth_formal_commit   proved, unbounded    34 s
-duty-cycle progress            mth_formal_duty     proved, unbounded    1 s
-state bank                     mth_formal_bank     proved, unbounded    13 s
-block timer progress           mth_formal_timer    proved, unbounded    1 s
-block-end results by decision  mth_formal_order    proved, unbounded    555 s
+handoff alignment              mth_formal_handoff  proved, unbounded    7 s
+exact rollback                 mth_formal_guard    proved, unbounded    44 s
+runaway stop                   mth_formal_guard    proved, unbounded    44 s
+no adaptation while frozen     mth_formal_guard    proved, unbounded    44 s
+commit only on commit frame    mth_formal_commit   proved, unbounded    40 s
+duty-cycle progress            mth_formal_duty     proved, unbounded    2 s
+state bank                     mth_formal_bank     proved, unbounded    17 s
+block timer progress           mth_formal_timer    proved, unbounded    0 s
+block-end results by decision  mth_formal_order    proved, unbounded    684 s
 track order                    mth_formal_entry    proved, unbounded    2 s
 =============================  ==================  ===================  ==========
 
 The three guard rows are one SBY run. The order proof is the only one
 proved by abc pdr, and every other proof passed by k-induction.
 
-The order proof took 555 s of wall-clock time (539 s of process time)
+The order proof took 684 s of wall-clock time (655 s of process time)
 against the script's limit of 30 minutes (1800 s) per proof, so it used
-31 % of its limit while lint, elaboration and ``make test`` ran beside it.
+38 % of its limit while lint, elaboration, ``make test`` and a unit layout
+ran beside it.
 On earlier RTL it took 1 264 s in a run on its own and 803 s in another, so
 the margin depends on the load of the machine.
 

@@ -495,22 +495,24 @@ m46), and every unit is listed in ``dv/mutants/ci_units.txt``. The change
 that moved the stop's release condition in mth_guard_stop moved the lines of
 m67, m73 and m75 to m78, which got their new line numbers.
 
-``make mutants MUTANT_UNITS=ci`` ran every row on the release RTL (rtl/
-tree 59225ea) in the ``bash .ci/run`` of the release commit, in a fresh
-clone on 8 cores with ccache. Its 28 baseline tests passed. 66 rows were
-killed and 5 proved (m37, m39 and m63 with eqy, m44 and m78 with mcy), and
-none survived or was waived. The target took 469 s of wall-clock time,
-3131 s of user time and 333 s of system time. The proved rows took these
+``make mutants MUTANT_UNITS=ci`` ran every row on the release RTL in the
+``bash .ci/run`` of commit 5f8f8f7, in a fresh clone on 8 cores with ccache,
+beside a unit layout. Its 28 baseline tests passed. 66 rows were killed and
+5 proved (m37, m39 and m63 with eqy, m44 and m78 with mcy), and none
+survived or was waived. The target took 505 s of wall-clock time, 2456 s of
+user time and 257 s of system time. The quality check moved 29 rows of the
+files it changed to new lines, and each row's text was found unchanged at
+its new line. The proved rows took these
 times:
 
 =====  ==========  ========
 Row    Result      Time
 =====  ==========  ========
-m37    proved      39.7 s
-m39    proved      27.2 s
-m44    proved      48.0 s
-m63    proved      33.1 s
-m78    proved      15.6 s
+m37    proved      37.7 s
+m39    proved      28.0 s
+m44    proved      35.3 s
+m63    proved      21.5 s
+m78    proved      16.7 s
 =====  ==========  ========
 
 Earlier, after the stop release and before its condition moved, we ran

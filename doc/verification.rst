@@ -1923,28 +1923,29 @@ only in mth_guard_stop (see Requirements map).
      - ``make test``
      - every ci case and the ci unit configurations, models built with
        ``--assert``, so an RTL assertion fails its case
-     - 288 passed, 0 failed, 5 known failures, 852 s
+     - 295 passed, 0 failed, 6 known failures, 1,130 s
    * - CI in about half an hour
      - ``bash .ci/run``
      - wall time of every stage
-     - 23 min 17 s. Lint and elaboration took 61 s, ``make test`` 852 s,
-       ``make coverage`` 7 s and the mutants 469 s, one after the other,
-       and the proofs ran beside them in 555 s
+     - 28 min 27 s beside the layout of one unit. Lint and elaboration
+       took 59 s, ``make test`` 1,130 s, ``make coverage`` 6 s and the
+       mutants 505 s, one after the other, and the proofs ran beside them
+       in 684 s
    * - 90 % of the lines and branches of the RTL, every exclusion with a
        reason, and the cover points
      - ``make coverage``
      - see Coverage
-     - 97.2 % of lines, 98.1 % of branches, 25 of 25 cover points
+     - 97.4 % of lines, 98.3 % of branches, 46 of 46 cover points
    * - Proofs at M = 4, each property also run as concurrent SVA
      - ``make formal``
      - status PASS for every proof, and the random simulation clean
-     - 8 proofs unbounded and 2,000,000 simulated cycles clean, 555 s
+     - 8 proofs unbounded and 2,000,000 simulated cycles clean, 684 s
    * - One-line RTL faults, every one killed or proved equivalent, at most
        two waived
      - ``make mutants MUTANT_UNITS=ci``
      - see Mutation testing
      - 71 rows, 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy,
-       m44 and m78 with mcy), none waived, 469 s
+       m44 and m78 with mcy), none waived, 505 s
    * - Full-size design synthesized and timed at 320 MHz, APB4 on the same
        clock
      - ``make synth``, ``make synth MTH_BUILD=m4``
@@ -2061,40 +2062,42 @@ Open points
 Status
 ------
 
-``bash .ci/run`` of the release commit (rtl/ tree 59225ea) passed in a
-fresh clone on 8 cores in 23 min 17 s (1,397 s). The stages printed these
-times, and the package installation took the remaining 8 s or so:
+``bash .ci/run`` of the release commit 5f8f8f7 passed in a fresh clone
+with an empty HOME on 8 cores in 28 min 27 s (1,707 s), while the same
+machine ran the layout of mth_gainoff. The stages printed these times, and
+the package installation took the rest:
 
-==============================  =====  =======  ======
-Stage                           Wall   User     System
-==============================  =====  =======  ======
-``make lint elab`` (-j 8)       61 s   152 s    6 s
-``make test``                   852 s  6,832 s  170 s
-``make coverage``               7 s    6 s      0 s
-``make mutants``                469 s  3,131 s  333 s
-``make formal``, beside them    555 s  716 s    9 s
-==============================  =====  =======  ======
+==============================  =======  =======  ======
+Stage                           Wall     User     System
+==============================  =======  =======  ======
+``make lint elab`` (-j 8)       59 s     117 s    4 s
+``make test``                   1,130 s  5,190 s  136 s
+``make coverage``               6 s      5 s      0 s
+``make mutants``                505 s    2,456 s  257 s
+``make formal``, beside them    684 s    778 s    9 s
+==============================  =======  =======  ======
 
-``make test`` ended with 288 passed, 0 failed and 5 known failures. The
-288 are 265 of the 270 ci cases, model_check, regs_header_check and the 21
-unit configurations of the ci suite. The longest tests by CPU time were
-est_five_tone_m4 (172 s), est_five_tone_ofs_m4 (167 s) and
-unit_deriv_l32_w18_s0_t31 (161 s). Each known failure missed only the
+``make test`` ended with 295 passed, 0 failed and 6 known failures. The
+295 are 272 of the 278 ci cases, model_check, regs_header_check and the 21
+unit configurations of the ci suite. Each known failure missed only the
 figure line that it is listed for, at its listed figure:
 
-============================  ================================================
-Case                          Figure
-============================  ================================================
-guard_det_weak_fs8_m4         SNDR 51.49 dB, limit 70.13 dB
-guard_stop_before_event_s07   SNDR 12.91 to 11.68 dB in the 14 track windows
-                              before the event, bypass 23.12 dB
-plan_reverse_move_k252_s03    SNDR 25.05 dB, limit 70.33 dB
-trim_runaway_k252_s01         SNDR 62.07 dB, limit 70.33 dB
-trim_runaway_k252_s03         SNDR 24.91 dB, limit 70.33 dB
-============================  ================================================
+================================  ================================================
+Case                              Figure
+================================  ================================================
+guard_det_weak_fs8_m4             SNDR 51.49 dB, limit 70.13 dB
+guard_quality_before_event_s07    SNDR 12.91 dB in the first track window,
+                                  bypass 23.12 dB
+guard_stop_before_event_s07       SNDR 12.91 dB in the first track window,
+                                  bypass 23.12 dB
+plan_reverse_move_k252_s03        SNDR 26.48 dB, limit 70.33 dB
+trim_runaway_k252_s01             SNDR 62.07 dB, limit 70.33 dB
+trim_runaway_k252_s03             SNDR 24.91 dB, limit 70.33 dB
+================================  ================================================
 
-The full-suite cases below were run on tree ddb5746 one at a time with
-``python3 dv/run_tests.py --build DIR --suite full NAME``:
+The full-suite cases below were run with
+``python3 dv/run_tests.py --build DIR --suite full NAME``, the first five on
+the release RTL and the last two on tree ddb5746, before the quality check:
 
 =================================  =============  ==============================
 Case                               Result         Figure
@@ -2102,7 +2105,9 @@ Case                               Result         Figure
 guard_stop_release_s07             pass           SNDR 67.14 dB, limit 64.10 dB
 guard_stop_wait_stationary_s07     pass           SNDR 23.11 dB, bypass 23.12 dB
 trim_track_noise_k252_s07          known failure  SNDR 23.11 dB, bypass 23.12 dB
-trim_track_noise_k251_s11          pass           SNDR 23.79 dB, bypass 23.80 dB
+trim_track_noise_k251_s11          pass           SNDR 24.21 dB, bypass 23.80 dB
+guard_quality_retry_s07            pass           try windows down to 21.63 dB,
+                                                  bypass 23.12 dB
 guard_fs8_acquire_reset_m4         pass           SNDR 46.09 dB, bypass 46.09 dB
 guard_fs16_reset_default           pass           SNDR 72.23 dB, bypass 72.23 dB
 est_five_tone_m4_t23               known failure  SFDR 81.84 dB, limit 85 dB
@@ -2183,9 +2188,9 @@ Results
 ~~~~~~~
 
 ``make coverage`` ran in the ``bash .ci/run`` of the Status section. It
-took the data of ``make test`` for all 270 ci cases (265 passed and 5 known
-failures), ran no case itself and finished in 7 s. It gave 97.2 % of lines
-(1399 of 1439), 98.1 % of branches (821 of 837) and 25 of 25 cover points:
+took the data of ``make test`` for all 278 ci cases (272 passed and 6 known
+failures), ran no case itself and finished in 6 s. It gave 97.4 % of lines
+(1462 of 1501), 98.3 % of branches (881 of 896) and 46 of 46 cover points:
 
 ========================  ====================  ====================
 File                      Lines                 Branches
@@ -2199,23 +2204,23 @@ mth_correct_skew_lane.sv  41 / 41               2 / 2
 mth_deriv.sv              4 / 26                0 / 4
 mth_deriv_lane.sv         6 / 19                0 / 0
 mth_gainoff.sv            91 / 91               68 / 70
-mth_guard.sv              215 / 216             105 / 106
+mth_guard.sv              218 / 218             106 / 106
 mth_guard_bank.sv         54 / 54               23 / 24
 mth_guard_det.sv          48 / 48               72 / 72
 mth_guard_det_mac.sv      49 / 49               38 / 38
 mth_guard_det_quiet.sv    23 / 23               34 / 34
 mth_guard_det_scale.sv    15 / 15               16 / 16
-mth_guard_stop.sv         72 / 72               63 / 64
+mth_guard_stop.sv         97 / 97               101 / 102
 mth_ingress.sv            36 / 36               16 / 16
 mth_pwrseq.sv             59 / 59               43 / 43
 mth_pwrseq_settle.sv      18 / 18               28 / 28
-mth_regs.sv               51 / 51               30 / 30
-mth_regs_config.sv        145 / 145             66 / 66
-mth_regs_status.sv        77 / 77               27 / 28
+mth_regs.sv               52 / 52               31 / 31
+mth_regs_config.sv        147 / 147             68 / 68
+mth_regs_status.sv        78 / 78               27 / 28
 mth_solve.sv              66 / 66               80 / 80
 mth_trim.sv               180 / 180             50 / 50
-mth_xcorr.sv              51 / 51               28 / 32
-total                     1399 / 1439 (97.2 %)  821 / 837 (98.1 %)
+mth_xcorr.sv              82 / 82               46 / 50
+total                     1462 / 1501 (97.4 %)  881 / 896 (98.3 %)
 ========================  ====================  ====================
 
 The script lists the misses of the four weakest files only. The lines it

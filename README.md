@@ -162,7 +162,7 @@ the RTL.
 | Worst setup slack before placement, M = 4, on the RTL before the quality check | ≥ 0 | +438.5 ps at WC, no failing endpoint | `make synth MTH_BUILD=m4` |
 | Cells and setup slack before placement, default build, on the RTL before the quality check | ≥ 0 | 571,313 cells, +371.1 ps at WC, no failing endpoint | `make synth` (table `syn/results/synth_default.txt`) |
 | Gate level, M = 4 netlist from X, on the RTL before the quality check | control outputs known after reset, one test | pass: reset from X, 47 valid bypass output cycles at LAT 22, ID, BUILD and CTRL reads | `make gls` |
-| Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | met by every unit laid out on the release RTL (rows below, tables `syn/results/pnr_<unit>.txt`, each keyed on the unit as synthesis elaborates it). The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). Not laid out on this RTL: mth_xcorr, mth_guard, mth_regs, mth_trim and mth_gainoff (see Known issues) | `make pnr MTH_UNIT=<unit>` |
+| Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | met by every unit laid out on the release RTL (rows below, tables `syn/results/pnr_<unit>.txt`, each keyed on the unit as synthesis elaborates it). The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). Not laid out on this RTL: mth_xcorr, mth_guard and mth_regs (see Known issues) | `make pnr MTH_UNIT=<unit>` |
 | mth_correct_level (30,468 cells) | | 0 unrouted, 0 DRC; setup +669.2 ps WC, +1290.9 ps BC; hold +66.2 ps WC, +7.8 ps BC | `make pnr MTH_UNIT=mth_correct_level` |
 | mth_correct_coef (3,694 cells) | | 0 unrouted, 0 DRC; setup +1411.0 ps WC, +1624.2 ps BC; hold +76.4 ps WC, +10.0 ps BC | `make pnr MTH_UNIT=mth_correct_coef` |
 | mth_correct_skew_lane (5,502 cells) | | 0 unrouted, 0 DRC; setup +1250.0 ps WC, +1567.3 ps BC; hold +72.7 ps WC, +10.0 ps BC | `make pnr MTH_UNIT=mth_correct_skew_lane` |
@@ -170,12 +170,14 @@ the RTL.
 | mth_deriv_lane_x2 (7,933 cells) | | 0 unrouted, 0 DRC; setup +499.5 ps WC, +1224.4 ps BC; hold +92.6 ps WC, +18.1 ps BC | `make pnr MTH_UNIT=mth_deriv_lane_x2` |
 | mth_solve (7,948 cells) | | 0 unrouted, 0 DRC; setup +551.6 ps WC, +1269.8 ps BC; hold +68.5 ps WC, +7.1 ps BC | `make pnr MTH_UNIT=mth_solve` |
 | mth_guard_det (39,291 cells) | | 0 unrouted, 0 DRC; setup +1189.1 ps WC, +1563.0 ps BC; hold +65.1 ps WC, +5.2 ps BC; 40 minutes alone | `make pnr MTH_UNIT=mth_guard_det` |
+| mth_gainoff (28,389 cells) | | 0 unrouted, 0 DRC; setup +1322.4 ps WC, +1586.1 ps BC; hold +69.8 ps WC, +7.8 ps BC | `make pnr MTH_UNIT=mth_gainoff` |
+| mth_trim (3,483 cells) | | 0 unrouted, 0 DRC; setup +1248.6 ps WC, +1566.5 ps BC; hold +64.8 ps WC, +7.8 ps BC | `make pnr MTH_UNIT=mth_trim` |
 | mth_ingress (7,840 cells) | | 0 unrouted, 0 DRC; setup +1147.3 ps WC, +1536.8 ps BC; hold +70.2 ps WC, +5.4 ps BC | `make pnr MTH_UNIT=mth_ingress` |
 | mth_pwrseq with its settle windows (8,465 cells) | | 0 unrouted, 0 DRC; setup +237.7 ps WC, +588.0 ps BC; hold +71.3 ps WC, +9.3 ps BC | `make pnr MTH_UNIT=mth_pwrseq` |
-| Formal, M = 4 | proofs complete | 8 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback, frozen blocks and the runaway stop's write and counter, duty cycle, block-end order for every L with off blocks, track order) and the 2,000,000-cycle twin simulation clean; the order proof took 555 s of its 1,800 s limit beside the other CI stages | `make formal` |
-| Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.2 % of lines, 98.1 % of branches, 25 of 25 cover points | `make coverage` |
-| Mutants | every one killed, at most two waived | 71 rows: 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy, m44 and m78 with mcy, each from any power-up state), none waived, 469 s | `make mutants MUTANT_UNITS=ci` |
-| CI (`.ci/run`) | about 30 minutes | passed in one piece in 23 min 17 s in a fresh clone with an empty HOME, on an idle 8-core machine: lint and elab 61 s, test 852 s (288 passed, 0 failed, 5 known failures), coverage 7 s, mutants 469 s, with the proofs (555 s) beside them from the start and the rest package installs. The commit it ran on (27f1d61) differs from the final one in README.md, doc/ and one comment of scripts/mutants.py only | `bash .ci/run` |
+| Formal, M = 4 | proofs complete | 8 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback, frozen blocks and the runaway stop's write and counter, duty cycle, block-end order for every L with off blocks, track order) and the 2,000,000-cycle twin simulation clean; the order proof took 684 s of its 1,800 s limit beside the other CI stages | `make formal` |
+| Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.4 % of lines, 98.3 % of branches, 46 of 46 cover points | `make coverage` |
+| Mutants | every one killed, at most two waived | 71 rows: 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy, m44 and m78 with mcy, each from any power-up state), none waived, 505 s | `make mutants MUTANT_UNITS=ci` |
+| CI (`.ci/run`) | about 30 minutes | passed in one piece in 28 min 27 s in a fresh clone with an empty HOME, on an 8-core machine that was also running the layout of one unit: lint and elab 59 s, test 1,130 s (295 passed, 0 failed, 6 known failures), coverage 6 s, mutants 505 s, with the proofs (684 s) beside them from the start and the rest package installs. The commit it ran on (5f8f8f7) differs from the final one in README.md and doc/ only | `bash .ci/run` |
 | Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | not measured: 3 of the 14 layout units are replayed (mth_guard 0.148 mW, mth_pwrseq 0.078 mW, mth_regs 1.043 mW, tables in `dv/power/results`), see Known issues | `make power`, `make power-summary` |
 
 ## Known issues
@@ -188,14 +190,13 @@ check only. The first seven items keep release 1.0 from tape-out.
 - The power share is not measured. `make power` replays a unit only from a
   layout whose recorded key equals the key of the unit as synthesis
   elaborates it now, and its tables are keyed on the rtl/ tree and the
-  five-tone case. On the release RTL nine of the 14 layout units are laid
+  five-tone case. On the release RTL eleven of the 14 layout units are laid
   out (rows under Measured results), and no unit is replayed yet, so
   `make power` and `make power-summary` fail and name every unit.
-- Five of the 14 layout units are not laid out on the release RTL:
-  mth_xcorr, mth_guard, mth_regs and mth_trim, which the quality check
-  changed, and mth_gainoff, whose configuration port it widened. Their
+- Three of the 14 layout units are not laid out on the release RTL:
+  mth_xcorr, mth_guard and mth_regs, which the quality check changed. Their
   layouts on the RTL before it routed clean (mth_guard and mth_regs at
-  +273.5 and +106.1 ps WC setup). Each takes 6 to 45 minutes alone, one at
+  +273.5 and +106.1 ps WC setup). Each takes 20 to 45 minutes alone, one at
   a time.
 - The full sweep grid is not measured on the release RTL. The tables of
   sets s00 to s03 in `dv/sweep` were made on an earlier RTL, so `make sweep`
@@ -313,7 +314,7 @@ check only. The first seven items keep release 1.0 from tape-out.
   runs were not done.
 - Formal proofs run at M = 4 only. The clock gate cells and the proposal
   arithmetic are not proved. The block-end order proof covers off blocks
-  and took 555 s of its 1,800 s limit in the CI run.
+  and took 684 s of its 1,800 s limit in the CI run.
 - Ten findings of the design review have no covering test (C9, D12, G4, G6,
   I4, J12, K8, L4, L7 and L8), each a limit, margin or blind spot that the
   specification states, two more (K1 and K6) are covered below the top
