@@ -104,7 +104,7 @@ def elaborate_script(unit, build, rtlil):
     # The flow reads the Liberty cells and the clock-gate map of the platform as
     # well. They are left out so the PDK does not enter the key, and a unit that
     # instantiates a cell then fails here as an unknown module.
-    # The flow unsets init after read_slang to work around yosys-slang issue 119.
+    # The flow unsets init after read_slang to work around a yosys-slang fault with init attributes.
     return "\n".join([" ".join(read), "setattr -unset init", f"hierarchy -top {module}", "proc",
                       "opt_clean", f"write_rtlil {rtlil}", ""])
 

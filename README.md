@@ -315,6 +315,12 @@ check only. The first seven items keep release 1.0 from tape-out.
 - Formal proofs run at M = 4 only. The clock gate cells and the proposal
   arithmetic are not proved. The block-end order proof covers off blocks
   and took 684 s of its 1,800 s limit in the CI run.
+- Some code repeats itself, as the `duplicates` tool shows: the stage
+  counter and ready flag of the quality and signature pipelines in
+  mth_guard_stop, the block-timer invariants of the formal wrappers and the
+  proof of m78, the commit-record fields of the model and of the guard's
+  unit bench, and the table-reading loops of `dv/power/unit_power.py` and
+  `dv/scripts/sweep.py`. None of it was merged.
 - Ten findings of the design review have no covering test (C9, D12, G4, G6,
   I4, J12, K8, L4, L7 and L8), each a limit, margin or blind spot that the
   specification states, two more (K1 and K6) are covered below the top
