@@ -177,7 +177,7 @@ the RTL.
 | Formal, M = 4 | proofs complete | 8 proofs unbounded (timer, handoff with trim moves, bank, commit, exact rollback, frozen blocks and the runaway stop's write and counter, duty cycle, block-end order for every L with off blocks, track order) and the 2,000,000-cycle twin simulation clean; the order proof took 684 s of its 1,800 s limit beside the other CI stages | `make formal` |
 | Coverage of the RTL by the ci cases | 90 % of lines and branches | 97.4 % of lines, 98.3 % of branches, 46 of 46 cover points | `make coverage` |
 | Mutants | every one killed, at most two waived | 71 rows: 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy, m44 and m78 with mcy, each from any power-up state), none waived, 505 s | `make mutants MUTANT_UNITS=ci` |
-| CI (`.ci/run`) | about 30 minutes | passed in one piece in 28 min 27 s in a fresh clone with an empty HOME, on an 8-core machine that was also running the layout of one unit: lint and elab 59 s, test 1,130 s (295 passed, 0 failed, 6 known failures), coverage 6 s, mutants 505 s, with the proofs (684 s) beside them from the start and the rest package installs. The commit it ran on (5f8f8f7) differs from the final one in README.md and doc/ only | `bash .ci/run` |
+| CI (`.ci/run`) | about 30 minutes | passed in one piece in 28 min 27 s in a fresh clone with an empty HOME, on an 8-core machine that was also running the layout of one unit: lint and elab 59 s, test 1,130 s (295 passed, 0 failed, 6 known failures), coverage 6 s, mutants 505 s, with the proofs (684 s) beside them from the start and the rest package installs. The commit it ran on (5f8f8f7) differs from the final one in README.md, doc/, two layout tables in syn/results and one comment of syn/pnr_table.py only | `bash .ci/run` |
 | Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | not measured: 3 of the 14 layout units are replayed (mth_guard 0.148 mW, mth_pwrseq 0.078 mW, mth_regs 1.043 mW, tables in `dv/power/results`), see Known issues | `make power`, `make power-summary` |
 
 ## Known issues
