@@ -162,7 +162,7 @@ the RTL.
 | Worst setup slack before placement, M = 4, on the RTL before the quality check | ≥ 0 | +438.5 ps at WC, no failing endpoint | `make synth MTH_BUILD=m4` |
 | Cells and setup slack before placement, default build, on the RTL before the quality check | ≥ 0 | 571,313 cells, +371.1 ps at WC, no failing endpoint | `make synth` (table `syn/results/synth_default.txt`) |
 | Gate level, M = 4 netlist from X, on the RTL before the quality check | control outputs known after reset, one test | pass: reset from X, 47 valid bypass output cycles at LAT 22, ID, BUILD and CTRL reads | `make gls` |
-| Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | met by every unit laid out on the release RTL (rows below, tables `syn/results/pnr_<unit>.txt`, each keyed on the unit as synthesis elaborates it). The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). Not laid out on this RTL: mth_guard and mth_regs (see Known issues) | `make pnr MTH_UNIT=<unit>` |
+| Layout, M = 4, one unit at a time | routed, no DRC, no negative slack | met by every unit laid out on the release RTL (rows below, tables `syn/results/pnr_<unit>.txt`, each keyed on the unit as synthesis elaborates it). The block is past 40,000 cells, so it is laid out unit by unit, and the skew stage and both differentiators as one lane each (eight lanes of each in the block). Not laid out on this RTL: mth_guard (see Known issues) | `make pnr MTH_UNIT=<unit>` |
 | mth_correct_level (30,468 cells) | | 0 unrouted, 0 DRC; setup +669.2 ps WC, +1290.9 ps BC; hold +66.2 ps WC, +7.8 ps BC | `make pnr MTH_UNIT=mth_correct_level` |
 | mth_correct_coef (3,694 cells) | | 0 unrouted, 0 DRC; setup +1411.0 ps WC, +1624.2 ps BC; hold +76.4 ps WC, +10.0 ps BC | `make pnr MTH_UNIT=mth_correct_coef` |
 | mth_correct_skew_lane (5,502 cells) | | 0 unrouted, 0 DRC; setup +1250.0 ps WC, +1567.3 ps BC; hold +72.7 ps WC, +10.0 ps BC | `make pnr MTH_UNIT=mth_correct_skew_lane` |
@@ -170,6 +170,7 @@ the RTL.
 | mth_deriv_lane_x2 (7,933 cells) | | 0 unrouted, 0 DRC; setup +499.5 ps WC, +1224.4 ps BC; hold +92.6 ps WC, +18.1 ps BC | `make pnr MTH_UNIT=mth_deriv_lane_x2` |
 | mth_solve (7,948 cells) | | 0 unrouted, 0 DRC; setup +551.6 ps WC, +1269.8 ps BC; hold +68.5 ps WC, +7.1 ps BC | `make pnr MTH_UNIT=mth_solve` |
 | mth_guard_det (39,291 cells) | | 0 unrouted, 0 DRC; setup +1189.1 ps WC, +1563.0 ps BC; hold +65.1 ps WC, +5.2 ps BC; 40 minutes alone | `make pnr MTH_UNIT=mth_guard_det` |
+| mth_regs with its configuration and status parts (14,229 cells) | | 0 unrouted, 0 DRC; setup +50.3 ps WC (+106.1 ps before QUAL_CFG), +481.6 ps BC; hold +70.9 ps WC, +9.2 ps BC | `make pnr MTH_UNIT=mth_regs` |
 | mth_xcorr with the pair sum U (39,757 cells, 23,093 before U in the last synthesis of the block) | | 0 unrouted, 0 DRC; setup +1055.3 ps WC, +1481.1 ps BC; hold +69.2 ps WC, +8.2 ps BC | `make pnr MTH_UNIT=mth_xcorr` |
 | mth_gainoff (28,389 cells) | | 0 unrouted, 0 DRC; setup +1322.4 ps WC, +1586.1 ps BC; hold +69.8 ps WC, +7.8 ps BC | `make pnr MTH_UNIT=mth_gainoff` |
 | mth_trim (3,483 cells) | | 0 unrouted, 0 DRC; setup +1248.6 ps WC, +1566.5 ps BC; hold +64.8 ps WC, +7.8 ps BC | `make pnr MTH_UNIT=mth_trim` |
@@ -191,13 +192,13 @@ check only. The first seven items keep release 1.0 from tape-out.
 - The power share is not measured. `make power` replays a unit only from a
   layout whose recorded key equals the key of the unit as synthesis
   elaborates it now, and its tables are keyed on the rtl/ tree and the
-  five-tone case. On the release RTL twelve of the 14 layout units are laid
+  five-tone case. On the release RTL 13 of the 14 layout units are laid
   out (rows under Measured results), and no unit is replayed yet, so
   `make power` and `make power-summary` fail and name every unit.
-- Two of the 14 layout units are not laid out on the release RTL:
-  mth_guard and mth_regs, which the quality check changed. Their layouts
-  on the RTL before it routed clean (at +273.5 and +106.1 ps WC setup). Each
-  takes 20 to 45 minutes alone, one at a time. The pair sum U of the
+- mth_guard, which the quality check changed most, is not laid out on the
+  release RTL. Its layout on the RTL before it routed clean at +273.5 ps WC
+  setup in about 42 minutes alone. mth_regs routed at +50.3 ps WC setup,
+  down from +106.1 ps before QUAL_CFG, which leaves little margin. The pair sum U of the
   quality check grew mth_xcorr from 23,093 cells (synthesis before U) to
   39,757 cells in its layout.
 - The full sweep grid is not measured on the release RTL. The tables of
