@@ -198,9 +198,9 @@ check only. The first seven items keep release 1.0 from tape-out.
 - mth_guard, which the quality check changed most, is not laid out on the
   release RTL. Its layout on the RTL before it routed clean at +273.5 ps WC
   setup in about 42 minutes alone. mth_regs routed at +50.3 ps WC setup,
-  down from +106.1 ps before QUAL_CFG, which leaves little margin. The pair sum U of the
-  quality check grew mth_xcorr from 23,093 cells (synthesis before U) to
-  39,757 cells in its layout.
+  down from +106.1 ps before QUAL_CFG, which leaves little margin. The pair
+  sum U of the quality check grew mth_xcorr from 23,093 cells (synthesis
+  before U) to 39,757 cells in its layout.
 - The full sweep grid is not measured on the release RTL. The tables of
   sets s00 to s03 in `dv/sweep` were made on an earlier RTL, so `make sweep`
   runs them again, and sets s04 to s19 have not been run. A set takes about
@@ -240,8 +240,7 @@ check only. The first seven items keep release 1.0 from tape-out.
   event with STOP_SIG set waits for a change of the input: a tone that
   glides into the band by less than STOP_SIG per commit, or jumps to the
   mirror of its frequency, keeps that wait until software requests acquire
-  (guard_stop_glide_band_s07 and guard_stop_mirror_s09 run these with
-  QUAL_LIM 0).
+  (guard_stop_glide_band_s07, with QUAL_LIM 0, and guard_stop_mirror_s09).
 - `make synth` (both builds) and `make gls` were not run on the release
   RTL. Their figures under Measured results are from the RTL before the
   quality check, which adds the pair sum U to mth_xcorr and the quality
