@@ -125,18 +125,26 @@ checked commits.
 Findings without a covering test
 --------------------------------
 
-Ten findings have no covering test: C9, D12, G4, G6, I4, J12, K8, L4, L7
-and L8. None of them changed the design. C9 is a limit of the smallest step size,
-which the README lists, and no case runs the five-tone set at μ = 2^−15.
-D12 is a rounding margin that we accepted. The other four are limits that
-the specification states. G4 shows only with DRIFT_LIM set above the band,
-and no case runs it. No case reads back the clamp of G6, and I4 and J12
-need codes that software has loaded far apart with TRIM_EN clear. K8, L4,
-L7 and L8 are inputs on which the quality check is blind or raises a
-needless event, which the specification states, and no case places a tone
-or a skew pattern there. K1 and K6 are covered by the model's self-check,
-the guard's unit bench and its proof, and no top-level case runs a noise-like
-input at L = 1024 or a drift event with the quality reference set.
+Every finding has a covering test. D12 is covered by model_check alone,
+because the step that round half up adds at a tie is one loop-state LSB,
+which no port or register shows. Several cases show a limit in a narrower
+setting than the finding describes:
+
+* est_five_tone_mu15_m4 (C9) starts from a loaded set near the settled
+  point of the loop. At μ = 2^−15 the residual falls by 1/16384 a block,
+  so a run from reset cannot settle in simulation (from 512 Δt LSBs the
+  band is about 22,700 blocks away).
+* guard_quality_k1_drift_default (K8) and guard_quality_pattern_m4
+  (L8) set the residual through the plant's skews while STEP_LIM 1 holds
+  the loop, and K8 runs on M = 8 only.
+* guard_quality_phase_fs16_m4 (L4) is a known failure. The quality event
+  behaves as the specification states, but in the same band the gain loop
+  reads phase-dependent statistics, and the output falls far below its
+  bypass quality.
+
+The figures in the rows of C9, G4, G6, I4, J12, K1, K6, K8, L4, L7 and L8
+were measured on rtl/ tree 3d7b1a0 with ``python3 dv/run_tests.py --suite
+full NAME``, where NAME is the case that the row names.
 
 Parts of three covered findings are not run either. No case fills a settle
 window of 255 commits (F8) or changes a settle threshold in mid-window (F9),
@@ -427,7 +435,13 @@ Findings
      - medium
      - None. The default k is 6, and the five-tone figure is measured at k = 6.
        The limit is among the known issues of the README.
-     - none, because no case runs the five-tone set at μ = 2^−15
+     - est_five_tone_mu15_m4 (full suite): the plant of est_five_tone_m4
+       loaded with that case's final set and 120 Δt LSBs more on channel 3.
+       At μ = 2^−15 channels 2 and 4 keep their states bit for bit, channel
+       3 moves by 7 loop-state LSBs in 30 blocks, and the SFDR is 74.94 dB.
+       At 512 Δt LSBs the state moves by two loop-state LSBs a block, so
+       the residual falls by 1/16384 a block and reaching the band would
+       take about 22,700 blocks. No run from reset is made.
    * - C10
      - The reset values of STATUS.BMODE and CONFIG.X2EN disagreed between the
        interface and the package.
@@ -565,7 +579,14 @@ Findings
      - low
      - None. The band is 1/8 of an input LSB at 12 bits, and the quiet check
        now covers the constant-input case it fed.
-     - none, because the band is accepted and nothing was changed
+     - model_check (the offset step rounds +3.5 to 4 and −3.5 to −3). No
+       top-level case can show it. The figures of this row are those of the
+       whole-LSB offset format that E3 replaced. In the present format the
+       zero-step band runs from −2^(k_off − 11) to just under 2^(k_off − 11)
+       output LSBs, and a tie at its upper end gives a step of one
+       loop-state LSB (2^−10 output LSB). The applied offset and RB_OFFSET
+       are the state rounded to 2^−4 output LSB, so no port or register
+       shows that step.
    * - D13
      - The gain spread of the 31-tap differentiator over the five tones is 2.3
        %, not under 1 %.
@@ -740,7 +761,10 @@ Findings
      - medium
      - None. DRIFT_LIM is off at reset, and the specification states the bound
        below which it fights the track loop above the band.
-     - none, because no case above the band sets DRIFT_LIM
+     - trim_track_drift_k252_s00 (full suite): set s00 at 252/512 with
+       DRIFT_LIM of one trim LSB. The track moves at the fourth track commit
+       are rolled back at the next one, and ROLL comes every 13 estimation
+       blocks.
    * - G5
      - Acquire and track use different thresholds above the band.
      - Acquire stops at \|τ\| < g and track moves at \|τ\| > g/2, so a channel
@@ -755,9 +779,11 @@ Findings
        and CLAMP is raised.
      - low
      - None. The specification states it.
-     - none, because the cases that run μ = 1/16 near fs/2 (sweep_ci_k249,
-       trim_runaway_k252 and trim_acquire_halve_k249_m4) read neither the
-       clamp nor the settle flags
+     - trim_track_clamp_k252_s00 (full suite): set s00 at 252/512 with
+       μ = 1/16. The commit after the track moves of the fourth track
+       commit clamps channels 2 and 3 (CLAMP_STAT, the CLAMP cause and
+       COUNT0.CLMP), and the skew settle window that holds it ends
+       unsettled. The drift window's mark is not read.
    * - G7
      - The notes proposed a change of the required stimulus near fs/2.
      - A dithered stimulus and smaller skew sets would meet the sweep limit
@@ -977,8 +1003,11 @@ Findings
      - low
      - The specification states the range that software owning the codes must
        keep, and that outside it the stops repeat with their back-off.
-     - none, because no case loads codes that far apart, a range that the
-       specification tells software to avoid
+     - guard_stop_range_repeat_m4: channel 1 loaded at code −64 with 100
+       trim LSBs of state, channel 2 at code 63, TRIM_EN clear and STOP_SIG
+       0. The zero relative write saturates channel 2 at 2^23 − 1 with no
+       code moved, and the events come at the commits on track blocks 0, 3,
+       8, 17 and 34, with stops of 2, 4, 8, 16 and 32 commits.
    * - I5
      - A stop could last longer than STOP_HOLD·2^STOP_CAP.
      - STOP_CAP lowered below the exponent, or events under a STOP_HOLD of
@@ -1162,7 +1191,11 @@ Findings
      - low
      - The specification states that with STOP_SIG not zero the loop waits at
        that set until the input changes.
-     - none, for the reason given under I4
+     - guard_stop_range_wait_m4: the loads of guard_stop_range_repeat_m4
+       with RUN_CFG at reset. After the one event the stop waits at COUNT 0
+       with WAIT set on the unchanged tone, and when the tone moves from
+       97/512 to 37/512 the fourth block ends the stop and the next adapting
+       commit raises the second event, with a stop of 128 and WAIT.
    * - J13
      - The reference skipped the first stopped commit when its block had
        started before the event was committed.
@@ -1239,7 +1272,11 @@ Findings
        The specification gives the false-event rates at L = 1024 and the
        reset L.
      - model_check and unit_guard_m4, _m8 and _m16 (two in a row and the
-       single test). No top-level case runs a noise-like input at L = 1024.
+       single test), and guard_quality_noise_l1024_m4 (full suite): Gaussian
+       noise at L = 1024 with zero skew and STOP_HOLD 0 gave 27 quality
+       events in 5173 checked commits (1 in 192) over 5200 track blocks,
+       within the case's bound of 8 to 32 for a rate of 1 in 260. The σ of V
+       was 4.1 units.
    * - K2
      - The reference is not tied to the input frequency.
      - A loop settled at 252/512 (V = −427) and a tone that then moves to
@@ -1289,8 +1326,12 @@ Findings
        each rolled-back block raised an event.
      - medium
      - A drift event clears the reference.
-     - model_check and unit_guard_m4, _m8 and _m16. No top-level case runs a
-       drift event with the reference set.
+     - model_check, unit_guard_m4, _m8 and _m16, and
+       guard_quality_drift_lim_s07 (full suite): after the stop of set s07
+       ends on a tone at 240/512 with DRIFT_LIM 14 trim LSBs, the loop lowers
+       the reference from −146 to −160 before the drift event, the blocks
+       after the hold read −147 and −149, and no quality event follows. The
+       rollback repeats every 17 blocks with ROLL only.
    * - K7
      - Clipping turned the check off while the skew loop went on.
      - A tone just over range at 252/512 on a wrong-signed set: clipping
@@ -1310,7 +1351,10 @@ Findings
      - medium
      - None. The specification states the bound for each M, and the limit
        test stays the backstop.
-     - none: no case runs a slow-pattern drift on M = 8 or 16.
+     - guard_quality_k1_drift_default: on M = 8 at 252/512 the plant's
+       skews drift from a bypass set by 0.001 T a block along the k = 1
+       pattern while STEP_LIM 1 holds the loop, and the event comes at a
+       block 2.65 dB below bypass. M = 16 is not run.
    * - K9
      - The text claimed that a second run ends after one adapting commit.
      - The first commit after a stop measures the stop's set and cannot
@@ -1379,7 +1423,11 @@ Findings
      - None in the hardware. Such an event now writes the best set (L1),
        so it costs a pause and no calibration. The specification states
        the band (about ±0.2·fs/L).
-     - none: no case places a tone in that band.
+     - guard_quality_phase_fs16_m4, a known failure: V reads 231 and then
+       285, and the quality event goes back to the zero set, but the gain
+       loop, which the stop does not pause, reads the same phase-dependent
+       statistics and swings the gains between 0.53 and 1.11, so the output
+       falls to 15.89 dB against a bypass of 73.13 dB.
    * - L5
      - With QUAL_LIM 0 and STOP_SIG 0 a runaway repeats.
      - The first version reset STOP_SIG to 0, so with the check off every
@@ -1409,11 +1457,17 @@ Findings
      - medium
      - None in the hardware. The event writes the best set (L1). The
        specification states it.
-     - none: no case moves the common DC.
+     - guard_quality_dc_move_m4: V rises by 30 when the common DC of a
+       tone at 252/512 and −12 dBFS moves from 2 to 6 LSBs, the quality
+       event goes back to the set of the first track block, and the output
+       reads 63.53 dB against a bypass of 62.47 dB.
    * - L8
      - On M = 4 a set with the bypass figure can be 3 dB worse.
      - A bypass residual of pure k = 2 against one with k = 1 and 3 energy
        of 1.9 gives a lower V with an SNDR 2.8 dB below bypass.
      - low
      - The specification states the bound of 10·log10 2 on M = 4.
-     - none: a bound of the figure, no case.
+     - guard_quality_pattern_m4: with the loop held by STEP_LIM 1 the plant
+       changes from a k = 2 residual to one at k = 1 and 3 with 1.9 times
+       its energy, which reads 2 units lower V and 27.40 dB against 30.17 dB
+       with no event, and a k = 2 residual of the same SNDR raises one.

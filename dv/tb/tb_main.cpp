@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vmth_top.h"
+#include "Vmth_top___024root.h"
 #include "ddc.h"
 #include "mth_model.h"
 #include "mth_plant.h"
@@ -166,6 +167,7 @@ class Harness {
     ctx_->timeInc(1);
     dut_->eval();
     rtl_errors();
+    watch_gates(in.rst_n);
     model_.clock(in);
     ++t_;
     if (t_ > timeout_) throw Failure(fmt("watchdog: %lld cycles", static_cast<long long>(t_)));
@@ -338,6 +340,30 @@ class Harness {
 
   void note_trim_model(int tlat) { trim_tlat_ = tlat; }
 
+  // The estimator clock must run in every estimation block and in the
+  // COMMIT_CYCLE + 1 cycles after it, and nowhere else. The guard and trim
+  // clock runs with it and in block cycles DECIDE_CYCLE to COMMIT_CYCLE of
+  // every block. DUTY is the case's, because the harness cannot see it.
+  void check_gates(int duty, bool on) {
+    if (on) {
+      if (gate_off_seen_) throw Failure("check_gates cannot follow a block in off");
+      gate_duty_ = duty;
+      gate_cycles_ = 0;
+      gate_est_open_ = 0;
+      gate_ctl_open_ = 0;
+      gate_idle_blocks_ = 0;
+      gate_idle_open_ = false;
+    } else if (chk_gates_) {
+      if (gate_idle_blocks_ == 0) throw Failure("check_gates saw no block with the estimator idle");
+      const double cycles = static_cast<double>(gate_cycles_);
+      std::printf("METRIC gate_cycles %lld\n", static_cast<long long>(gate_cycles_));
+      std::printf("METRIC est_clock_pct %.2f\n", 100.0 * gate_est_open_ / cycles);
+      std::printf("METRIC ctl_clock_pct %.2f\n", 100.0 * gate_ctl_open_ / cycles);
+      std::printf("METRIC idle_blocks %lld\n", static_cast<long long>(gate_idle_blocks_));
+    }
+    chk_gates_ = on;
+  }
+
   // Handoffs still waiting for their frame to pass the skew stage
   void finish_handoffs() {
     const int64_t start = t_;
@@ -356,7 +382,8 @@ class Harness {
   void write_blocks(const std::string& name) const {
     const std::string path = out_ + "/" + name + ".blocks";
     std::ofstream f(path);
-    f << "time mode phase rollback frozen stopped sigma state code offset gain\n";
+    f << "time mode phase rollback frozen stopped sigma state code offset gain v ref checked "
+         "event\n";
     for (const mth::BlockRecord& r : model_.blocks()) {
       f << r.time << " " << r.mode << " " << r.phase << " " << r.rollback << " " << r.frozen << " "
         << r.stopped << " ";
@@ -369,7 +396,9 @@ class Harness {
       for (const int32_t v : r.code) f << " c" << v;
       for (const int32_t v : r.offset) f << " o" << v;
       for (const uint32_t v : r.gain) f << " g" << v;
-      f << "\n";
+      f << " " << (r.quality ? std::to_string(r.v) : "-") << " "
+        << (r.ref_set ? std::to_string(r.ref) : "-") << " " << r.checked << " "
+        << r.quality_event << "\n";
     }
   }
 
@@ -661,6 +690,64 @@ class Harness {
     }
   }
 
+  // CLOCK GATES
+  bool block_estimates(int mode, int64_t index) const {
+    return mode == mth::kAcquire ||
+           (mode == mth::kTrack && index % (int64_t{1} << gate_duty_) == 0);
+  }
+
+  // Compares the enables latched for the rising edge that ends this cycle
+  // with the specification's clock rules. The block's estimation attribute
+  // follows the sequencer's rule: every acquire block, and a track block
+  // whose index since the track entry is a multiple of 2^DUTY.
+  void watch_gates(bool rst_n) {
+    const int mode = model_.block_mode();
+    const int bc = model_.block_cycle();
+    if (!rst_n) {
+      gate_new_block_ = true;
+      gate_mode_ = mth::kBypass;
+      gate_index_ = 0;
+      gate_prev_mode_ = mth::kBypass;
+      gate_prev_index_ = 0;
+      return;
+    }
+    if (mode == mth::kOff) {
+      gate_off_seen_ = true;
+      if (chk_gates_) throw Failure(fmt("cycle %lld: check_gates in off", (long long)t_));
+      return;
+    }
+    if (gate_new_block_) {
+      if (chk_gates_ && !gate_idle_open_ && !block_estimates(gate_mode_, gate_index_) &&
+          !block_estimates(gate_prev_mode_, gate_prev_index_) && gate_cycles_ > 0) {
+        ++gate_idle_blocks_;
+      }
+      gate_prev_mode_ = gate_mode_;
+      gate_prev_index_ = gate_index_;
+      gate_index_ = (mode == mth::kTrack && gate_mode_ == mth::kTrack) ? gate_index_ + 1 : 0;
+      gate_mode_ = mode;
+      gate_idle_open_ = false;
+    }
+    gate_new_block_ = model_.wrap();
+    if (!chk_gates_ || test_mode_) return;
+
+    const bool est = block_estimates(gate_mode_, gate_index_) ||
+                     (block_estimates(gate_prev_mode_, gate_prev_index_) &&
+                      bc <= mth::kCommitCycle);
+    const bool ctl = est || (bc >= kDecideCycle && bc <= mth::kCommitCycle);
+    const bool est_seen = dut_->rootp->mth_top__DOT__u_est_gate__DOT__enable_r;
+    const bool ctl_seen = dut_->rootp->mth_top__DOT__u_ctl_gate__DOT__enable_r;
+    if (est_seen != est || ctl_seen != ctl) {
+      throw Failure(fmt("cycle %lld: estimator clock %d and guard clock %d, expected %d and %d "
+                        "(block cycle %d, mode %d, track index %lld, DUTY %d)",
+                        (long long)t_, est_seen, ctl_seen, est, ctl, bc, mode,
+                        (long long)gate_index_, gate_duty_));
+    }
+    ++gate_cycles_;
+    gate_est_open_ += est_seen;
+    gate_ctl_open_ += ctl_seen;
+    if (est_seen) gate_idle_open_ = true;
+  }
+
   void rtl_errors() {
     if (ctx_->gotError() || ctx_->gotFinish()) {
       throw Failure(fmt("cycle %lld: RTL assertion or $stop, see the log above",
@@ -851,6 +938,20 @@ class Harness {
   double handoff_excess_ = -1.0;
   bool chk_reverse_ = false;
   std::vector<int> last_move_ = std::vector<int>(MTH_M, 0);
+  static constexpr int kDecideCycle = 300;
+  bool chk_gates_ = false;
+  int gate_duty_ = 4;
+  bool gate_off_seen_ = false;
+  bool gate_new_block_ = true;
+  int gate_mode_ = mth::kBypass;  // block of this cycle
+  int64_t gate_index_ = 0;        // its index since the track entry
+  int gate_prev_mode_ = mth::kBypass;
+  int64_t gate_prev_index_ = 0;
+  bool gate_idle_open_ = false;   // the estimator clock ran in this block
+  int64_t gate_cycles_ = 0;
+  int64_t gate_est_open_ = 0;
+  int64_t gate_ctl_open_ = 0;
+  int64_t gate_idle_blocks_ = 0;
 };
 
 // CASE FILE
@@ -1090,6 +1191,9 @@ int run_case(const std::string& path, const std::string& root, const std::string
       } else if (c == "expect_irq") {
         need(2, 2);
         h.expect_irq(static_cast<int>(parse_int(w[1])));
+      } else if (c == "check_gates") {
+        need(3, 3);
+        h.check_gates(static_cast<int>(parse_int(w[1])), w[2] == "on");
       } else if (c == "check_reverse") {
         need(2, 2);
         h.check_reverse(w[1] == "on");
