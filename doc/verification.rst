@@ -202,6 +202,15 @@ expect_trim C V              ``o_trim_code`` of channel C must be V
 expect_irq V                 ``o_irq`` must be V in the present cycle
 check_reverse on|off         no track move may reverse the channel's previous
                              move while on
+check_gates DUTY on|off      while on, the latched enables of the two clock
+                             gates of mth_top (estimator, and guard and trim)
+                             must follow the clock rules of Power sequencing
+                             in every cycle, with the estimation blocks taken
+                             from the block modes and DUTY. They are the only
+                             internal signals that the harness reads. Off
+                             prints the share of cycles with each clock open
+                             and the count of idle blocks, and fails when
+                             there was none. A block in off fails the check
 ddc FC N CL CH SL SH         take the output through the DDC centred on FC
                              (in fs), record N baseband samples and require
                              CL <= carrier-to-image ratio <= CH and
@@ -223,7 +232,8 @@ failure, because its limits come from the plant formula and a miss means the
 plant, the record or the bypass path is wrong. At the
 end, and at any failure, the harness writes the model's per-commit records
 (mode, phase, d, R'ss, loop states, codes, offsets, gains, rollback and
-freeze flags) to build/dv/out/NAME.blocks.
+freeze flags, the quality figure V and its reference, and the checked and
+quality event flags) to build/dv/out/NAME.blocks.
 
 Trim handoff check
 ~~~~~~~~~~~~~~~~~~
@@ -602,8 +612,11 @@ state lies within DRIFT_LIM of the loaded one. Bounds on converged values
 are set from the plant and from ``dv/scripts/double_model.py`` runs of the
 same stimulus. Every case of this list runs in the ci suite except
 guard_fs8_acquire_reset_m4, guard_fs16_reset_default,
-guard_stop_release_s07, guard_stop_wait_stationary_s07 and
-guard_quality_retry_s07, which run in the full suite.
+guard_stop_release_s07, guard_stop_wait_stationary_s07,
+guard_quality_retry_s07, trim_track_clamp_k252_s00,
+trim_track_drift_k252_s00, guard_quality_drift_lim_s07,
+guard_quality_noise_l1024_m4 and est_five_tone_mu15_m4, which run in the
+full suite.
 guard_quiet_dc_m4, guard_quiet_gap_m4 and guard_config_mid_block, like
 seq_timeout_m4 and seq_settle_restart_m4, write DET_CFG 0, because their
 channel means differ on a DC input and read as an even-k tone at the reset
@@ -1037,6 +1050,70 @@ regs_test_mode_m4                  ``i_test_mode`` high from before reset throug
                                    hold, off and track again: lockstep clean with
                                    every clock gate open (the gate wrapper's
                                    assertion), RB_CODE of channel 2 within 2 of 10
+seq_duty_gates_m4                  check_gates in every cycle of track at DUTY 4 and
+                                   2 and of hold and bypass after an estimation
+                                   block: the estimator clock open only in estimation
+                                   blocks and block cycles 0 to 320 after them, the
+                                   guard and trim clock also in block cycles 300 to
+                                   320, 7.56 % and 8.75 % of a DUTY 4 period at
+                                   L = 1024
+trim_track_clamp_k252_s00          set s00 at 252/512 with μ = 1/16 into track: the
+                                   step after the track moves of the fourth track
+                                   commit clamped on channels 2 and 3 (CLAMP_STAT,
+                                   CLAMP cause, COUNT0.CLMP) and the skew settle
+                                   window ending unsettled (full suite)
+trim_track_drift_k252_s00          the same with DRIFT_LIM of one trim LSB: the moves
+                                   rolled back at the next commit to the track-entry
+                                   set, the hold, and ROLL every 13 blocks (full
+                                   suite)
+guard_stop_range_repeat_m4         codes −64 and 63 and channel 1 at 100 trim LSBs
+                                   with TRIM_EN clear, past the range that the
+                                   specification gives: channel 2's zero relative
+                                   write saturated at 2^23 − 1, no code moved, and
+                                   with STOP_SIG 0 the events at the commits on track
+                                   blocks 0, 3, 8, 17 and 34 with stops of 2 to 32
+guard_stop_range_wait_m4           the same loads with RUN_CFG at reset: the stop
+                                   waiting at COUNT 0 with one event on the unchanged
+                                   tone, and after the tone moves to 37/512 the
+                                   fourth block ending it and the next adapting
+                                   commit raising a second event with COUNT 128 and
+                                   WAIT
+guard_quality_drift_lim_s07        the stop of guard_stop_drift_lim_s07 ended by a
+                                   tone at 240/512 with DRIFT_LIM 14 trim LSBs and
+                                   QUAL_LIM 8: a drift event after the loop lowered
+                                   the quality reference, no quality event after the
+                                   hold, RUNS 1, and the rollback every 17 blocks
+                                   (full suite)
+guard_quality_noise_l1024_m4       Gaussian noise at L = 1024 with zero skew and
+                                   STOP_HOLD 0 for 5200 track blocks: COUNT1.ROLL
+                                   within 12 of the 20 quality events that a rate of
+                                   one in 260 checked commits gives, QUAL set, no
+                                   wait (full suite)
+guard_quality_k1_drift_default     M = 8 at 252/512 from a bypass set, the plant's
+                                   skews drifting along the k = 1 pattern with
+                                   STEP_LIM 1: no event before the ninth block of the
+                                   drift, the event at its commit, and that block
+                                   from 0.5 to 3.4 dB below bypass
+guard_quality_phase_fs16_m4        a tone at fs/16 + fs/(32L) with zero skew in track
+                                   at L = 1024: the quality event at the second track
+                                   commit back to the zero set, and the output not
+                                   more than 0.5 dB below bypass (known failure)
+guard_quality_dc_move_m4           252/512 at −12 dBFS with a common DC moving from 2
+                                   to 6 LSBs: no event before, a quality event at the
+                                   first block with the new DC back to the set of the
+                                   first track block, offsets at zero, and the output
+                                   not more than 0.5 dB below bypass
+guard_quality_pattern_m4           with STEP_LIM 1, a k = 2 residual at 252/512
+                                   taking the reference, then one at k = 1 and 3 with
+                                   1.9 times its energy: no event at an SNDR 2.37 to
+                                   3.17 dB lower, and a k = 2 residual of the same
+                                   SNDR raising an event at its first commit
+est_five_tone_mu15_m4              the plant of est_five_tone_m4 loaded with its
+                                   final set and 120 Δt LSBs more on channel 3, at
+                                   μ = 2^−15: channels 2 and 4 held bit for bit,
+                                   channel 3 within 16 loop-state LSBs over 30
+                                   blocks, SFDR from 73 to 77 dB, and at 512 Δt LSBs
+                                   two loop-state LSBs a block (full suite)
 =================================  ==================================================
 
 The changes of the specification to the offset format, the level-stage
@@ -1121,6 +1198,10 @@ Code walk in track          guard_stop_code_walk_m4, trim_track_noise_k251_s11
 Zero relative write         guard_stop_relative_m4 (channel 1 off zero),
                             guard_runaway_load_m4,
                             guard_stop_trim_off_k252_s01, _s03 (codes kept)
+Codes past the stated       guard_stop_range_repeat_m4 (the write saturates
+range with TRIM_EN clear    and the stops repeat with STOP_SIG 0),
+                            guard_stop_range_wait_m4 (the stop waits until
+                            the input changes)
 Stop length and back-off    regs_stop_length_m4, guard_runaway_load_m4,
                             regs_stop_wait_m4, guard_quality_retry_s07
                             (stops of 4, 8, 16 and 16 at STOP_CAP 2)
@@ -1178,7 +1259,8 @@ RUN_LIM reset per taps      regs_reset_default (23 taps),
 ==========================  ===============================================
 
 The quality check of the runaway stop is covered by the cases below, all
-in the ci suite but guard_quality_retry_s07 (full suite), and by
+in the ci suite but guard_quality_retry_s07, guard_quality_drift_lim_s07
+and guard_quality_noise_l1024_m4 (full suite), and by
 model_check, whose closed loops replay the rule on
 every commit record of a run. The specification lets the wrong steps of a
 run stay in place for at least one estimation interval (2^DUTY blocks in
@@ -1221,7 +1303,17 @@ commit that is not over     half of RUN_LIM clears the exponent with the
                             check on and keeps it with the check off)
 Clears at a load, any       regs_quality_m4 (load and events), model_check
 event, a drift event and    (load, events, acquire entry, and a track entry
-an acquire entry            that keeps it)
+an acquire entry            that keeps it), guard_quality_drift_lim_s07 (no
+                            event after a rollback from a lowered reference)
+False events on noise at    guard_quality_noise_l1024_m4 (events within a
+L = 1024                    bound of the rate of one in 260)
+Needless events on an       guard_quality_dc_move_m4 (common DC),
+input change                guard_quality_phase_fs16_m4 (a tone near fs/16
+                            in track, known failure)
+Slow patterns seen weakly   guard_quality_pattern_m4 (up to 3 dB worse than
+                            the reference on M = 4 with no event),
+                            guard_quality_k1_drift_default (a k = 1 drift on
+                            M = 8)
 QUAL_LIM 0 off              guard_quality_off_s07, regs_quality_m4, the s07
                             cases of the wait, model_check
 STOP_STAT.QUAL              regs_quality_m4 (set by the check, kept through
@@ -1240,10 +1332,14 @@ moves, level count          back at the old level clears the level count)
 cleared
 ==========================  ===============================================
 
-A drift event's clear of the reference and a quality event with TRIM_EN
-clear whose codes differ from the snapshot's are exercised by model_check
-and by no directed top-level case, and the 56-bit saturation of U cannot be
-reached by any input.
+A quality event with TRIM_EN clear whose codes differ from the snapshot's
+is exercised by model_check and by no directed top-level case, and the
+56-bit saturation of U cannot be reached by any input.
+
+guard_quality_phase_fs16_m4 stays in as a known failure. Its quality event
+goes back to the zero set as the specification states, but the gain loop,
+which the stop does not pause, reads the same phase-dependent statistics in
+track and takes the output to 15.89 dB against a bypass of 73.13 dB.
 
 guard_quality_before_event_s07 and guard_stop_before_event_s07 stay in as
 known failures. No commit of the acquire skew phase is checked after its
@@ -1274,24 +1370,28 @@ a row names it only when nothing else checks the item. A row that says
 "not tested" gives the reason.
 
 A row for a target also gives the measured figure and the command that
-measured it. The release RTL is rtl/ tree 59225ea. It adds the stop's
-release on a change of the input, the phase counter that counts frozen
-commits and the floor of the trim latency to rtl/ tree 6c8f910, whose stop
-ended at its counter. ``make lint``, ``make elab``, ``make test``, ``make
-coverage``, ``make mutants MUTANT_UNITS=ci`` and ``make formal`` ran on the
-release RTL in one ``bash .ci/run`` (see Status), and their rows give the
-figures of that run.
+measured it. The release RTL is rtl/ tree 3d7b1a0, which adds the quality
+check of the runaway stop to rtl/ tree 59225ea. ``make lint``, ``make
+elab``, ``make test``, ``make coverage``, ``make mutants MUTANT_UNITS=ci``
+and ``make formal`` ran on the release RTL in one ``bash .ci/run`` (see
+Status), and their rows give the figures of that run. Five full-suite cases
+(see Status) and ``make format-check`` also ran on it, and the layouts of
+13 of the 14 layout units are current for it (see Release figures).
 
-The synthesis, layout, gate-level and power rows, and the full-suite cases
-that a row gives a figure for, were run on rtl/ tree ddb5746. It differs
-from the release RTL only in rtl/mth_guard_stop.sv, where the stop's
-release condition moved into the block that updates the reference, to
-remove a combinational loop that the elaboration check found. Yosys EQY
-proved the two versions of mth_guard_stop equivalent, with every register
-matched and every partition proved by SAT. The full-suite cases were run
-one at a time with ``python3 dv/run_tests.py --suite full NAME``. ``make
-sweep`` has not been run on either tree, and its row gives the tables of
-tree 6c8f910.
+Figures from earlier trees are from before the quality check, and each
+names its tree. Synthesis, gate-level simulation, the power replays, the
+layout of mth_guard and the full-suite cases est_five_tone_m4_t23,
+guard_fs8_acquire_reset_m4 and guard_fs16_reset_default ran on rtl/ tree
+ddb5746. It adds the stop's release on a change of the input, the phase
+counter that counts frozen commits and the floor of the trim latency to
+rtl/ tree 6c8f910, whose stop ended at its counter. Tree 59225ea differs
+from ddb5746 only in rtl/mth_guard_stop.sv, where the stop's release
+condition moved into the block that updates the reference, to remove a
+combinational loop that the elaboration check found. Yosys EQY proved the
+two versions of mth_guard_stop equivalent, with every register matched and
+every partition proved by SAT. The full-suite cases were run one at a time
+with ``python3 dv/run_tests.py --suite full NAME``. ``make sweep`` has not
+been run on the release RTL, and its row gives the tables of tree 6c8f910.
 
 Estimator and builds
 ~~~~~~~~~~~~~~~~~~~~
@@ -1334,9 +1434,13 @@ Estimator and builds
        ``check_ideal`` within 150 LSBs with Δt 40·1024 against code 40
    * - μ = 2^−k with k from 0 to 15
      - est_llog16_m4 (k = 15 and 0), sweep_ci_* (4),
-       est_five_tone_m4 (6)
+       est_five_tone_m4 (6), est_five_tone_mu15_m4 (15, full suite)
      - RB_DT_STATE within 12 LSBs of two steps of 2^−15 of the plant skew,
-       and within 0.002 T of the plant skew after one block at k = 0
+       and within 0.002 T of the plant skew after one block at k = 0. On the
+       five tones at k = 15 a residual of 120 Δt LSBs held within 16
+       loop-state LSBs over 30 blocks, with an SFDR of 74.94 dB on rtl/ tree
+       3d7b1a0 (``python3 dv/run_tests.py --suite full
+       est_five_tone_mu15_m4``)
    * - L from 2^10 to 2^16
      - est_config_boundary (2^10 to 2^12), est_llog16_m4 (2^16 in acquire
        and track), regs_pstrb_default (LLOG clamp)
@@ -1434,13 +1538,19 @@ Loops, guard, trim and sequencing
        unit guard_det configurations
      - FREEZE_STAT det_odd, det_even and HITS, DET cause, ``o_irq``
    * - Per-block step limit
-     - regs_irq_guard_m4, trim_runaway_k252_*
-     - CLAMP_STAT, CLAMP cause, COUNT0
+     - regs_irq_guard_m4, trim_runaway_k252_*, trim_track_clamp_k252_s00
+       (full suite)
+     - CLAMP_STAT, CLAMP cause, COUNT0, and the skew settle window marked by
+       the clamp after a track move near fs/2
    * - Windowed drift limit
      - plan_snapshot_after_hold, plan_drift_static_skew, guard_image_drift,
-       guard_window_zero_m4, guard_stop_drift_lim_s07
+       guard_window_zero_m4, guard_stop_drift_lim_s07,
+       trim_track_drift_k252_s00 and guard_quality_drift_lim_s07 (full
+       suite)
      - COUNT1 rollbacks, RB within DRIFT_LIM of the loaded set, and after a
-       stop that ends in track RB equal to the event's set
+       stop that ends in track RB equal to the event's set. Above the band
+       a DRIFT_LIM of one trim LSB rolls back every track move, ROLL every
+       13 blocks
    * - Last-good snapshot, exact rollback and its interrupt
      - regs_irq_guard_m4, plan_snapshot_after_hold, guard_window_zero_m4,
        mth_formal_guard, mth_formal_bank
@@ -1481,11 +1591,15 @@ Loops, guard, trim and sequencing
      - seq_duty_track_m4, mth_formal_duty
      - SEQ_STATUS.EST and the BLK cause in every block, and progress proved
    * - Idle estimator, solver and guard logic kept from toggling
-     - not tested
-     - the harness sees the ports only, and the clock gates are not proved.
-       unit_clk_gate checks the gate wrapper alone. ``make power``, whose
-       replays count the clock pulses of every gated unit, has not been run
-       on the release RTL
+     - seq_duty_gates_m4, unit_clk_gate
+     - ``check_gates``: in every cycle of track at DUTY 4 and 2, and of
+       hold and bypass, the estimator clock is open exactly in estimation
+       blocks and the 321 cycles after them, and the guard and trim clock
+       also in block cycles 300 to 320, so no register of these units is
+       clocked in the other blocks. At DUTY 4 and L = 1024 that is 7.56 %
+       and 8.75 % of the cycles, as the rule gives, on rtl/ tree 3d7b1a0.
+       Operand isolation at the inputs of the gated units is not checked,
+       and the clock gates are not proved
    * - APB4, shadow sets committed only at block boundaries
      - regs_*, regs_collisions_default, mth_formal_commit
      - read values and the collision table, and the commit frame proved
@@ -1864,9 +1978,10 @@ Rules of the specification
        below bypass: 31.07 dB against a bypass of 31.42 dB (``make
        test``)
    * - Codes that software keeps past the stated range with TRIM_EN clear
-     - not tested
-     - a range that the specification tells software to avoid (design
-       review I4 and J12), so no case loads codes that far apart
+     - guard_stop_range_repeat_m4, guard_stop_range_wait_m4
+     - the zero relative write saturated at 2^23 − 1 with the codes kept,
+       the stops repeating with their back-off at STOP_SIG 0, and at the
+       reset STOP_SIG the stop waiting until the input changes
    * - Counters and the phase counter stop at 0xFFFF
      - unit_regs_status_m4, _m8, unit_pwrseq_m4, _m8
      - FRZ, CLMP, ROLL and MOVE hold at 0xFFFF and RUNS at 255 over further
@@ -1981,8 +2096,9 @@ only in mth_guard_stop (see Requirements map).
    * - Every design review finding covered by a test or a run
      - the design review's Findings table
      - a covering test named in every row
-     - not met for C9, D12, G4, G6, I4 and J12, each a limit that the
-       specification or the README states or an accepted margin (design
+     - every row names one. The cases for C9, G4, G6, I4, J12, K1, K6, K8,
+       L4, L7 and L8 ran on rtl/ tree 3d7b1a0, L4 as a known failure, and
+       D12 is covered by model_check alone because no port shows it (design
        review, Findings without a covering test)
    * - A check that cannot run fails
      - dv/run_tests.py, dv/formal/run_formal.sh, dv/coverage.py,
@@ -1994,8 +2110,9 @@ only in mth_guard_stop (see Requirements map).
      - dv/tests/known_failures.txt
      - ``KNOWN`` only for a listed check no more than 1 dB worse than its
        figure, ``FIXED`` when a listed test passes
-     - seven lines (est_five_tone_m4_t23, guard_det_weak_fs8_m4,
-       guard_stop_before_event_s07, plan_reverse_move_k252_s03,
+     - nine lines (est_five_tone_m4_t23, guard_det_weak_fs8_m4,
+       guard_stop_before_event_s07, guard_quality_before_event_s07,
+       guard_quality_phase_fs16_m4, plan_reverse_move_k252_s03,
        trim_runaway_k252_s01 and _s03, trim_track_noise_k252_s07)
 
 Gate-level simulation
@@ -2062,10 +2179,10 @@ Open points
 Status
 ------
 
-``bash .ci/run`` of the release commit 5f8f8f7 passed in a fresh clone
-with an empty HOME on 8 cores in 28 min 27 s (1,707 s), while the same
-machine ran the layout of mth_gainoff. The stages printed these times, and
-the package installation took the rest:
+``bash .ci/run`` of the release commit 5f8f8f7 (rtl/ tree 3d7b1a0) passed
+in a fresh clone with an empty HOME on 8 cores in 28 min 27 s (1,707 s),
+while the same machine ran the layout of mth_gainoff. The stages printed
+these times, and the package installation took the rest:
 
 ==============================  =======  =======  ======
 Stage                           Wall     User     System
@@ -2097,7 +2214,7 @@ trim_runaway_k252_s03             SNDR 24.91 dB, limit 70.33 dB
 
 The full-suite cases below were run with
 ``python3 dv/run_tests.py --build DIR --suite full NAME``, the first five on
-the release RTL and the last two on tree ddb5746, before the quality check:
+the release RTL and the last three on tree ddb5746, before the quality check:
 
 =================================  =============  ==============================
 Case                               Result         Figure
@@ -2116,11 +2233,346 @@ est_five_tone_m4_t23               known failure  SFDR 81.84 dB, limit 85 dB
 Each known failure there also missed only its listed figure line. The
 bypass and hold_factory cases of m4_t15, m8_t27 and m16_t19 and the unit
 configurations of the full suite have not been run on the release RTL or on
-tree ddb5746. ``make format-check`` is clean on tree ddb5746 and was not
-run on the release RTL.
+tree ddb5746. ``make format-check`` is clean on the release RTL.
 
 Lint of the harness sources and BLOCK_COUNT past its wrap have not been
 run on any revision.
+
+Release figures
+---------------
+
+These are the figures of release 1.0 beyond the requirement targets of the
+Requirements map, and the detail behind its known issues. The release RTL is
+rtl/ tree 3d7b1a0. A figure measured on an earlier tree names it, and every
+earlier tree is from before the quality check.
+
+Loops, guard and stop
+~~~~~~~~~~~~~~~~~~~~~
+
+Rows with ``make test`` come from the ``bash .ci/run`` of Status. The
+double-model rows run the algorithm's model, not the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 36 22
+
+   * - Quantity
+     - Target
+     - Measured
+     - Command
+   * - Five-tone SFDR from reset, M = 4, 31 taps
+     - 85 dB within 512 blocks
+     - 89.03 dB at block 510, through the offset, gain and skew phases into
+       track, 12 trim handoffs
+     - ``make test`` (est_five_tone_m4)
+   * - Five-tone SFDR from reset, plant offsets at the worst rounding point
+       of a whole-LSB offset
+     - 85 dB within 512 blocks
+     - 89.97 dB at block 510
+     - ``make test`` (est_five_tone_ofs_m4)
+   * - Worst offset spur against one five-tone carrier, M = 4
+     - at least 6 dB under −85 dBc
+     - −98.5 dBc at fs/4 by calculation (k_off up to 6), against −80.5 dBc
+       for a whole-LSB offset
+     - specification, Level stage
+   * - Five-tone SFDR from reset, M = 4, 23 taps
+     - reported
+     - 81.84 dB at block 510 on tree ddb5746
+     - ``python3 dv/run_tests.py --suite full est_five_tone_m4_t23``
+   * - Single tones above the differentiator band from reset, 252/512
+     - no runaway, within 3 dB, not more than 0.5 dB below bypass
+     - no end stop and no saturation on any set. 2 of 4 sets within 3 dB
+       (73.17 and 73.40 dB), s01 62.07 dB, s03 24.91 dB (0.04 dB below
+       bypass)
+     - ``make test`` (trim_runaway_k252_*)
+   * - The same with 0.5 LSB of noise, set s07
+     - not more than 0.5 dB below bypass
+     - the loop reads the wrong sign and the runaway stop holds the output
+       at 23.11 dB, 0.01 dB below bypass
+     - ``python3 dv/run_tests.py --suite full trim_track_noise_k252_s07``
+   * - The same set from acquire into track, the first 15 track windows
+     - not more than 0.5 dB below bypass
+     - missed for the first window only, 12.91 dB against a bypass of
+       23.12 dB, measured with the set that acquire left before the quality
+       event at that commit. The 14 windows after it read 23.11 to 23.12 dB.
+       Before the quality check the output stayed at 11.68 to 12.91 dB
+       until RUN_LIM acted 14 windows later
+     - ``make test`` (guard_quality_before_event_s07,
+       guard_stop_before_event_s07)
+   * - Tries on the same wrong-signed input, set s07, STOP_HOLD 4
+     - stop windows within 0.5 dB of bypass, try windows within the about
+       1.6 dB that the specification admits
+     - stop windows 23.11 to 23.12 dB, try windows down to 21.63 dB
+       (1.49 dB below bypass), each try ended by a quality event with the
+       back-off doubled
+     - ``python3 dv/run_tests.py --suite full guard_quality_retry_s07``
+   * - A loop that reads the right sign above the band, with acquire jumps,
+       249/512, set s01, 0.5 LSB of noise
+     - no quality event, within 3 dB of zero skew
+     - no event, 67.00 dB
+     - ``make test`` (guard_quality_right_sign_k249_s01)
+   * - Input changes in track: s07 calibrated at 97/512, then 252/512, then
+       97/512 again
+     - every window at least bypass less 0.5 dB, calibration kept
+     - at least 22.08 dB above bypass in every window. The move back raises
+       a quality event that writes the best set, 53.46 dB against a bypass
+       of 31.4 dB until the loop adapts again
+     - ``make test`` (guard_quality_input_change_s07)
+   * - A level drop of 7 dB with a skew step at 251/512
+     - no quality event, the loop goes on
+     - no event, the loop state within 10 % of τ/g 24 commits later
+     - ``make test`` (guard_quality_level_m4)
+   * - Code walk in track, 251/512, 0.5 LSB of noise, set s11, 120 track
+       blocks
+     - not more than 0.5 dB below bypass
+     - 24.21 dB against a bypass of 23.80 dB (the earlier stop let the
+       codes walk to 38 and 54 and end 11.4 dB below bypass in the double
+       model)
+     - ``python3 dv/run_tests.py --suite full trim_track_noise_k251_s11``
+   * - Recovery without software: s07 at 252/512 stops in track, then the
+       tone moves to 97/512
+     - within 3 dB of zero skew, no register write
+     - 67.14 dB against a limit of 64.10 dB
+     - ``python3 dv/run_tests.py --suite full guard_stop_release_s07``
+   * - A waiting stop after a limit event on inputs that do not end it: a
+       tone that glides into the band (QUAL_LIM 0), the mirror 4/512
+     - the output at its bypass quality
+     - 24.14 dB against a bypass of 24.14 dB after a glide from 252/512 to
+       224/512, 57.80 dB against 57.80 dB at 4/512. A quarter of a bin off
+       the mirror ends the stop
+     - ``make test`` (guard_stop_glide_band_s07, guard_stop_mirror_s09,
+       guard_stop_mirror_quarter_bin_s09)
+   * - Double model with the limit test alone (QUAL_LIM 0), 20 sets at 249
+       to 252/512, with and without 0.5 LSB of noise, acquire then 120
+       track blocks
+     - none more than 0.5 dB below bypass
+     - none (worst s12 at 252/512, 0.30 dB below), no end stop and no
+       saturation
+     - ``python3 dv/scripts/double_model.py --grid --k 249 250 251 252
+       --sets s00 … s19 --preset reverse --track-blocks 120 --qual-lim 0
+       --noise 0`` (and ``--noise 0.5``)
+   * - Right-signed loops against the reset RUN_LIM (double model, 20 sets,
+       249 to 252/512, reset values)
+     - no event on any shipped build
+     - none with trim moves on (largest \|w\| 68.0, 76.0 and 105.0 trim
+       LSBs against 88, 104 and 120 for 31, 23 and 15 taps). With trim
+       moves off none on 31 and 23 taps (81.4 and 93.5), one set on 15 taps
+       (126.2 against 120)
+     - ``python3 dv/scripts/double_model.py --grid --preset reset
+       --run-rule off --qual-lim 0 [--trim-off] --taps 31`` (23, 15)
+   * - Acquire then track at 249 and 252/512
+     - within 3 dB, no code moved back
+     - 7 of 8 within (72.60 to 74.88 dB), 252/512 s03 26.48 dB (25.05 dB
+       before the quality check)
+     - ``make test`` (plan_reverse_move_*)
+   * - Tone at a critical frequency from reset (fs/8 on M = 4, fs/16 on
+       M = 8)
+     - guard holds the last-good set
+     - held, 46.09 and 72.23 dB on tree ddb5746, equal to bypass
+     - ``python3 dv/run_tests.py --suite full guard_fs8_acquire_reset_m4
+       guard_fs16_reset_default``
+   * - A weak tone at fs/8 (1/200 of the power) beside a tone at 97/512,
+       from reset
+     - within 3 dB of zero skew
+     - missed, 51.49 dB against a limit of 70.13 dB (15.63 dB above
+       bypass)
+     - ``make test`` (guard_det_weak_fs8_m4)
+   * - Gain settle at coherent tones 96, 112 and 224/512, reset thresholds
+     - skew phase reached, within 3 dB
+     - all three (94.34, 77.65 and 93.44 dB)
+     - ``make test`` (plan_gain_settle_*)
+   * - Trim handoff, total applied skew
+     - change within the DAC nonlinearity
+     - within the bound at every handoff of every test that moves a code
+     - ``make test`` (handoff check)
+
+Sign-off runs
+~~~~~~~~~~~~~
+
+Synthesis, gate-level simulation and the power replays have not been run
+on the release RTL, and each of their rows gives the tree it ran on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 36 22
+
+   * - Quantity
+     - Target
+     - Measured
+     - Command
+   * - Cells, M = 4 target build
+     - none stated
+     - not measured on the release RTL. On tree ddb5746 359,298
+       (mth_correct 81,577, x' 67,350, x'' 60,600, mth_guard_det 39,159,
+       mth_gainoff 28,180, mth_xcorr 23,093, mth_guard 19,830, mth_regs
+       14,090, mth_pwrseq 8,528, mth_solve 7,749, mth_ingress 5,900,
+       mth_trim 3,233)
+     - ``make synth MTH_BUILD=m4`` (table syn/results/synth_m4.txt)
+   * - Worst setup slack before placement, M = 4
+     - ≥ 0
+     - not measured on the release RTL. +438.5 ps at WC on tree ddb5746,
+       no failing endpoint
+     - ``make synth MTH_BUILD=m4``
+   * - Cells and setup slack before placement, default build
+     - ≥ 0
+     - not measured on the release RTL. 571,313 cells, +371.1 ps at WC on
+       tree ddb5746, no failing endpoint
+     - ``make synth`` (table syn/results/synth_default.txt)
+   * - Gate level, M = 4 netlist from X
+     - control outputs known after reset, one test
+     - not measured on the release RTL. Pass on tree ddb5746 with reset from
+       X, 47 valid bypass output cycles at LAT 22, ID, BUILD and CTRL reads
+     - ``make gls``
+   * - Power in track at duty 1/16
+     - estimator, solver, guard and trim at most 10 %
+     - not measured on the release RTL. 3 of the 14 layout units replayed
+       on tree ddb5746 (mth_guard 0.148 mW, mth_pwrseq 0.078 mW, mth_regs
+       1.043 mW, tables in dv/power/results)
+     - ``make power``, ``make power-summary``
+   * - Formal, M = 4
+     - proofs complete
+     - 8 proofs unbounded (timer, handoff with trim moves, bank, commit,
+       exact rollback, frozen blocks and the runaway stop's write and
+       counter, duty cycle, block-end order for every L with off blocks,
+       track order) and the 2,000,000-cycle twin simulation clean. The
+       order proof took 684 s of its 1,800 s limit beside the other CI
+       stages
+     - ``make formal``
+   * - Coverage of the RTL by the ci cases
+     - 90 % of lines and branches
+     - 97.4 % of lines, 98.3 % of branches, 46 of 46 cover points
+     - ``make coverage``
+   * - Mutants
+     - every one killed, at most two waived
+     - 71 rows, 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy,
+       m44 and m78 with mcy, each from any power-up state), none waived,
+       505 s
+     - ``make mutants MUTANT_UNITS=ci``
+   * - CI
+     - about 30 minutes
+     - passed in one piece in 28 min 27 s in a fresh clone with an empty
+       HOME, on an 8-core machine that was also running the layout of one
+       unit. Lint and elab 59 s, test 1,130 s (295 passed, 0 failed,
+       6 known failures), coverage 6 s, mutants 505 s, with the proofs
+       (684 s) beside them from the start and the rest package installs.
+       The commit it ran on (5f8f8f7) holds the release RTL, and the
+       commits after it up to dff0bd0 change only documents, four layout
+       tables in syn/results and one comment of syn/pnr_table.py
+     - ``bash .ci/run``
+   * - RTL formatted with Verible
+     - clean
+     - clean on the release RTL
+     - ``make format-check``
+
+Layout
+~~~~~~
+
+The block is past 40,000 cells, so it is laid out one unit at a time at
+M = 4, from syn/config.mk and syn/constraints.sdc. The skew stage and both
+differentiators are laid out as one lane each, and the block holds eight
+lanes of each. Every row comes from ``make pnr MTH_UNIT=<unit>`` and its
+table syn/results/pnr_<unit>.txt. A table's key is the unit as synthesis
+elaborates it, and for the 13 units marked release it equals the key of the
+release RTL (``python3 syn/pnr_table.py --print-revision --unit <unit>
+--build m4``). Slack is in ps.
+
+=====================  ======  ========  ===  ========  ========  =======  =======  =======
+Unit                   Cells   Unrouted  DRC  Setup WC  Setup BC  Hold WC  Hold BC  RTL
+=====================  ======  ========  ===  ========  ========  =======  =======  =======
+mth_correct_level      30,468  0         0    +669.2    +1290.9   +66.2    +7.8     release
+mth_correct_coef       3,694   0         0    +1411.0   +1624.2   +76.4    +10.0    release
+mth_correct_skew_lane  5,502   0         0    +1250.0   +1567.3   +72.7    +10.0    release
+mth_deriv_lane         8,300   0         0    +523.2    +1230.1   +78.7    +11.7    release
+mth_deriv_lane_x2      7,933   0         0    +499.5    +1224.4   +92.6    +18.1    release
+mth_solve              7,948   0         0    +551.6    +1269.8   +68.5    +7.1     release
+mth_guard_det          39,291  0         0    +1189.1   +1563.0   +65.1    +5.2     release
+mth_regs               14,229  0         0    +50.3     +481.6    +70.9    +9.2     release
+mth_xcorr              39,757  0         0    +1055.3   +1481.1   +69.2    +8.2     release
+mth_gainoff            28,389  0         0    +1322.4   +1586.1   +69.8    +7.8     release
+mth_trim               3,483   0         0    +1248.6   +1566.5   +64.8    +7.8     release
+mth_ingress            7,840   0         0    +1147.3   +1536.8   +70.2    +5.4     release
+mth_pwrseq             8,465   0         0    +237.7    +588.0    +71.3    +9.3     release
+mth_guard              20,699  0         0    +273.5    +579.1    +68.1    +8.1     ddb5746
+=====================  ======  ========  ===  ========  ========  =======  =======  =======
+
+mth_guard, which the quality check changed most, is not laid out on the
+release RTL. Its layout on tree ddb5746 took about 42 minutes alone, and
+mth_guard_det 40 minutes. The mth_regs setup slack at WC fell from +106.1 ps
+before QUAL_CFG to +50.3 ps, which leaves little margin. The pair sum U of
+the quality check grew mth_xcorr from 23,093 cells in the last synthesis of
+the block, before U, to 39,757 in its layout.
+
+Known issues in detail
+~~~~~~~~~~~~~~~~~~~~~~
+
+The specification gives the mechanisms under Runaway stop and Loop gain
+above the differentiator band. These notes add the figures we measured.
+
+* Power. ``make power`` replays a unit only from a layout whose recorded
+  key equals the key of the unit as synthesis elaborates it now, and its
+  tables are keyed on the rtl/ tree and the five-tone case. No unit has
+  been replayed on the release RTL, so ``make power`` and
+  ``make power-summary`` fail and name every unit.
+* Full sweep. The tables of sets s00 to s03 in dv/sweep were made on tree
+  6c8f910, so ``make sweep`` runs them again. A set takes about 15 minutes
+  on five cores. On that tree 937 of 940 judged points of s00 to s03 were
+  within 3 dB and none was below bypass.
+* First track window. Acquire jumps overshoot at g < 1 whichever sign the
+  loop reads, so the quality check makes no check after the first jump of
+  a skew phase, and a wrong-signed loop is caught at the first track
+  commit. The track window measured before that commit is below bypass.
+* Retries. A retry on an unchanged input that the loop reads with the
+  wrong sign walks the same path again, and the quality check ends it
+  after about ten adapting commits, because V rises by about 2 units a
+  commit against a limit of 8 that must be passed twice. In the double
+  model a try leaves about six track windows more than 0.5 dB below bypass
+  (s07 at 252/512, worst 1.34 dB below). The back-off doubles at every such
+  event up to STOP_HOLD·2^STOP_CAP = 1024 estimation blocks between tries.
+  In the double model a loop can also end acquire on a set whose figure is
+  the best seen but whose SNDR is 0.44 dB below bypass (251/512, set s11,
+  0.5 LSB of noise), and the quality snapshot then keeps it.
+* Capture range near fs/2. In set s03 channels 2 and 3 differ by 21.3 trim
+  LSBs against a capture range of about 16 trim LSBs. In
+  plan_reverse_move_k252_s03 the quality check returns to the set of its
+  best figure, 1.53 dB above bypass. No code reaches an end stop and no
+  state saturates in these cases. Two acquire rules were tried. The halving
+  rule passed s01 and left s03 0.76 dB above bypass, and the bracket rule
+  that replaced it fixes a stall found by the design review but loses s01.
+* Wrong sign with noise. trim_track_noise_k252_s07 is listed for its 3 dB
+  limit. Its loop reads the wrong sign above the band, and the stop then
+  holds the set it goes back to.
+* Weak critical-frequency tone. From reset a tone at a critical frequency
+  is frozen only when it holds more than 1/64 of the power, and a weaker
+  one pulls the skew loop by about ρ·T. In guard_det_weak_fs8_m4 it leaves
+  residual relative skews of up to 2.1 trim LSBs. Software must lower
+  DET_THR to guard such tones. In track each window half holds one group,
+  so a tone at any critical frequency reads as quiet there and freezes
+  every loop.
+* DRIFT_LIM after a stop. In guard_stop_drift_lim_s07 (DRIFT_LIM 4 trim
+  LSBs, QUAL_LIM 0) the rollback repeats every 14 blocks, and the output in
+  the hold stays below bypass because the rollback restores the event's
+  gains. DRIFT_LIM is off at reset.
+* 15 and 17 taps. The reset RUN_LIM assumes relative skews of at most
+  0.04 T above the band, and software that owns the codes with trim moves
+  off must keep them within the range the specification gives (design
+  review I4).
+* Drift above the band. After two reversals of a drift the digital Δt
+  carries the rest, because a track code does not move back twice, and at
+  μ = 1/16 the reset STEP_LIM clamps the step after a move.
+* Clipping. Under persistent clipping (fewer than L − L/64 whole frames)
+  the clipped reason freezes the offset, gain and skew loops in every
+  block, so the acquire offset phase times out (TOFS and the TOUT
+  interrupt) and continues. The skew loop keeps the set it had before the
+  clipping.
+* Cells. The width review of the correction path found that the formats
+  need nearly every bit.
+* Gate level. Correcting modes and timing-annotated runs of the netlist
+  were not done (see Gate-level simulation).
+* Repeated code. The ``duplicates`` tool shows the stage counter and ready
+  flag of the quality and signature pipelines in mth_guard_stop, the
+  block-timer invariants of the formal wrappers and the proof of m78, the
+  commit-record fields of the model and of the guard's unit bench, and the
+  table-reading loops of dv/power/unit_power.py and dv/scripts/sweep.py.
 
 Coverage
 --------
