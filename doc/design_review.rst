@@ -122,10 +122,22 @@ led to the quality snapshot, the level count, the freeze of the skew loop
 under clipping, the wait after limit events only and the clean count of
 checked commits.
 
+Probes of the release
+~~~~~~~~~~~~~~~~~~~~~
+
+Top-level cases written from the specification for the findings above found
+three more faults (M1 to M3). M1 and M2 are not fixed in release 1.0. A
+track window that alternates the groups cycle by cycle was tried on a copy
+of the design and its model: it keeps the bypass quality at fs/16 + fs/(32L)
+and fs/16 + fs/(16L) but loses 25 to 41 dB between 0.1 and 17/16 fs/L from
+fs/16, because each group then sees every odd multiple of fs/(4M) at a fixed
+phase, and the channel means carry the tone. It did not land.
+
 Findings without a covering test
 --------------------------------
 
-Every finding has a covering test. D12 is covered by model_check alone,
+Every finding but M3 has a covering test, and M3 is a side run that no
+case keeps. D12 is covered by model_check alone,
 because the step that round half up adds at a tie is one loop-state LSB,
 which no port or register shows. Several cases show a limit in a narrower
 setting than the finding describes:
@@ -1421,8 +1433,8 @@ Findings
        holds one group.
      - medium
      - None in the hardware. Such an event now writes the best set (L1),
-       so it costs a pause and no calibration. The specification states
-       the band (about ±0.2·fs/L).
+       so it costs a pause and no calibration. The band first stated,
+       about ±0.2·fs/L, was too narrow (M1).
      - guard_quality_phase_fs16_m4, a known failure: V reads 231 and then
        285, and the quality event goes back to the zero set, but the gain
        loop, which the stop does not pause, reads the same phase-dependent
@@ -1471,3 +1483,40 @@ Findings
        changes from a k = 2 residual to one at k = 1 and 3 with 1.9 times
        its energy, which reads 2 units lower V and 27.40 dB against 30.17 dB
        with no event, and a k = 2 residual of the same SNDR raises one.
+   * - M1
+     - In track a tone near (2j+1)·fs/(4M) pulls the gain and skew loops.
+     - Each half of the track window holds one group, and a tone x·fs/L
+       from fs/16 on M = 4 turns by 16πx between the halves, so the y² and
+       product terms that cancel at fs/16 itself leave a pattern across the
+       channels of relative size 2·sin²(8πx)/(16πx). Calibrated at 97/512
+       and then moved to fs/16 + fs/(32L) in track at DUTY 4, the output
+       reads 11.42 dB against a bypass of 37.75 dB.
+     - high
+     - None in release 1.0. The alternating window that was tried moves
+       the loss to other offsets (see Probes of the release). HOLD keeps the
+       calibration while such a tone is present.
+     - guard_track_band_fs16_m4, guard_track_band_sweep_m4,
+       guard_track_band_fs32_default, guard_track_band_kgain15_m4 and
+       guard_quality_phase_fs16_m4 (full suite, known failures for their
+       bypass margin), and guard_track_band_hold_m4 (hold keeps 72.04 dB).
+   * - M2
+     - Gains that the correction raises can freeze every loop for good.
+     - After M1 has raised the gains of channels 2 to 4 to 1.20, 1.34 and
+       1.19, a tone at 0.9 of full scale saturates the output, the clipped
+       and quiet reasons freeze every loop with those gains, and the output
+       stays at 21.11 dB against a bypass of 37.75 dB while the tone lasts.
+     - high
+     - None in release 1.0. Saturation that the correction causes should
+       not count as clipping, or should roll the bank back to its snapshot.
+     - guard_track_band_clip_m4 (full suite, a known failure for its bypass
+       margin).
+   * - M3
+     - A strong tone that does not complete whole cycles in the window keeps
+       acquire in its offset phase.
+     - At L = 1024 a tone at 6209/32768 fs (97/512 fs + fs/32768) swings the
+       offsets by about ±5.6 output LSB per block for over 100 blocks. At
+       97/512 exactly, or at L = 8192, acquire reaches the skew phase.
+     - medium
+     - None in release 1.0. The offset phase times out as for any loop that
+       does not settle (TOUT).
+     - none, because the probe was a side run and no case keeps it.

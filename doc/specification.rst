@@ -249,7 +249,11 @@ G + WIN − 1              last cycle of the block (the boundary cycle)
 The window is WIN = L/2 cycles with both groups accumulated, except in track,
 where it is L cycles with group 0 accumulated in its first half and group 1 in
 its second half. Either way every channel gets L frames per window, so the
-included-frame counts never exceed 2^16. Only estimation blocks (every acquire
+included-frame counts never exceed 2^16. At (2j+1)·fs/(4M) the two halves
+are a quarter period apart, so their y² and product terms cancel. Note that
+a tone x·fs/L away turns by 4πMx between the halves, so the cancellation
+fails near these frequencies, and the terms that remain pull the gain and
+skew loops in track (design review M1). Only estimation blocks (every acquire
 block, and one track block in 2^DUTY) accumulate and mark their last window
 cycle. Other blocks have the same
 length but leave the estimator idle.
@@ -704,8 +708,9 @@ began, which is the bypass quality when the run began from a stop or from
 zero correction. V also moves with the input: a tone that changes
 frequency, a change of the common DC (which the offset loop does not
 remove and which enters U four times as strongly as Q_1), and in track a
-tone within about 0.2·fs/L of (2j+1)·fs/(4M), whose V depends on its phase
-because each half window holds one group. Such a rise raises a quality
+tone near (2j+1)·fs/(4M), whose V depends on its phase because each half
+window holds one group (the band is the one of design review M1). Such a
+rise raises a quality
 event as well, and the loop then pauses at the best set it had and takes a
 new reference during the stop. That set corrects the hardware, except that
 above the band its digital part holds τ/g rather than τ: in

@@ -2517,6 +2517,54 @@ above the differentiator band. These notes add the figures we measured.
   6c8f910, so ``make sweep`` runs them again. A set takes about 15 minutes
   on five cores. On that tree 937 of 940 judged points of s00 to s03 were
   within 3 dB and none was below bypass.
+* Tones beside (2j+1)·fs/(4M) in track (design review M1 and M2). Each
+  half of the track window holds one group, so within a half a channel sees
+  such a tone with nearly the same size and alternating sign in every
+  cycle. At the frequency itself the two halves are complements and every
+  Q_c is equal (design review B1). A tone x·fs/L away turns by Φ = 4πMx
+  between the halves, and Q_c then carries a pattern across the channels of
+  relative size 2·sin²(Φ/2)/Φ. The pattern is 0.64 at x = 1/32, falls as
+  1/(2πMx) and is zero where x is a multiple of 1/(2M). Summing the plant
+  tone directly predicts the model's first gain steps to within 1.6 %. The
+  offset sums stay small and no detector fires, but the gain loop takes the
+  pattern for channel gains and the skew loop steps at STEP_LIM. The
+  quality check pauses only the skew loop, and most commits near the band
+  are level moves. After a normal acquire and track at DUTY 4
+  (guard_track_band_fs16_m4) the output reads 11.42 dB against a bypass of
+  37.75 dB. At DUTY 0 (guard_track_band_clip_m4) the raised gains saturate
+  the output, and the clipped and quiet reasons freeze every loop, at
+  21.11 dB. Hold keeps the calibration (guard_track_band_hold_m4,
+  72.04 dB), and KGAIN 15 only delays the loss
+  (guard_track_band_kgain15_m4). No DUTY, QUAL_LIM or LLOG setting avoids
+  it. Every sweep tone (k/512 fs at L = 4096) falls on a zero of the
+  pattern, so the sweep cannot see this. The table comes from
+  ``python3 dv/run_tests.py --suite full guard_track_band_sweep_m4
+  guard_track_band_fs32_default``, each point from reset in track at
+  DUTY 0, 0.9 of full scale and zero mismatch, one record after 20 blocks:
+
+  ==================  ============  ============  ===========
+  Offset from fs/16   Tone (fs)     SNDR (dB)     Bypass (dB)
+  ==================  ============  ============  ===========
+  0                   2048/32768    80.76         75.21
+  fs/(32L)            2049/32768    18.67         73.13
+  fs/(16L)            2050/32768    21.11         73.13
+  0.1·fs/L            641/10240     36.79         73.13
+  0.2·fs/L            321/5120      29.59         73.11
+  fs/(2L)             2064/32768    73.29         73.29
+  9·fs/(16L)          2066/32768    49.15         73.13
+  fs/L                2080/32768    73.43         73.44
+  17·fs/(16L)         2082/32768    45.14         73.13
+  2·fs/L              2112/32768    73.81         73.81
+  33·fs/(16L)         2114/32768    53.88         73.13
+  257·fs/(16L)        2562/32768    69.04         73.13
+  fs/(16L), L 8192    8193/131072   20.22         73.13
+  M = 8, fs/32        1024/32768    79.51         73.10
+  M = 8, + fs/(32L)   1025/32768    22.07         73.13
+  ==================  ============  ============  ===========
+
+  In acquire, where the band does not arise, a calibrated loop also loses
+  about 6 dB at 257·fs/(16L) and 5.7 dB at 33·fs/(16L) from fs/16 in a
+  side run, so part of the loss of those two rows may have another cause.
 * First track window. Acquire jumps overshoot at g < 1 whichever sign the
   loop reads, so the quality check makes no check after the first jump of
   a skew phase, and a wrong-signed loop is caught at the first track
