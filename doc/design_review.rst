@@ -126,12 +126,29 @@ Probes of the release
 ~~~~~~~~~~~~~~~~~~~~~
 
 Top-level cases written from the specification for the findings above found
-three more faults (M1 to M3). M1 and M2 are not fixed in release 1.0. A
-track window that alternates the groups cycle by cycle was tried on a copy
-of the design and its model: it keeps the bypass quality at fs/16 + fs/(32L)
-and fs/16 + fs/(16L) but loses 25 to 41 dB between 0.1 and 17/16 fs/L from
-fs/16, because each group then sees every odd multiple of fs/(4M) at a fixed
-phase, and the channel means carry the tone. It did not land.
+three more faults (M1 to M3). M1 and M2 are not fixed in release 1.0.
+
+A track window that alternates the groups cycle by cycle was tried on a copy
+of the design and its model, and a reviewer with only the requirements and
+the changed specification worked cases through it. On the copy it kept the
+bypass quality at fs/16 + fs/(32L) and fs/16 + fs/(16L) but lost 25 to 41 dB
+between 0.1 and 17/16 fs/L from fs/16. The review showed why. Each channel
+is then sampled at 4M·i and 4M·i + 3M, so a sum is coherent wherever its
+term lies at an odd multiple of fs/(4M) (first-order sums) or fs/(8M)
+(squares and products):
+
+* at 96/512 + 0.12·fs/L on M = 4 (L = 8192) no detector hits, and the
+  offset loop learns channel means up to 171 LSB apart (−26.5 dBc spurs)
+* at exactly 32, 96, 160 or 224/512 on M = 4, det_odd reads 12,877 to
+  40,113 against a DET_THR of 1024, so every loop freezes on a tone that is
+  not at a critical frequency
+* at 16/512 (fs/(8M)) the gain statistics read Q_c/Q_1 of 1, 0.966, 0.875
+  and 0.739, and the gain loop alone ends at 16 to 36 dB
+
+No schedule of one group per cycle avoids such lines, and the window of one
+group per half has none outside the critical frequencies and M1's lobes.
+The change did not land. The fix we expect is a freeze of the gain and skew
+loops in track when the per-half sums show a tone in M1's lobes.
 
 Findings without a covering test
 --------------------------------
