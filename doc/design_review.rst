@@ -125,8 +125,9 @@ checked commits.
 Probes of the release
 ~~~~~~~~~~~~~~~~~~~~~
 
-Top-level cases written from the specification for the findings above found
-three more faults (M1 to M3). M1 and M2 are not fixed in release 1.0.
+Top-level cases written from the specification for the findings above, and
+a second set of probes of the settled output against bypass, found five more
+faults (M1 to M5). None of them is fixed in release 1.0.
 
 A track window that alternates the groups cycle by cycle was tried on a copy
 of the design and its model, and a reviewer with only the requirements and
@@ -153,8 +154,7 @@ loops in track when the per-half sums show a tone in M1's lobes.
 Findings without a covering test
 --------------------------------
 
-Every finding but M3 has a covering test, and M3 is a side run that no
-case keeps. D12 is covered by model_check alone,
+Every finding has a covering test. D12 is covered by model_check alone,
 because the step that round half up adds at a tie is one loop-state LSB,
 which no port or register shows. Several cases show a limit in a narrower
 setting than the finding describes:
@@ -1535,5 +1535,37 @@ Findings
        97/512 exactly, or at L = 8192, acquire reaches the skew phase.
      - medium
      - None in release 1.0. The offset phase times out as for any loop that
-       does not settle (TOUT).
-     - none, because the probe was a side run and no case keeps it.
+       does not settle (TOUT). At L = 8192 a tone that does not complete
+       whole cycles holds it the same way (M4).
+     - seq_offset_noncoherent_m4 (TOFS and TOUT at the 64th counted commit,
+       then the next phase) and seq_offset_noncoherent_clean_m4, a known
+       failure for its bypass margin (71.28 dB against 73.13 dB), both in
+       the full suite.
+   * - M4
+     - The offset loop learns a tone's leakage into the channel means.
+     - A tone that does not complete whole cycles at the channel rate leaves
+       a beat of about A·sin(π·frac)/(L·sin πν) in each channel's mean, near
+       k·fs/M roughly A/(π·M·x). At k_off 2 the offset step is a quarter of
+       the mean difference, so the offsets follow it, and the detectors and
+       the quality check do not see it. In track at DUTY 4 the windows start
+       at the same tone phase and the bias integrates: 6657/32768 fs on M = 8
+       from reset in track reads 57.66 dB against a bypass of 73.13 dB.
+     - high
+     - None in release 1.0. A freeze of the offset loop when the half sums
+       S_c,0 and S_c,1 disagree is the fix we expect, because a real offset
+       is the same in both halves and a beat is not.
+     - est_track_plain_default, est_track_plain_duty0_default,
+       est_track_plain_l8192_default, est_track_plain_m16,
+       guard_near_fs4_acquire_m4, guard_near_fs4_acquire_l8192_m4,
+       guard_near_fs4_track_m4 and guard_near_fs8_track_m4, in the full
+       suite, each a known failure for its bypass margin.
+   * - M5
+     - M1's pattern reaches mid-band for tones off the grid of fs/(8L).
+     - On M = 4 a tone at 3073/32768 fs keeps the offsets within 0.2 LSB,
+       but the M1 pattern of about 1/(16πx) ≈ 6·10⁻⁴ moves the gains by up
+       to 0.10 % and the skew states by up to 0.0010 T, and the output reads
+       65.03 dB against a bypass of 73.13 dB.
+     - high
+     - None in release 1.0, the same as M1.
+     - est_track_plain_m4 (full suite, a known failure for its bypass
+       margin).

@@ -100,6 +100,8 @@ These keep release 1.0 from tape-out:
 
 - In track a tone near an odd multiple of fs/(4M) pulls the gain and skew loops, 11.42 dB against a bypass of 37.75 dB a few fs/L beside fs/16 after a normal acquire (guard_track_band_fs16_m4, design review M1). HOLD is the workaround, and a window that alternates the groups each cycle was tried and moves the loss to other offsets.
 - Gains raised that way saturate a strong tone, and the clipped reason then freezes every loop with them, 21.11 dB against 37.75 dB (guard_track_band_clip_m4, design review M2).
+- The offset loop learns a tone's leakage into the channel means, in track for any tone off the coherent grid and in acquire near k·fs/M: 57.66 dB against a bypass of 73.13 dB at 6657/32768 fs on the default build (est_track_plain_default, design review M4).
+- M1's pattern reaches mid-band for tones off the grid of fs/(8L), 65.03 dB against 73.13 dB at 3073/32768 fs on M = 4 (est_track_plain_m4, design review M5).
 - The power share is not measured on the release RTL, and `make power-summary` fails while a unit has no current table.
 - mth_guard is not laid out on the release RTL (on tree ddb5746 it routed with 0 DRC at +273.5 ps WC setup).
 - The full sweep grid is not measured on the release RTL (sets s00 to s03 ran on tree 6c8f910, and s04 to s19 have not been run).
@@ -124,6 +126,6 @@ These are stated limitations:
 - The CI sweep plant has no dither, so its coherent quantization biases the estimate at low frequency and near fs/2.
 - The 50 ps clock uncertainty also applies to hold, which costs hold buffers on the lane delay lines.
 - `make gls` runs reset from X, bypass and APB reads at zero delay only, and the proofs run at M = 4 without the clock gates and the proposal arithmetic.
-- At L = 1024 a strong tone that does not complete whole cycles in the window keeps acquire in its offset phase until it times out (design review M3, no case).
+- A strong tone that does not complete whole cycles in the window keeps acquire in its offset phase until it times out (seq_offset_noncoherent_m4, design review M3).
 - The clock gates are checked against the duty rule (seq_duty_gates_m4), and the operand isolation at the inputs of the gated units is not checked.
 - Some code repeats itself in mth_guard_stop, the formal wrappers, the models' commit records and two table readers, and none of it was merged.
