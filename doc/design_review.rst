@@ -677,7 +677,8 @@ Findings
      - medium
      - The rounding constant of the level stage is a dither from a 32-bit LFSR,
        an odd number of 1/32 output LSB per lane and cycle.
-     - plan_offset_gain_one_m4.
+     - plan_offset_koff6_m4 (every plant gain 1.0, the same offsets), and
+       plan_offset_gain_one_m4 (full suite).
    * - F2
      - The offset loop rests anywhere within 2^(k_off−1) offset LSBs.
      - At k_off = 4 the bound on the fs/4 spur is −80.5 dBc again.

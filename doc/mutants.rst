@@ -210,8 +210,10 @@ The baseline runs beside the rows instead of before them. A row whose test
 does not pass on the unchanged copy is reported as ``bad-test`` once both
 are done, whatever the mutant did. Proof rows start first, then the rows
 that build the whole block, then the unit rows. A ``tests:`` row builds only
-the variant of its own test, with two compile jobs and at ``-O0``
-(``run_tests.py --fast-build``). When ccache is installed, every compile of
+the variant of its own test, with two compile jobs and the generated model
+at ``-O0`` (``run_tests.py --fast-build``). The runner runs a case named on
+its command line whatever its suite, so the case of a row can be in the ci
+or the full suite. When ccache is installed, every compile of
 the copies goes through it with its cache in ``build/mutants/ccache``. The
 paths under ``build/mutants`` are hashed relative to the build folder, so the
 copies share the objects of the harness, the model and the Verilator runtime.

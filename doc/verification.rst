@@ -351,8 +351,12 @@ digests of its case file and model, so ``make coverage`` can take the data
 of ``make test`` instead of running the suite again (see Coverage). The
 instrumented models run slower than plain ones, which is why ``make test``
 allows 1800 s of wall-clock time per test instead of the default 900 s.
-``--fast-build`` compiles the models at ``-O0`` instead of ``-O1``, which
-the mutant runner uses.
+The generated code that runs only once (construction, initial values and
+the coverage tables) is half of a coverage build and is compiled at ``-O0``
+through Verilator's OPT_SLOW. Everything else is compiled at ``-O1``.
+``--fast-build``, which the mutant runner uses, puts the rest of the
+generated code at ``-O0`` as well, which builds faster and runs slower, while
+the harness, the model and the plant keep ``-O1``.
 
 The runner also builds and runs the unit testbenches through
 dv/unit/run_unit.py, one configuration per test named
@@ -397,8 +401,9 @@ Full sweep
 
 ``make sweep`` runs ``python3 dv/scripts/sweep.py --full``, the single-tone
 grid of the estimator verification note (Sweep) on the M = 4 build, 252
-frequencies with 20 skew sets. It takes about half an hour per set on eight
-cores, so the results are kept in the repository. As soon as every point of
+frequencies with 20 skew sets. A set took 21 to 25 minutes with
+``make sweep MTH_JOBS=2 MTH_SETS=NAME`` on a machine that was also running a
+layout, so the results are kept in the repository. As soon as every point of
 a set has finished, the set is written to its own table
 dv/sweep/set_NAME.txt, which is committed with the RTL it ran on.
 
@@ -462,6 +467,19 @@ own. The summary fails when dv/sweep holds no table, or when a table has no
 valid first line, no rows, a row whose field count or values do not fit the
 columns, a k twice, or a k whose judged or excluded mark does not match its
 distance from a critical frequency.
+
+Below the band a miss in the third group is usually a late acquire jump.
+The handoff moves Δt by exactly one trim LSB, so the INL step between the
+old and the new code stays in the output until the skew loop has taken it
+up, which at μ = 1/16 takes several blocks (specification, Loop gain above
+the differentiator band). On the release RTL, 56/512 on set s02 is such a
+point. Channel 2's loop settled just short of one trim LSB and jumped from
+code 9 to 10 at the 98th of the 100 skew blocks, and the plant's INL of
+those codes differs by 0.47 trim LSB, so the record reads 68.40 dB against
+a limit of 70.40 dB. The point was run again alone with ``python3
+dv/run_tests.py --suite full --cases build/sweep/cases sweep_full_k056_s02``
+after ``make sweep MTH_SETS="s02"``, and its block record
+(build/dv/out/sweep_full_k056_s02.blocks) gives the codes and loop states.
 
 Plant
 -----
@@ -611,7 +629,7 @@ also sets z_ref, so while no drift window closes every committed loop
 state lies within DRIFT_LIM of the loaded one. Bounds on converged values
 are set from the plant and from ``dv/scripts/double_model.py`` runs of the
 same stimulus. Every case of this list runs in the ci suite except
-guard_fs8_acquire_reset_m4, guard_fs16_reset_default,
+plan_offset_gain_one_m4, guard_fs8_acquire_reset_m4, guard_fs16_reset_default,
 guard_stop_release_s07, guard_stop_wait_stationary_s07,
 guard_quality_retry_s07, trim_track_clamp_k252_s00,
 trim_track_drift_k252_s00, guard_quality_drift_lim_s07,
@@ -709,9 +727,11 @@ plan_offset_gain_one_m4            five tones, every plant gain 1.0 and plant
                                    LSBs (−25.5, +23.5, −17.5), offset phase only:
                                    every gain exactly 1.0, RB_OFFSET exactly −408,
                                    376 and −280, so the fs/4 spur is within the
-                                   specification's bound for q = 1/16 LSB
+                                   specification's bound for q = 1/16 LSB (full
+                                   suite)
 plan_offset_koff6_m4               the same, stepping k_off up to 6, and a KOFF
-                                   write of 9 reading 6
+                                   write of 9 reading 6, which keeps the checks
+                                   of plan_offset_gain_one_m4 in the ci suite
 plan_settle_k_change_m4            DC offset loop at k_off 6 with SETTLE_K 8 cut
                                    to 4 while the window holds four commits: the
                                    window ends at its sixth commit and settles on
@@ -1137,14 +1157,16 @@ Settle windows              plan_gain_settle_k096, _k112, _k224 (window
                             ends and timeout), plan_offset_plausible (a
                             flag held until its window ends)
 Level-stage dither          model_check (dither rounding, its mean over the
-                            16 values, bypass exact), plan_offset_gain_one_m4,
-                            plan_offset_koff6_m4, est_five_tone_ofs_m4,
-                            and every case with a gain other than 1.0
+                            16 values, bypass exact), plan_offset_koff6_m4,
+                            plan_offset_gain_one_m4 (full suite),
+                            est_five_tone_ofs_m4, and every case with a
+                            gain other than 1.0
 Offset loop state           model_check (offset step and applied offset),
-                            plan_offset_gain_one_m4, plan_offset_koff6_m4
-                            (KOFF clamp), regs_loop_pstrb_default (KOFF
-                            above 6), regs_reset_default (SETTLE_THR.OFS
-                            of 1024), seq_timeout_m4, guard_config_mid_block
+                            plan_offset_koff6_m4 (KOFF clamp),
+                            plan_offset_gain_one_m4 (full suite),
+                            regs_loop_pstrb_default (KOFF above 6),
+                            regs_reset_default (SETTLE_THR.OFS of 1024),
+                            seq_timeout_m4, guard_config_mid_block
 Exact quiet check           model_check (alternating codes, a half with
                             fewer frames or none), guard_quiet_dc_noise_m4,
                             guard_quiet_gap_m4, guard_quiet_dc_m4
@@ -1520,8 +1542,8 @@ Loops, guard, trim and sequencing
      - Tests
      - Check
    * - Gain and offset against channel 1, sign-data LMS with shift steps
-     - plan_offset_convergence, plan_offset_gain_one_m4, plan_gain_coupling,
-       plan_gain_track_fs16
+     - plan_offset_convergence, plan_offset_koff6_m4, plan_gain_coupling,
+       plan_gain_track_fs16, plan_offset_gain_one_m4 (full suite)
      - RB_OFFSET and RB_GAIN exact or within stated bounds of the plant
    * - Start-up order offset, gain, skew, with each loop settled first
      - seq_timeout_m4, seq_settle_k_zero_m4, plan_settle_load_m4,
@@ -1920,7 +1942,7 @@ Rules of the specification
        regs_dly_m4, regs_reset_default
      - read values
    * - Offset spur at least 6 dB under −85 dBc
-     - plan_offset_gain_one_m4, plan_offset_koff6_m4
+     - plan_offset_koff6_m4, plan_offset_gain_one_m4 (full suite)
      - RB_OFFSET exact (``make test``), and the spur itself by calculation,
        −98.5 dBc at fs/4 with k_off up to 6 against −80.5 dBc for a
        whole-LSB offset (specification, Level stage)

@@ -60,7 +60,14 @@ TB_HEADERS = [
 # Folder of the coverage builds and data, when the models are instrumented
 COVERAGE = None
 COVERAGE_SCRIPT = DV / "coverage.py"
+# Verilator's makefile compiles the code that runs once (construction,
+# initial values, coverage tables) with OPT_SLOW, and it stays at -O0. That is
+# half the generated code, and -O1 on it only lengthens the build.
 CXX_OPT = "-O1"
+# Level of the generated code that runs every cycle. It comes after OPT_FAST
+# on the compile lines of the generated files only, so with --fast-build (-O0)
+# the harness, the model and the plant stay at CXX_OPT.
+MODEL_OPT = ""
 
 # Checks that need no model run below the priority of the model builds,
 # because every case waits for its model.
@@ -170,7 +177,8 @@ def variant_command(name, jobs):
     if COVERAGE:
         cmd += coverage_flags()
     cmd += ["--Mdir", str(out), "-o", "tb_mth"]
-    cmd += ["-CFLAGS", f"{CXX_OPT} -std=c++17 {defines} {includes}"]
+    cmd += ["-CFLAGS", " ".join(filter(None, [MODEL_OPT, "-std=c++17", defines, includes]))]
+    cmd += ["-MAKEFLAGS", f"OPT_FAST={CXX_OPT} OPT_GLOBAL={CXX_OPT} OPT_SLOW=-O0"]
     cmd += [str(s) for s in TB_SOURCES]
 
     digest = hashlib.sha256(" ".join(cmd).encode())
@@ -559,7 +567,7 @@ def update_record(ran, verdicts):
 
 
 def main():
-    global BUILD, COVERAGE, CXX_OPT
+    global BUILD, COVERAGE, MODEL_OPT
     ap = argparse.ArgumentParser(description="Build and run the top-level tests")
     ap.add_argument("tests", nargs="*", help="test names, all of the suite when empty")
     ap.add_argument("--suite", choices=("ci", "full"), default="ci")
@@ -570,7 +578,7 @@ def main():
     ap.add_argument("--coverage", type=Path,
                     help="build the models with coverage and keep each case's data in this folder")
     ap.add_argument("--fast-build", action="store_true",
-                    help="compile the models at -O0, which builds faster and runs slower")
+                    help="compile the generated model at -O0, which builds faster and runs slower")
     ap.add_argument("--durations", type=Path,
                     help="merge the CPU seconds of the tests that ran into this table")
     args = ap.parse_args()
@@ -580,7 +588,7 @@ def main():
         (COVERAGE / "data").mkdir(parents=True, exist_ok=True)
         os.environ["MTH_COVERAGE_DIR"] = str(COVERAGE / "data")
     if args.fast_build:
-        CXX_OPT = "-O0"
+        MODEL_OPT = "-O0"
     case_dir = args.cases.resolve()
     if not case_dir.is_dir():
         print(f"no case folder {args.cases}")
