@@ -245,7 +245,7 @@ Findings
        blocked (G3).
      - plan_reverse_move_k249_s00 to s03 and plan_reverse_move_k252_s00 to s03
        with the reverse check, and trim_track_latch_k249_m4.
-       plan_reverse_move_k252_s03 is a known failure on its SNDR (25.05 dB) and
+       plan_reverse_move_k252_s03 is a known failure on its SNDR (26.48 dB) and
        moves no code back.
    * - A6
      - An 18-bit Δt used as the loop integrator rounds small five-tone steps to
@@ -639,7 +639,7 @@ Findings
        plan_reverse_move_k252_s00 to s03, with the bypass check. No
        trim_runaway_k252 case reaches an end stop. trim_runaway_k252_s01 (62.07
        dB), trim_runaway_k252_s03 (24.91 dB, 0.04 dB below bypass) and
-       plan_reverse_move_k252_s03 (25.05 dB) are known failures.
+       plan_reverse_move_k252_s03 (26.48 dB) are known failures.
    * - E2
      - A coherent tone keeps the gain loop in a limit cycle that never meets
        the threshold.
@@ -1514,9 +1514,10 @@ Findings
        the loss to other offsets (see Probes of the release). HOLD keeps the
        calibration while such a tone is present.
      - guard_track_band_fs16_m4, guard_track_band_sweep_m4,
-       guard_track_band_fs32_default, guard_track_band_kgain15_m4 and
-       guard_quality_phase_fs16_m4 (full suite, known failures for their
-       bypass margin), and guard_track_band_hold_m4 (hold keeps 72.04 dB).
+       guard_track_band_fs32_default and guard_track_band_kgain15_m4 (full
+       suite) and guard_quality_phase_fs16_m4 (ci suite), known failures for
+       their bypass margin, and guard_track_band_hold_m4 (full suite, hold
+       keeps 72.04 dB).
    * - M2
      - Gains that the correction raises can freeze every loop for good.
      - After M1 has raised the gains of channels 2 to 4 to 1.20, 1.34 and

@@ -1396,15 +1396,20 @@ measured it. The release RTL is rtl/ tree 3d7b1a0, which adds the quality
 check of the runaway stop to rtl/ tree 59225ea. ``make lint``, ``make
 elab``, ``make test``, ``make coverage``, ``make mutants MUTANT_UNITS=ci``
 and ``make formal`` ran on the release RTL in one ``bash .ci/run`` (see
-Status), and their rows give the figures of that run. Five full-suite cases
-(see Status) and ``make format-check`` also ran on it, and the layouts of
-13 of the 14 layout units are current for it (see Release figures).
+Status), and their rows give the figures of that run. The ci suite has
+changed since then (see Status).
+Pending in this round: the CI figures of the present suite.
+The full-suite cases named in Status and in the design review's Findings,
+``make synth MTH_BUILD=m4``, ``make gls``, ``make format-check``, sets s00
+to s04 of ``make sweep`` and the power replay of mth_guard_det also ran on
+the release RTL, and the layouts of 13 of the 14 layout units are current
+for it (see Release figures).
 
 Figures from earlier trees are from before the quality check, and each
-names its tree. Synthesis, gate-level simulation, the power replays, the
-layout of mth_guard and the full-suite cases est_five_tone_m4_t23,
-guard_fs8_acquire_reset_m4 and guard_fs16_reset_default ran on rtl/ tree
-ddb5746. It adds the stop's release on a change of the input, the phase
+names its tree. The default-build synthesis, the power replays of
+mth_guard, mth_pwrseq and mth_regs, the layout of mth_guard and the
+full-suite cases est_five_tone_m4_t23, guard_fs8_acquire_reset_m4 and
+guard_fs16_reset_default ran on rtl/ tree ddb5746. It adds the stop's release on a change of the input, the phase
 counter that counts frozen commits and the floor of the trim latency to
 rtl/ tree 6c8f910, whose stop ended at its counter. Tree 59225ea differs
 from ddb5746 only in rtl/mth_guard_stop.sv, where the stop's release
@@ -1412,8 +1417,8 @@ condition moved into the block that updates the reference, to remove a
 combinational loop that the elaboration check found. Yosys EQY proved the
 two versions of mth_guard_stop equivalent, with every register matched and
 every partition proved by SAT. The full-suite cases were run one at a time
-with ``python3 dv/run_tests.py --suite full NAME``. ``make sweep`` has not
-been run on the release RTL, and its row gives the tables of tree 6c8f910.
+with ``python3 dv/run_tests.py --suite full NAME``.
+Pending in this round: sets s05 to s19 of ``make sweep``.
 
 Estimator and builds
 ~~~~~~~~~~~~~~~~~~~~
@@ -1677,20 +1682,21 @@ Targets
      - no end stop and no saturation in trim_runaway_k252_*, with s00 and
        s02 within (73.17 and 73.40 dB), s01 at 62.07 dB and s03 at 24.91 dB
        (0.04 dB below bypass). 7 of 8 plan_reverse_move cases within (72.60
-       to 74.88 dB) and k252_s03 at 25.05 dB. Three known failures (``make
+       to 74.88 dB) and k252_s03 at 26.48 dB. Three known failures (``make
        test``)
    * - The same with 0.5 LSB of noise, not more than 0.5 dB below bypass
      - trim_track_noise_k252_s07, trim_track_noise_k251_s11 (full suite),
-       guard_stop_before_event_s07
+       guard_stop_before_event_s07, guard_quality_before_event_s07
      - ``sndr ... above_bypass 0.5``, and for k252_s07 also the zero-skew
        limit, a known failure
-     - on tree ddb5746 23.11 dB against a bypass of 23.12 dB, and
-       23.79 dB against a bypass of 23.80 dB (``python3 dv/run_tests.py
-       --suite full trim_track_noise_k252_s07``, then the same with
-       trim_track_noise_k251_s11). Set s07 misses the target before its
-       stop. The 14 track windows before the event read 12.91 to 11.68 dB
-       against a bypass of 23.12 dB, a known failure, and the window after
-       it 23.09 dB (``make test``, guard_stop_before_event_s07)
+     - 23.11 dB against a bypass of 23.12 dB, and 24.21 dB against a
+       bypass of 23.80 dB (``python3 dv/run_tests.py --suite full
+       trim_track_noise_k252_s07``, then the same with
+       trim_track_noise_k251_s11). Set s07 misses the target in the first
+       track window after acquire, 12.91 dB against a bypass of 23.12 dB,
+       a known failure, and the 14 windows after the quality event read
+       23.11 to 23.12 dB (``make test``, guard_stop_before_event_s07 and
+       guard_quality_before_event_s07)
    * - The same on 20 sets at 249 to 252/512 in the double model
      - ``dv/scripts/double_model.py --grid`` (outside CI)
      - none more than 0.5 dB below bypass, no end stop and no saturation
@@ -1707,13 +1713,13 @@ Targets
    * - Full grid, 252 frequencies with 20 sets, misses listed
      - ``make sweep``, ``make sweep-summary``
      - the set tables in dv/sweep (see Full sweep)
-     - not measured on the release RTL. The tables of sets s00 to s03 in
-       dv/sweep are of tree 6c8f910, with 937 of 940 judged points within
-       and none below bypass. They miss at 252/512 on s01 (59.70 dB) and
-       s03 (24.98 dB) and at 56/512 on s02 (68.40 dB), listed with their
-       reasons in the README's Known issues (``make sweep MTH_SETS="s00 s01
-       s02 s03"``, ``make sweep-summary``). Sets s04 to s19 have not been
-       run on any revision
+     - sets s00 to s04 on the release RTL, 1,172 of 1,175 judged points
+       within and none below bypass. Past the capture range near fs/2 they
+       miss at 252/512 on s01 (59.70 dB) and s03 (24.98 dB, bypass
+       24.95 dB), both against 70.33 dB, and after a late acquire jump at
+       56/512 on s02 (68.40 dB against 70.40 dB, see Full sweep). ``make
+       sweep MTH_SETS=NAME`` for each set, then ``make sweep-summary``.
+       Pending in this round: sets s05 to s19.
    * - Fixed latency of at most 24 cycles
      - every bypass_VARIANT, regs_dly_m4
      - check_latency (LAT 15 to 22), DLY_MAX of 2 on the M = 4 builds
@@ -1726,9 +1732,11 @@ Targets
      - ``make power``
      - the estimator, solver, guard and trim rows of the Units table under
        Power over the sum of every instance
-     - not measured. On tree ddb5746 3 of the 14 layout units were
-       replayed (mth_guard 0.148 mW, mth_pwrseq 0.078 mW, mth_regs
-       1.043 mW), which gives no share (``make power``)
+     - not measured. mth_guard_det was replayed on the release RTL
+       (0.220 mW), and mth_guard (0.148 mW), mth_pwrseq (0.078 mW) and
+       mth_regs (1.043 mW) on tree ddb5746, which gives no share (``make
+       power``).
+       Pending in this round: the replays of the other 13 layout units.
 
 Correctness and proofs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2031,9 +2039,11 @@ Sign-off checks
 ~~~~~~~~~~~~~~~
 
 The CI figures below come from one ``bash .ci/run`` of the release RTL in
-a fresh clone on 8 cores (see Status). The synthesis, layout and gate-level
-figures come from runs on tree ddb5746, which differs from the release RTL
-only in mth_guard_stop (see Requirements map).
+a fresh clone on 8 cores (see Status), made before the ci suite gained
+seven cases for design review findings. The M = 4 synthesis, the
+gate-level run, the format check and 13 of the 14 layouts also ran on the
+release RTL. A figure from tree ddb5746 names it, and that tree is from
+before the quality check (see Requirements map).
 
 .. list-table::
    :header-rows: 1
@@ -2060,14 +2070,16 @@ only in mth_guard_stop (see Requirements map).
      - ``make test``
      - every ci case and the ci unit configurations, models built with
        ``--assert``, so an RTL assertion fails its case
-     - 295 passed, 0 failed, 6 known failures, 1,130 s
+     - 295 passed, 0 failed, 6 known failures, 1,130 s on the ci suite
+       before its seven new cases (see Status)
    * - CI in about half an hour
      - ``bash .ci/run``
      - wall time of every stage
      - 28 min 27 s beside the layout of one unit. Lint and elaboration
        took 59 s, ``make test`` 1,130 s, ``make coverage`` 6 s and the
        mutants 505 s, one after the other, and the proofs ran beside them
-       in 684 s
+       in 684 s.
+       Pending in this round: ``bash .ci/run`` of the present ci suite.
    * - 90 % of the lines and branches of the RTL, every exclusion with a
        reason, and the cover points
      - ``make coverage``
@@ -2087,18 +2099,21 @@ only in mth_guard_stop (see Requirements map).
        clock
      - ``make synth``, ``make synth MTH_BUILD=m4``
      - setup slack before placement at WC
-     - on tree ddb5746 the default build has 571,313 cells and +371.1 ps,
-       and M = 4 359,298 cells and +438.5 ps, with no failing endpoint
+     - M = 4 on the release RTL has 376,436 cells and +419.0 ps with no
+       failing endpoint (syn/results/synth_m4.txt). On tree ddb5746 the
+       default build had 571,313 cells and +371.1 ps.
+       Pending in this round: ``make synth`` of the default build.
    * - Every net routed, no router DRC violation, no negative setup or hold
        slack at WC and BC, with minimum and maximum delays on every port
      - ``make pnr MTH_UNIT=<unit>``
      - one unit at a time at M = 4 (see the README), syn/constraints.sdc
        with ``-min`` and ``-max`` input and output delays
-     - on tree ddb5746 mth_guard (20,699 cells), mth_pwrseq (8,485) and
-       mth_regs (14,044), each with 0 unrouted and 0 DRC. The worst setup
-       slack is +106.1 ps at WC in mth_regs and the worst hold slack
-       +8.1 ps at BC in mth_guard. The other eleven units are not laid out
-       on that tree
+     - 13 of the 14 layout units on the release RTL, each with 0 unrouted
+       and 0 DRC (see Layout). The worst setup slack is +50.3 ps at WC in
+       mth_regs and the worst hold slack +5.2 ps at BC in mth_guard_det.
+       mth_guard passed on tree ddb5746 (+273.5 ps setup at WC, +8.1 ps
+       hold at BC).
+       Pending in this round: the layout of mth_guard.
    * - Every timing exception with a reason
      - syn/constraints.sdc
      - review of the file
@@ -2108,20 +2123,23 @@ only in mth_guard_stop (see Requirements map).
        control output known, and passes one top-level test
      - ``make gls``
      - see Gate-level simulation
-     - pass on the M = 4 netlist of tree ddb5746, with reset from X,
+     - pass on the M = 4 netlist of the release RTL, with reset from X,
        47 valid bypass output cycles at LAT 22 and the ID, BUILD and CTRL
        reads
    * - RTL formatted with Verible
      - ``make format-check``
      - ``verible-verilog-format --verify`` on every file of rtl/
-     - clean on tree ddb5746, not run on the release RTL
+     - clean on the release RTL
    * - Every design review finding covered by a test or a run
      - the design review's Findings table
      - a covering test named in every row
      - every row names one. The cases for C9, G4, G6, I4, J12, K1, K6, K8,
        L4, L7 and L8 ran on rtl/ tree 3d7b1a0, L4 as a known failure, and
        D12 is covered by model_check alone because no port shows it (design
-       review, Findings without a covering test)
+       review, Findings without a covering test). The cases of M1 to M5
+       come from probes of the release RTL (design review, Probes of the
+       release), and every one of them except guard_track_band_hold_m4 and
+       seq_offset_noncoherent_m4 is a known failure for its bypass margin
    * - A check that cannot run fails
      - dv/run_tests.py, dv/formal/run_formal.sh, dv/coverage.py,
        ``make gls``, ``make power``
@@ -2132,10 +2150,18 @@ only in mth_guard_stop (see Requirements map).
      - dv/tests/known_failures.txt
      - ``KNOWN`` only for a listed check no more than 1 dB worse than its
        figure, ``FIXED`` when a listed test passes
-     - nine lines (est_five_tone_m4_t23, guard_det_weak_fs8_m4,
+     - 24 lines. Nine are for the capture range and the wrong sign near
+       fs/2, the weak fs/8 tone, the 23-tap build and L4
+       (est_five_tone_m4_t23, guard_det_weak_fs8_m4,
        guard_stop_before_event_s07, guard_quality_before_event_s07,
        guard_quality_phase_fs16_m4, plan_reverse_move_k252_s03,
-       trim_runaway_k252_s01 and _s03, trim_track_noise_k252_s07)
+       trim_runaway_k252_s01 and _s03, trim_track_noise_k252_s07). The
+       other 15 are for design review M1 to M5 (guard_track_band_fs16_m4,
+       _sweep_m4, _fs32_default, _kgain15_m4 and _clip_m4,
+       seq_offset_noncoherent_clean_m4, guard_near_fs4_acquire_m4,
+       _acquire_l8192_m4 and _track_m4, guard_near_fs8_track_m4, and
+       est_track_plain_m4, _default, _duty0_default, _m16 and
+       _l8192_default)
 
 Gate-level simulation
 ---------------------
@@ -2169,16 +2195,18 @@ check. ``GLS_NETLIST`` selects another netlist.
 =========  ===========  ======  =======  ==========  ======
 Build      Cells        Cycles  Compile  Simulation  Result
 =========  ===========  ======  =======  ==========  ======
-M = 4      346,863      80      40 s     82 s        pass
+M = 4      376,436      80      105 s    147 s       pass
 =========  ===========  ======  =======  ==========  ======
 
-The row is the netlist of the first cut of release 1.0, run on a machine
-shared with layout jobs. The netlists of tree 6c8f910 (354,399 cells) and
-tree ddb5746 (359,298 cells) also passed. ``make gls`` has not been run on
-the release RTL, which differs from tree ddb5746 only in mth_guard_stop.
-Simulation costs about one second per cycle. The x'' stage runs on a gated
-clock, so a zero-delay run of a correcting mode could race it; we have not
-run the netlist with timing, in a mode other than bypass or with APB writes.
+The row is the netlist of the release RTL from ``make synth
+MTH_BUILD=m4``, run with ``make gls`` on a machine shared with layout jobs.
+Reset took 6 cycles and the run 74, with 47 valid output cycles
+(376 samples) and the three reads. The netlists of the first cut of release
+1.0 (346,863 cells), tree 6c8f910 (354,399 cells) and tree ddb5746
+(359,298 cells) also passed. Simulation costs just under two seconds per
+cycle on the shared machine. The x'' stage runs on a gated clock, so a
+zero-delay run of a correcting mode could race it. We have not run the
+netlist with timing, in a mode other than bypass or with APB writes.
 
 Open points
 -----------
@@ -2234,6 +2262,16 @@ trim_runaway_k252_s01             SNDR 62.07 dB, limit 70.33 dB
 trim_runaway_k252_s03             SNDR 24.91 dB, limit 70.33 dB
 ================================  ================================================
 
+The ci suite has changed since this run. It gained seven cases for design
+review findings (guard_quality_dc_move_m4, guard_quality_k1_drift_default,
+guard_quality_pattern_m4, guard_quality_phase_fs16_m4,
+guard_stop_range_repeat_m4, guard_stop_range_wait_m4 and
+seq_duty_gates_m4), plan_offset_gain_one_m4 moved to the full suite, and
+the builds compile their run-once code at ``-O0`` (see Running). The
+present suite has 284 cases, and guard_quality_phase_fs16_m4 is a known
+failure.
+Pending in this round: the figures of ``bash .ci/run`` on the present suite.
+
 The full-suite cases below were run with
 ``python3 dv/run_tests.py --build DIR --suite full NAME``, the first five on
 the release RTL and the last three on tree ddb5746, before the quality check:
@@ -2255,7 +2293,18 @@ est_five_tone_m4_t23               known failure  SFDR 81.84 dB, limit 85 dB
 Each known failure there also missed only its listed figure line. The
 bypass and hold_factory cases of m4_t15, m8_t27 and m16_t19 and the unit
 configurations of the full suite have not been run on the release RTL or on
-tree ddb5746. ``make format-check`` is clean on the release RTL.
+tree ddb5746. The cases of the design review's findings ran on the release
+RTL, with their figures in its Findings table.
+
+``make synth MTH_BUILD=m4``, ``make gls``, ``make format-check``, sets s00
+to s04 of ``make sweep``, 13 of the 14 layouts and the power replay of
+mth_guard_det also ran on the release RTL (see Release figures and Full
+sweep). These runs are still open:
+
+* Pending in this round: ``make synth`` of the default build.
+* Pending in this round: the layout of mth_guard.
+* Pending in this round: the power replays of every unit but mth_guard_det.
+* Pending in this round: sets s05 to s19 of ``make sweep``.
 
 Lint of the harness sources and BLOCK_COUNT past its wrap have not been
 run on any revision.
@@ -2411,8 +2460,9 @@ double-model rows run the algorithm's model, not the RTL.
 Sign-off runs
 ~~~~~~~~~~~~~
 
-Synthesis, gate-level simulation and the power replays have not been run
-on the release RTL, and each of their rows gives the tree it ran on.
+The M = 4 synthesis and the gate-level run are of the release RTL. The
+default-build synthesis and three of the four power tables are of tree
+ddb5746, and their rows name it.
 
 .. list-table::
    :header-rows: 1
@@ -2424,32 +2474,35 @@ on the release RTL, and each of their rows gives the tree it ran on.
      - Command
    * - Cells, M = 4 target build
      - none stated
-     - not measured on the release RTL. On tree ddb5746 359,298
-       (mth_correct 81,577, x' 67,350, x'' 60,600, mth_guard_det 39,159,
-       mth_gainoff 28,180, mth_xcorr 23,093, mth_guard 19,830, mth_regs
-       14,090, mth_pwrseq 8,528, mth_solve 7,749, mth_ingress 5,900,
-       mth_trim 3,233)
+     - 376,436 (u_correct 82,410, u_deriv2 62,496, u_deriv 60,702,
+       u_xcorr 41,606, u_guard_det 39,323, u_gainoff 28,116, u_guard
+       22,068, u_regs 14,260, u_pwrseq 8,702, u_solve 7,586, u_ingress
+       5,827, u_trim 3,331). On tree ddb5746 359,298, with mth_xcorr at
+       23,093 before the quality check added its pair sum
      - ``make synth MTH_BUILD=m4`` (table syn/results/synth_m4.txt)
    * - Worst setup slack before placement, M = 4
      - ≥ 0
-     - not measured on the release RTL. +438.5 ps at WC on tree ddb5746,
-       no failing endpoint
+     - +419.0 ps at WC from i_paddr to o_prdata, no failing endpoint
+       (+438.5 ps on tree ddb5746)
      - ``make synth MTH_BUILD=m4``
    * - Cells and setup slack before placement, default build
      - ≥ 0
-     - not measured on the release RTL. 571,313 cells, +371.1 ps at WC on
-       tree ddb5746, no failing endpoint
+     - 571,313 cells, +371.1 ps at WC on tree ddb5746, no failing
+       endpoint.
+       Pending in this round: ``make synth`` of the default build.
      - ``make synth`` (table syn/results/synth_default.txt)
    * - Gate level, M = 4 netlist from X
      - control outputs known after reset, one test
-     - not measured on the release RTL. Pass on tree ddb5746 with reset from
-       X, 47 valid bypass output cycles at LAT 22, ID, BUILD and CTRL reads
+     - pass with reset from X, 47 valid bypass output cycles (376 samples)
+       at LAT 22, ID, BUILD and CTRL reads, 105 s compile and 147 s
+       simulation
      - ``make gls``
    * - Power in track at duty 1/16
      - estimator, solver, guard and trim at most 10 %
-     - not measured on the release RTL. 3 of the 14 layout units replayed
-       on tree ddb5746 (mth_guard 0.148 mW, mth_pwrseq 0.078 mW, mth_regs
-       1.043 mW, tables in dv/power/results)
+     - no share yet. mth_guard_det replayed on the release RTL at
+       0.220 mW, and mth_guard (0.148 mW), mth_pwrseq (0.078 mW) and
+       mth_regs (1.043 mW) on tree ddb5746 (tables in dv/power/results).
+       Pending in this round: the replays of the other 13 layout units.
      - ``make power``, ``make power-summary``
    * - Formal, M = 4
      - proofs complete
@@ -2477,9 +2530,10 @@ on the release RTL, and each of their rows gives the tree it ran on.
        unit. Lint and elab 59 s, test 1,130 s (295 passed, 0 failed,
        6 known failures), coverage 6 s, mutants 505 s, with the proofs
        (684 s) beside them from the start and the rest package installs.
-       The commit it ran on (5f8f8f7) holds the release RTL, and the
-       commits after it up to dff0bd0 change only documents, four layout
-       tables in syn/results and one comment of syn/pnr_table.py
+       The commit it ran on (5f8f8f7) holds the release RTL. The ci suite
+       has since gained seven cases, lost plan_offset_gain_one_m4 to the
+       full suite and moved its run-once code to ``-O0`` (see Status).
+       Pending in this round: ``bash .ci/run`` of the present ci suite.
      - ``bash .ci/run``
    * - RTL formatted with Verible
      - clean
@@ -2517,12 +2571,18 @@ mth_pwrseq             8,465   0         0    +237.7    +588.0    +71.3    +9.3 
 mth_guard              20,699  0         0    +273.5    +579.1    +68.1    +8.1     ddb5746
 =====================  ======  ========  ===  ========  ========  =======  =======  =======
 
-mth_guard, which the quality check changed most, is not laid out on the
-release RTL. Its layout on tree ddb5746 took about 42 minutes alone, and
-mth_guard_det 40 minutes. The mth_regs setup slack at WC fell from +106.1 ps
-before QUAL_CFG to +50.3 ps, which leaves little margin. The pair sum U of
-the quality check grew mth_xcorr from 23,093 cells in the last synthesis of
-the block, before U, to 39,757 in its layout.
+mth_guard, which the quality check changed most, is laid out on tree
+ddb5746 only.
+Pending in this round: the layout of mth_guard.
+Its layout on tree ddb5746 took about 42 minutes alone. By the wall times
+of their tables, mth_guard_det took 55 minutes and mth_xcorr 53 minutes on
+the release RTL beside other jobs. Both were laid out again on the release
+RTL and gave the same figures as their tables, so a layout is repeatable
+from the same RTL, config and SDC. The mth_regs setup slack at WC fell from
++106.1 ps before QUAL_CFG to +50.3 ps, which leaves little margin. The pair
+sum U of the quality check grew mth_xcorr from 23,093 cells in the
+synthesis of tree ddb5746, before U, to 41,606 in the synthesis of the
+release RTL and 39,757 in its layout.
 
 Known issues in detail
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2532,13 +2592,17 @@ above the differentiator band. These notes add the figures we measured.
 
 * Power. ``make power`` replays a unit only from a layout whose recorded
   key equals the key of the unit as synthesis elaborates it now, and its
-  tables are keyed on the rtl/ tree and the five-tone case. No unit has
-  been replayed on the release RTL, so ``make power`` and
-  ``make power-summary`` fail and name every unit.
-* Full sweep. The tables of sets s00 to s03 in dv/sweep were made on tree
-  6c8f910, so ``make sweep`` runs them again. A set takes about 15 minutes
-  on five cores. On that tree 937 of 940 judged points of s00 to s03 were
-  within 3 dB and none was below bypass.
+  tables are keyed on the rtl/ tree and the five-tone case. build/ is not
+  kept, so each unit is laid out again before its replay. Only
+  mth_guard_det has been replayed on the release RTL (0.220 mW), so
+  ``make power`` and ``make power-summary`` fail and name the other 13
+  units.
+  Pending in this round: the replays of those 13 units.
+* Full sweep. Sets s00 to s04 ran on the release RTL, and 1,172 of their
+  1,175 judged points are within 3 dB with none below bypass. The misses
+  are 252/512 on s01 and s03, past the capture range near fs/2, and the
+  late acquire jump at 56/512 on s02 (see Full sweep).
+  Pending in this round: sets s05 to s19 of ``make sweep``.
 * Tones beside (2j+1)·fs/(4M) in track (design review M1 and M2). Each
   half of the track window holds one group, so within a half a channel sees
   such a tone with nearly the same size and alternating sign in every

@@ -313,16 +313,16 @@ Known failures
 The failures below are listed in dv/tests/known_failures.txt with their
 figures. None of them is a mismatch between the RTL and the model. The
 figures of est_five_tone_m4_t23 and trim_track_noise_k252_s07 (full suite)
-were measured on tree ddb5746, which differs from the release RTL only by an
-equivalent change of mth_guard_stop, and the others in the CI run of the
-release RTL.
+were measured on tree ddb5746, before the quality check changed
+mth_guard_stop, mth_guard, mth_xcorr and the registers, and the others in
+the CI run of the release RTL.
 
 * est_five_tone_m4_t23 reaches 81.84 dB. The 23-tap differentiator's error
   near 0.46 fs leaves an image of the 937/2048 tone (now at 3fs/4 − f), as
   the design review predicts for 23 taps. The 31-tap target build meets
   85 dB.
-* plan_reverse_move_k252_s03 (25.05 dB) and trim_runaway_k252_s03
-  (24.91 dB). Set s03 has a skew difference of 21.3 trim LSBs between
+* plan_reverse_move_k252_s03 (26.48 dB, 25.05 dB before the quality
+  check) and trim_runaway_k252_s03 (24.91 dB). Set s03 has a skew difference of 21.3 trim LSBs between
   channels 2 and 3, past the estimator's capture range of about 2ε/θ
   (16.2 trim LSBs) at 252/512, so the loop ends at a false equilibrium of d
   (item 3 of the specification's notes on the loop gain above the
@@ -367,7 +367,7 @@ Measurement (model alone)                    Result
 sweep at 249/512, four sets                  72.87 to 73.46 dB
 reverse moves at 249/512, four sets          72.60 to 73.62 dB
 reverse moves at 252/512, four sets          73.29 to 74.88 dB on s00 to s02,
-                                             25.05 dB on s03
+                                             26.48 dB on s03
 runaway cases at 252/512, four sets          73.17 and 73.40 dB on s00 and s02,
                                              62.07 dB on s01, 24.91 dB on s03;
                                              no END, no DTSAT
@@ -423,9 +423,9 @@ described in the verification note.
 Not run
 -------
 
-The full sweep has tables for sets s00 to s03 on tree 6c8f910 and none on
-the release RTL, and sets s04 to s19 have not been run (verification note,
-Requirements map). The chain of sweep.py ran on 56 points of the subset
+The full sweep has tables on the release RTL for the sets that the
+verification note lists under Full sweep, and the other sets have not been
+run on it. The chain of sweep.py ran on 56 points of the subset
 (k = 9 to 233) with the final settings. Of the cases in the table of
 Top-level cases only est_five_tone_m4_t23, trim_track_noise_k252_s07 and
 trim_track_noise_k251_s11 were run on the release RTL. Of the guard_stop

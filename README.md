@@ -85,8 +85,8 @@ the quality check, names its tree. Every other figure is in the section
 | Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | not measured on the release RTL (3 of 14 layout units replayed on tree ddb5746) | `make power`, `make power-summary` |
 | 320 MHz at WC and BC after layout, M = 4 | every net routed, no DRC, no negative slack | met by 13 of 14 layout units on the release RTL, worst WC setup +50.3 ps (mth_regs), mth_guard not laid out on the release RTL | `make pnr MTH_UNIT=<unit>` (`syn/results/pnr_<unit>.txt`) |
 | CI time | about 30 minutes | 28 min 27 s on 8 cores, 295 passed, 0 failed, 6 known failures | `bash .ci/run` |
-| Cells, M = 4 build | none stated | not measured on the release RTL (359,298 on tree ddb5746) | `make synth MTH_BUILD=m4` |
-| Cells, default build | none stated | not measured on the release RTL (571,313 on tree ddb5746) | `make synth` |
+| Cells, M = 4 build | none stated | 376,436, with +419.0 ps WC setup slack before placement | `make synth MTH_BUILD=m4` |
+| Cells, default build | none stated | 571,313 on tree ddb5746. Pending in this round: the release RTL | `make synth` |
 
 ## Known issues
 
@@ -105,8 +105,7 @@ These keep release 1.0 from tape-out:
 - The power share is not measured on the release RTL, and `make power-summary` fails while a unit has no current table.
 - mth_guard is not laid out on the release RTL (on tree ddb5746 it routed with 0 DRC at +273.5 ps WC setup).
 - The full sweep grid is not measured on the release RTL (sets s00 to s03 ran on tree 6c8f910, and s04 to s19 have not been run).
-- `make synth` is not run on the release RTL for either build (tree ddb5746 met setup with +438.5 ps at M = 4 and +371.1 ps on the default build).
-- `make gls` is not run on the release RTL (the M = 4 netlist of tree ddb5746 passed).
+- `make synth` of the default build is not run on the release RTL (tree ddb5746 met setup with +371.1 ps), while the M = 4 synthesis and `make gls` pass on it. Pending in this round: the default-build synthesis.
 
 These are stated limitations:
 
