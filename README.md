@@ -86,7 +86,7 @@ the quality check, names its tree. Every other figure is in the section
 | 320 MHz at WC and BC after layout, M = 4 | every net routed, no DRC, no negative slack | met by 13 of 14 layout units on the release RTL, worst WC setup +50.3 ps (mth_regs), mth_guard not laid out on the release RTL | `make pnr MTH_UNIT=<unit>` (`syn/results/pnr_<unit>.txt`) |
 | CI time | about 30 minutes | 28 min 27 s on 8 cores, 295 passed, 0 failed, 6 known failures | `bash .ci/run` |
 | Cells, M = 4 build | none stated | 376,436, with +419.0 ps WC setup slack before placement | `make synth MTH_BUILD=m4` |
-| Cells, default build | none stated | 571,313 on tree ddb5746. Pending in this round: the release RTL | `make synth` |
+| Cells, default build | none stated | 611,045, with +422.1 ps WC setup slack before placement | `make synth` |
 
 ## Known issues
 
@@ -105,7 +105,6 @@ These keep release 1.0 from tape-out:
 - The power share is not measured on the release RTL, and `make power-summary` fails while a unit has no current table.
 - mth_guard is not laid out on the release RTL (on tree ddb5746 it routed with 0 DRC at +273.5 ps WC setup).
 - The full sweep grid is not measured on the release RTL (sets s00 to s03 ran on tree 6c8f910, and s04 to s19 have not been run).
-- `make synth` of the default build is not run on the release RTL (tree ddb5746 met setup with +371.1 ps), while the M = 4 synthesis and `make gls` pass on it. Pending in this round: the default-build synthesis.
 
 These are stated limitations:
 
@@ -116,7 +115,7 @@ These are stated limitations:
 - At the reset DET_THR of 1024 a critical-frequency tone with less than 1/64 of the power is not frozen, 51.49 dB against a limit of 70.13 dB (guard_det_weak_fs8_m4).
 - Near fs/2 large skew differences exceed the estimator's capture range, 62.07 and 24.91 dB against 70.33 dB (trim_runaway_k252_s01, trim_runaway_k252_s03), 26.48 dB (plan_reverse_move_k252_s03) and 23.11 dB against a bypass of 23.12 dB (trim_track_noise_k252_s07).
 - The 23-tap M = 4 build reaches 81.84 dB on the five-tone set, below 85 dB, on tree ddb5746 (est_five_tone_m4_t23). The target build has 31 taps.
-- The M = 4 build is 359,298 cells on tree ddb5746, far above the architecture's estimate of 70,000 to 90,000.
+- The M = 4 build is 376,436 cells, far above the architecture's estimate of 70,000 to 90,000.
 - With 15 or 17 taps and trim moves off, a right-signed loop at 252/512 can pass RUN_LIM (126.2 against 120 trim LSBs in the double model) and is stopped at bypass quality.
 - Above the band the settled Δt is τ/g, so a DRIFT_LIM below 65536·(1/g − 1) rolls back track moves and a channel can make one needless move after acquire.
 - Persistent clipping freezes every loop, so acquire times out in its offset phase (seq_clip_acquire_m4), and a skew loop that never adapted stays at zero (est_clip_zero_skew).
