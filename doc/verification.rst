@@ -1400,8 +1400,8 @@ Status), and their rows give the figures of that run. The ci suite has
 changed since then (see Status).
 Pending in this round: the CI figures of the present suite.
 The full-suite cases named in Status and in the design review's Findings,
-``make synth MTH_BUILD=m4``, ``make gls``, ``make format-check``, sets s00
-to s04 of ``make sweep`` and the power replay of mth_guard_det also ran on
+``make synth`` of both builds, ``make gls``, ``make format-check``, sets
+s00 to s04 of ``make sweep`` and the power replay of mth_guard_det also ran on
 the release RTL, and the layouts of 13 of the 14 layout units are current
 for it (see Release figures).
 
@@ -2100,9 +2100,9 @@ before the quality check (see Requirements map).
      - ``make synth``, ``make synth MTH_BUILD=m4``
      - setup slack before placement at WC
      - M = 4 on the release RTL has 376,436 cells and +419.0 ps with no
-       failing endpoint (syn/results/synth_m4.txt). On tree ddb5746 the
-       default build had 571,313 cells and +371.1 ps.
-       Pending in this round: ``make synth`` of the default build.
+       failing endpoint (syn/results/synth_m4.txt), and the default build
+       611,045 cells and +422.1 ps with no failing endpoint
+       (syn/results/synth_default.txt).
    * - Every net routed, no router DRC violation, no negative setup or hold
        slack at WC and BC, with minimum and maximum delays on every port
      - ``make pnr MTH_UNIT=<unit>``
@@ -2296,12 +2296,11 @@ configurations of the full suite have not been run on the release RTL or on
 tree ddb5746. The cases of the design review's findings ran on the release
 RTL, with their figures in its Findings table.
 
-``make synth MTH_BUILD=m4``, ``make gls``, ``make format-check``, sets s00
-to s04 of ``make sweep``, 13 of the 14 layouts and the power replay of
+``make synth`` of both builds, ``make gls``, ``make format-check``, sets
+s00 to s04 of ``make sweep``, 13 of the 14 layouts and the power replay of
 mth_guard_det also ran on the release RTL (see Release figures and Full
 sweep). These runs are still open:
 
-* Pending in this round: ``make synth`` of the default build.
 * Pending in this round: the layout of mth_guard.
 * Pending in this round: the power replays of every unit but mth_guard_det.
 * Pending in this round: sets s05 to s19 of ``make sweep``.
@@ -2487,9 +2486,8 @@ ddb5746, and their rows name it.
      - ``make synth MTH_BUILD=m4``
    * - Cells and setup slack before placement, default build
      - ≥ 0
-     - 571,313 cells, +371.1 ps at WC on tree ddb5746, no failing
-       endpoint.
-       Pending in this round: ``make synth`` of the default build.
+     - 611,045 cells, +422.1 ps at WC, no failing endpoint (571,313
+       cells and +371.1 ps on tree ddb5746)
      - ``make synth`` (table syn/results/synth_default.txt)
    * - Gate level, M = 4 netlist from X
      - control outputs known after reset, one test
