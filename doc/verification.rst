@@ -2649,6 +2649,13 @@ above the differentiator band. These notes add the figures we measured.
   In acquire, where the band does not arise, a calibrated loop also loses
   about 6 dB at 257·fs/(16L) and 5.7 dB at 33·fs/(16L) from fs/16 in a
   side run, so part of the loss of those two rows may have another cause.
+* Trim INL of the double model. dv/scripts/double_model.py draws the trim
+  DAC's INL from the case seed and the INL seed with a hash that differs
+  from the harness plant's, which uses the INL seed alone (the plant's
+  enable_trim). A double-model run with trim INL therefore does not
+  reproduce the DAC of an RTL run, and ``sweep.py --chain`` inherits this.
+  The sweep's own bypass figures use dac_inl, which follows the plant. The
+  double-model figures in these notes were measured with the hash as it is.
 * First track window. Acquire jumps overshoot at g < 1 whichever sign the
   loop reads, so the quality check makes no check after the first jump of
   a skew phase, and a wrong-signed loop is caught at the first track
