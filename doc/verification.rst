@@ -1402,13 +1402,12 @@ Pending in this round: the CI figures of the present suite.
 The full-suite cases named in Status and in the design review's Findings,
 ``make synth`` of both builds, ``make gls``, ``make format-check``, sets
 s00 to s04 of ``make sweep`` and the power replay of mth_guard_det also ran on
-the release RTL, and the layouts of 13 of the 14 layout units are current
-for it (see Release figures).
+the release RTL, and the layouts of all 14 layout units are current for it
+(see Release figures).
 
 Figures from earlier trees are from before the quality check, and each
-names its tree. The default-build synthesis, the power replays of
-mth_guard, mth_pwrseq and mth_regs, the layout of mth_guard and the
-full-suite cases est_five_tone_m4_t23, guard_fs8_acquire_reset_m4 and
+names its tree. The power replays of mth_guard, mth_pwrseq and mth_regs
+and the full-suite cases est_five_tone_m4_t23, guard_fs8_acquire_reset_m4 and
 guard_fs16_reset_default ran on rtl/ tree ddb5746. It adds the stop's release on a change of the input, the phase
 counter that counts frozen commits and the floor of the trim latency to
 rtl/ tree 6c8f910, whose stop ended at its counter. Tree 59225ea differs
@@ -2108,12 +2107,9 @@ before the quality check (see Requirements map).
      - ``make pnr MTH_UNIT=<unit>``
      - one unit at a time at M = 4 (see the README), syn/constraints.sdc
        with ``-min`` and ``-max`` input and output delays
-     - 13 of the 14 layout units on the release RTL, each with 0 unrouted
+     - all 14 layout units on the release RTL, each with 0 unrouted
        and 0 DRC (see Layout). The worst setup slack is +50.3 ps at WC in
        mth_regs and the worst hold slack +5.2 ps at BC in mth_guard_det.
-       mth_guard passed on tree ddb5746 (+273.5 ps setup at WC, +8.1 ps
-       hold at BC).
-       Pending in this round: the layout of mth_guard.
    * - Every timing exception with a reason
      - syn/constraints.sdc
      - review of the file
@@ -2297,11 +2293,10 @@ tree ddb5746. The cases of the design review's findings ran on the release
 RTL, with their figures in its Findings table.
 
 ``make synth`` of both builds, ``make gls``, ``make format-check``, sets
-s00 to s04 of ``make sweep``, 13 of the 14 layouts and the power replay of
+s00 to s04 of ``make sweep``, the 14 layouts and the power replay of
 mth_guard_det also ran on the release RTL (see Release figures and Full
 sweep). These runs are still open:
 
-* Pending in this round: the layout of mth_guard.
 * Pending in this round: the power replays of every unit but mth_guard_det.
 * Pending in this round: sets s05 to s19 of ``make sweep``.
 
@@ -2566,13 +2561,12 @@ mth_gainoff            28,389  0         0    +1322.4   +1586.1   +69.8    +7.8 
 mth_trim               3,483   0         0    +1248.6   +1566.5   +64.8    +7.8     release
 mth_ingress            7,840   0         0    +1147.3   +1536.8   +70.2    +5.4     release
 mth_pwrseq             8,465   0         0    +237.7    +588.0    +71.3    +9.3     release
-mth_guard              20,699  0         0    +273.5    +579.1    +68.1    +8.1     ddb5746
+mth_guard              23,185  0         0    +293.1    +611.1    +69.8    +8.5     release
 =====================  ======  ========  ===  ========  ========  =======  =======  =======
 
-mth_guard, which the quality check changed most, is laid out on tree
-ddb5746 only.
-Pending in this round: the layout of mth_guard.
-Its layout on tree ddb5746 took about 42 minutes alone. By the wall times
+mth_guard, which the quality check changed most, took 43 minutes on the
+release RTL beside other jobs, against 42 minutes alone on tree ddb5746
+(20,699 cells, +273.5 ps setup at WC). By the wall times
 of their tables, mth_guard_det took 55 minutes and mth_xcorr 53 minutes on
 the release RTL beside other jobs. Both were laid out again on the release
 RTL and gave the same figures as their tables, so a layout is repeatable
