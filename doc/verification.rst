@@ -1416,8 +1416,9 @@ condition moved into the block that updates the reference, to remove a
 combinational loop that the elaboration check found. Yosys EQY proved the
 two versions of mth_guard_stop equivalent, with every register matched and
 every partition proved by SAT. The full-suite cases were run one at a time
-with ``python3 dv/run_tests.py --suite full NAME``.
-Pending in this round: sets s05 to s19 of ``make sweep``.
+with ``python3 dv/run_tests.py --suite full NAME``. Sets s00 to s06 of
+``make sweep`` ran on the release RTL, and sets s07 to s19 have not been
+run on it.
 
 Estimator and builds
 ~~~~~~~~~~~~~~~~~~~~
@@ -1712,13 +1713,12 @@ Targets
    * - Full grid, 252 frequencies with 20 sets, misses listed
      - ``make sweep``, ``make sweep-summary``
      - the set tables in dv/sweep (see Full sweep)
-     - sets s00 to s04 on the release RTL, 1,172 of 1,175 judged points
-       within and none below bypass. Past the capture range near fs/2 they
+     - sets s00 to s06 on the release RTL, 1,642 of 1,645 judged points
+       within and none below bypass, s07 to s19 not run. Past the capture range near fs/2 they
        miss at 252/512 on s01 (59.70 dB) and s03 (24.98 dB, bypass
        24.95 dB), both against 70.33 dB, and after a late acquire jump at
        56/512 on s02 (68.40 dB against 70.40 dB, see Full sweep). ``make
        sweep MTH_SETS=NAME`` for each set, then ``make sweep-summary``.
-       Pending in this round: sets s05 to s19.
    * - Fixed latency of at most 24 cycles
      - every bypass_VARIANT, regs_dly_m4
      - check_latency (LAT 15 to 22), DLY_MAX of 2 on the M = 4 builds
@@ -1731,11 +1731,10 @@ Targets
      - ``make power``
      - the estimator, solver, guard and trim rows of the Units table under
        Power over the sum of every instance
-     - not measured. mth_guard_det was replayed on the release RTL
-       (0.220 mW), and mth_guard (0.148 mW), mth_pwrseq (0.078 mW) and
-       mth_regs (1.043 mW) on tree ddb5746, which gives no share (``make
+     - not measured. mth_guard_det (0.220 mW), mth_xcorr (0.402 mW) and
+       mth_correct_level (2.462 mW) were replayed on the release RTL, and
+       the other 11 layout units were not, which gives no share (``make
        power``).
-       Pending in this round: the replays of the other 13 layout units.
 
 Correctness and proofs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2293,12 +2292,13 @@ tree ddb5746. The cases of the design review's findings ran on the release
 RTL, with their figures in its Findings table.
 
 ``make synth`` of both builds, ``make gls``, ``make format-check``, sets
-s00 to s04 of ``make sweep``, the 14 layouts and the power replay of
-mth_guard_det also ran on the release RTL (see Release figures and Full
-sweep). These runs are still open:
+s00 to s06 of ``make sweep``, the 14 layouts and the power replays of
+mth_guard_det, mth_xcorr and mth_correct_level also ran on the release RTL
+(see Release figures and Full sweep). These runs are still open:
 
-* Pending in this round: the power replays of every unit but mth_guard_det.
-* Pending in this round: sets s05 to s19 of ``make sweep``.
+* the power replays of the other 11 layout units, so the power share has
+  no figure
+* sets s07 to s19 of ``make sweep``
 
 Lint of the harness sources and BLOCK_COUNT past its wrap have not been
 run on any revision.
@@ -2492,10 +2492,9 @@ ddb5746, and their rows name it.
      - ``make gls``
    * - Power in track at duty 1/16
      - estimator, solver, guard and trim at most 10 %
-     - no share yet. mth_guard_det replayed on the release RTL at
-       0.220 mW, and mth_guard (0.148 mW), mth_pwrseq (0.078 mW) and
-       mth_regs (1.043 mW) on tree ddb5746 (tables in dv/power/results).
-       Pending in this round: the replays of the other 13 layout units.
+     - no share yet. mth_guard_det (0.220 mW), mth_xcorr (0.402 mW) and
+       mth_correct_level (2.462 mW) replayed on the release RTL, the other
+       11 units not (tables in dv/power/results).
      - ``make power``, ``make power-summary``
    * - Formal, M = 4
      - proofs complete
@@ -2585,16 +2584,17 @@ above the differentiator band. These notes add the figures we measured.
 * Power. ``make power`` replays a unit only from a layout whose recorded
   key equals the key of the unit as synthesis elaborates it now, and its
   tables are keyed on the rtl/ tree and the five-tone case. build/ is not
-  kept, so each unit is laid out again before its replay. Only
-  mth_guard_det has been replayed on the release RTL (0.220 mW), so
-  ``make power`` and ``make power-summary`` fail and name the other 13
-  units.
-  Pending in this round: the replays of those 13 units.
-* Full sweep. Sets s00 to s04 ran on the release RTL, and 1,172 of their
-  1,175 judged points are within 3 dB with none below bypass. The misses
+  kept, so each unit is laid out again before its replay. A replay of a
+  data path unit took 10 to 40 minutes on a loaded machine, most of it in
+  the Verilator build and in OpenSTA reading the VCD. mth_guard_det
+  (0.220 mW), mth_xcorr (0.402 mW) and mth_correct_level (2.462 mW) have
+  been replayed on the release RTL, so ``make power`` and
+  ``make power-summary`` fail and name the other 11 units.
+* Full sweep. Sets s00 to s06 ran on the release RTL, and 1,642 of their
+  1,645 judged points are within 3 dB with none below bypass. The misses
   are 252/512 on s01 and s03, past the capture range near fs/2, and the
-  late acquire jump at 56/512 on s02 (see Full sweep).
-  Pending in this round: sets s05 to s19 of ``make sweep``.
+  late acquire jump at 56/512 on s02 (see Full sweep). Sets s07 to s19
+  have not been run on the release RTL.
 * Tones beside (2j+1)·fs/(4M) in track (design review M1 and M2). Each
   half of the track window holds one group, so within a half a channel sees
   such a tone with nearly the same size and alternating sign in every
