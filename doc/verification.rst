@@ -1397,8 +1397,8 @@ check of the runaway stop to rtl/ tree 59225ea. ``make lint``, ``make
 elab``, ``make test``, ``make coverage``, ``make mutants MUTANT_UNITS=ci``
 and ``make formal`` ran on the release RTL in one ``bash .ci/run`` (see
 Status), and their rows give the figures of that run. The ci suite has
-changed since then (see Status).
-Pending in this round: the CI figures of the present suite.
+changed since then, and it passed again in one ``bash .ci/run`` on commit
+e6aaf1e (see Status).
 The full-suite cases named in Status and in the design review's Findings,
 ``make synth`` of both builds, ``make gls``, ``make format-check``, sets
 s00 to s04 of ``make sweep`` and the power replay of mth_guard_det also ran on
@@ -2076,8 +2076,9 @@ before the quality check (see Requirements map).
      - 28 min 27 s beside the layout of one unit. Lint and elaboration
        took 59 s, ``make test`` 1,130 s, ``make coverage`` 6 s and the
        mutants 505 s, one after the other, and the proofs ran beside them
-       in 684 s.
-       Pending in this round: ``bash .ci/run`` of the present ci suite.
+       in 684 s. The present suite passed in 86 min 36 s on 8 cores shared
+       with three layouts, power replays and the sweep (see Status), and
+       about 34 minutes on an idle machine is an estimate that was not run.
    * - 90 % of the lines and branches of the RTL, every exclusion with a
        reason, and the cover points
      - ``make coverage``
@@ -2265,7 +2266,31 @@ seq_duty_gates_m4), plan_offset_gain_one_m4 moved to the full suite, and
 the builds compile their run-once code at ``-O0`` (see Running). The
 present suite has 284 cases, and guard_quality_phase_fs16_m4 is a known
 failure.
-Pending in this round: the figures of ``bash .ci/run`` on the present suite.
+
+``bash .ci/run`` of the present suite, on commit e6aaf1e (the release RTL),
+passed in one piece in a fresh clone with an empty HOME in 86 min 36 s
+(5,196 s). The 8 cores were shared with three unit layouts, power replays,
+the default-build synthesis and two sweep jobs for most of the run, so the
+wall times below say little about an idle machine. Measured CPU seconds of
+the cases and builds give about 34 minutes there, an estimate that was not
+run.
+
+==============================  =======  =======  ======
+Stage                           Wall     User     System
+==============================  =======  =======  ======
+``make lint elab`` (-j 8)       231 s    145 s    5 s
+``make test``                   4,152 s  5,025 s  158 s
+``make coverage``               7 s      6 s      0 s
+``make mutants``                796 s    3,375 s  321 s
+``make formal``, beside them    304 s    421 s    9 s
+==============================  =======  =======  ======
+
+``make test`` ended with 300 passed, 0 failed and 7 known failures (the
+284 ci cases, model_check, regs_header_check and the unit configurations
+of the ci suite), each known failure missing only its listed figure.
+Coverage was 97.4 % of lines (1,462 of 1,501), 98.4 % of branches (882 of
+896) and 46 of 46 cover points. The mutant stage ran the 71 rows, 66 killed
+and 5 proved equivalent, none waived, and the eight proofs passed.
 
 The full-suite cases below were run with
 ``python3 dv/run_tests.py --build DIR --suite full NAME``, the first five on
@@ -2524,8 +2549,11 @@ ddb5746, and their rows name it.
        (684 s) beside them from the start and the rest package installs.
        The commit it ran on (5f8f8f7) holds the release RTL. The ci suite
        has since gained seven cases, lost plan_offset_gain_one_m4 to the
-       full suite and moved its run-once code to ``-O0`` (see Status).
-       Pending in this round: ``bash .ci/run`` of the present ci suite.
+       full suite and moved its run-once code to ``-O0``, and this suite
+       passed in one piece in 86 min 36 s on commit e6aaf1e, on 8 cores
+       shared with three layouts, power replays and the sweep (300 passed,
+       0 failed, 7 known failures, 97.4 % of lines, 98.4 % of branches,
+       46 of 46 cover points, 71 mutant rows, 8 proofs; see Status).
      - ``bash .ci/run``
    * - RTL formatted with Verible
      - clean

@@ -84,7 +84,7 @@ the quality check, names its tree. Every other figure is in the section
 | Single-tone sweep, full grid (252 frequencies, 20 sets) | the same, misses listed | 7 of 20 sets (s00 to s06): 1,642 of 1,645 judged points within, none below bypass; misses at 252/512 on s01 and s03 (capture range near fs/2) and 56/512 on s02 (a late acquire jump); s07 to s19 not run | `make sweep`, `make sweep-summary` |
 | Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | not measured: 3 of 14 layout units replayed on the release RTL (mth_guard_det 0.220 mW, mth_xcorr 0.402 mW, mth_correct_level 2.462 mW) | `make power`, `make power-summary` |
 | 320 MHz at WC and BC after layout, M = 4 | every net routed, no DRC, no negative slack | met by all 14 layout units on the release RTL, worst WC setup +50.3 ps (mth_regs), worst BC hold +5.2 ps (mth_guard_det) | `make pnr MTH_UNIT=<unit>` (`syn/results/pnr_<unit>.txt`) |
-| CI time | about 30 minutes | 28 min 27 s on 8 cores, 295 passed, 0 failed, 6 known failures | `bash .ci/run` |
+| CI time | about 30 minutes | passed in 86 min 36 s on 8 cores shared with three layouts, power replays and the sweep (300 passed, 0 failed, 7 known failures); about 34 min on an idle machine by estimate, not run | `bash .ci/run` |
 | Cells, M = 4 build | none stated | 376,436, with +419.0 ps WC setup slack before placement | `make synth MTH_BUILD=m4` |
 | Cells, default build | none stated | 611,045, with +422.1 ps WC setup slack before placement | `make synth` |
 
@@ -107,6 +107,7 @@ These keep release 1.0 from tape-out:
 
 These are stated limitations:
 
+- CI is estimated at about 34 minutes on an idle 8-core machine against about 30, from the measured CPU seconds; no case that measures a target or covers a review finding could move to the full suite, and the run of this suite was on a shared machine (86 min 36 s).
 - Above the differentiator band a wrong-signed loop leaves the first track window after acquire below bypass, 12.91 dB against 23.12 dB (guard_quality_before_event_s07, guard_stop_before_event_s07).
 - A retry on an unchanged wrong-signed input takes its try windows down to 21.63 dB, 1.49 dB below bypass, before the quality check ends it (guard_quality_retry_s07).
 - The quality check is blind or raises needless events on the inputs that the specification names under Runaway stop, and a waiting stop is kept by a glide into the band or a jump to the mirror (guard_stop_glide_band_s07, guard_stop_mirror_s09).
