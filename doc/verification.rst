@@ -1416,8 +1416,8 @@ condition moved into the block that updates the reference, to remove a
 combinational loop that the elaboration check found. Yosys EQY proved the
 two versions of mth_guard_stop equivalent, with every register matched and
 every partition proved by SAT. The full-suite cases were run one at a time
-with ``python3 dv/run_tests.py --suite full NAME``. Sets s00 to s06 of
-``make sweep`` ran on the release RTL, and sets s07 to s19 have not been
+with ``python3 dv/run_tests.py --suite full NAME``. Sets s00 to s07 of
+``make sweep`` ran on the release RTL, and sets s08 to s19 have not been
 run on it.
 
 Estimator and builds
@@ -1713,8 +1713,11 @@ Targets
    * - Full grid, 252 frequencies with 20 sets, misses listed
      - ``make sweep``, ``make sweep-summary``
      - the set tables in dv/sweep (see Full sweep)
-     - sets s00 to s06 on the release RTL, 1,642 of 1,645 judged points
-       within and none below bypass, s07 to s19 not run. Past the capture range near fs/2 they
+     - sets s00 to s07 on the release RTL, 1,875 of 1,880 judged points
+       within and none below bypass, s08 to s19 not run. s07 misses at
+       251/512 (23.15 dB) and 252/512 (23.12 dB), each equal to its bypass
+       figure, because its loop reads the wrong sign there and the stop
+       holds the output. Past the capture range near fs/2 they
        miss at 252/512 on s01 (59.70 dB) and s03 (24.98 dB, bypass
        24.95 dB), both against 70.33 dB, and after a late acquire jump at
        56/512 on s02 (68.40 dB against 70.40 dB, see Full sweep). ``make
@@ -2317,13 +2320,13 @@ tree ddb5746. The cases of the design review's findings ran on the release
 RTL, with their figures in its Findings table.
 
 ``make synth`` of both builds, ``make gls``, ``make format-check``, sets
-s00 to s06 of ``make sweep``, the 14 layouts and the power replays of
+s00 to s07 of ``make sweep``, the 14 layouts and the power replays of
 mth_guard_det, mth_xcorr and mth_correct_level also ran on the release RTL
 (see Release figures and Full sweep). These runs are still open:
 
 * the power replays of the other 11 layout units, so the power share has
   no figure
-* sets s07 to s19 of ``make sweep``
+* sets s08 to s19 of ``make sweep``
 
 Lint of the harness sources and BLOCK_COUNT past its wrap have not been
 run on any revision.
@@ -2618,11 +2621,12 @@ above the differentiator band. These notes add the figures we measured.
   (0.220 mW), mth_xcorr (0.402 mW) and mth_correct_level (2.462 mW) have
   been replayed on the release RTL, so ``make power`` and
   ``make power-summary`` fail and name the other 11 units.
-* Full sweep. Sets s00 to s06 ran on the release RTL, and 1,642 of their
-  1,645 judged points are within 3 dB with none below bypass. The misses
-  are 252/512 on s01 and s03, past the capture range near fs/2, and the
-  late acquire jump at 56/512 on s02 (see Full sweep). Sets s07 to s19
-  have not been run on the release RTL.
+* Full sweep. Sets s00 to s07 ran on the release RTL, and 1,875 of their
+  1,880 judged points are within 3 dB with none below bypass. The misses
+  are 252/512 on s01 and s03, past the capture range near fs/2, 251 and
+  252/512 on s07, where the stop holds the bypass SNDR of a wrong-signed
+  loop, and the late acquire jump at 56/512 on s02 (see Full sweep). Sets
+  s08 to s19 have not been run on the release RTL.
 * Tones beside (2j+1)·fs/(4M) in track (design review M1 and M2). Each
   half of the track window holds one group, so within a half a channel sees
   such a tone with nearly the same size and alternating sign in every

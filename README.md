@@ -81,7 +81,7 @@ the quality check, names its tree. Every other figure is in the section
 | Five-tone SFDR in bypass, M = 4 | 26.4 dB within 1 dB | 26.43 dB | `make test` (sfdr_fivetone_m4) |
 | Five-tone SFDR from reset, M = 4, 31 taps | 85 dB within 512 blocks | 89.03 dB at block 510 | `make test` (est_five_tone_m4) |
 | Single-tone sweep, CI subset (112 points on four skew sets) | within 3 dB of zero skew, never below bypass | 112 of 112 within (71.50 to 73.98 dB), 249/512 included, every point at least 11.44 dB above bypass | `make test` (sweep_ci_*) |
-| Single-tone sweep, full grid (252 frequencies, 20 sets) | the same, misses listed | 7 of 20 sets (s00 to s06): 1,642 of 1,645 judged points within, none below bypass; misses at 252/512 on s01 and s03 (capture range near fs/2) and 56/512 on s02 (a late acquire jump); s07 to s19 not run | `make sweep`, `make sweep-summary` |
+| Single-tone sweep, full grid (252 frequencies, 20 sets) | the same, misses listed | 8 of 20 sets (s00 to s07): 1,875 of 1,880 judged points within, none below bypass; misses at 252/512 on s01 and s03 and 251 and 252/512 on s07 (near fs/2, s07 held at its bypass SNDR by the stop) and 56/512 on s02 (a late acquire jump); s08 to s19 not run | `make sweep`, `make sweep-summary` |
 | Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | not measured: 3 of 14 layout units replayed on the release RTL (mth_guard_det 0.220 mW, mth_xcorr 0.402 mW, mth_correct_level 2.462 mW) | `make power`, `make power-summary` |
 | 320 MHz at WC and BC after layout, M = 4 | every net routed, no DRC, no negative slack | met by all 14 layout units on the release RTL, worst WC setup +50.3 ps (mth_regs), worst BC hold +5.2 ps (mth_guard_det) | `make pnr MTH_UNIT=<unit>` (`syn/results/pnr_<unit>.txt`) |
 | CI time | about 30 minutes | passed in 86 min 36 s on 8 cores shared with three layouts, power replays and the sweep (300 passed, 0 failed, 7 known failures); about 34 min on an idle machine by estimate, not run | `bash .ci/run` |
@@ -103,7 +103,7 @@ These keep release 1.0 from tape-out:
 - The offset loop learns a tone's leakage into the channel means, in track for any tone off the coherent grid and in acquire near k·fs/M: 57.66 dB against a bypass of 73.13 dB at 6657/32768 fs on the default build (est_track_plain_default, design review M4).
 - M1's pattern reaches mid-band for tones off the grid of fs/(8L), 65.03 dB against 73.13 dB at 3073/32768 fs on M = 4 (est_track_plain_m4, design review M5).
 - The power share is not measured: 11 of the 14 layout units have no power replay on the release RTL, and `make power-summary` fails and names them.
-- The full sweep grid is 7 of 20 sets on the release RTL (s07 to s19 not run), and every k/512 tone of the grid lies on a zero of the M1 pattern, so the grid does not see M1.
+- The full sweep grid is 8 of 20 sets on the release RTL (s08 to s19 not run), and every k/512 tone of the grid lies on a zero of the M1 pattern, so the grid does not see M1.
 
 These are stated limitations:
 
