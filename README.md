@@ -120,7 +120,7 @@ These are stated limitations:
 - Above the band the settled Δt is τ/g, so a DRIFT_LIM below 65536·(1/g − 1) rolls back track moves and a channel can make one needless move after acquire.
 - Persistent clipping freezes every loop, so acquire times out in its offset phase (seq_clip_acquire_m4), and a skew loop that never adapted stays at zero (est_clip_zero_skew).
 - The second-order term is subtracted where the requirements write a plus, which is right for derivatives at the nominal instant (specification, Skew stage).
-- At μ = 2^−15 a five-tone step rounds to zero below about 128 Δt LSBs, which by estimate leaves a spur near −75 dBc (not measured).
+- At μ = 2^−15 a five-tone step rounds to zero below about 128 Δt LSBs: from a set 120 Δt LSBs off, the five-tone SFDR stays at 74.94 dB (est_five_tone_mu15_m4, design review C9).
 - The CI sweep plant has no dither, so its coherent quantization biases the estimate at low frequency and near fs/2.
 - The 50 ps clock uncertainty also applies to hold, which costs hold buffers on the lane delay lines.
 - `make gls` runs reset from X, bypass and APB reads at zero delay only, and the proofs run at M = 4 without the clock gates and the proposal arithmetic.
