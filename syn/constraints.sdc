@@ -2,18 +2,29 @@
 # 320 MHz, in ps as in the ASAP7 libraries.
 set clk_period 3125
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
+
+# mth_pwrseq takes the gated control clock as a port of its own. It is a branch
+# of i_clk, so it gets the same period and edges, and paths between the two
+# clocks are timed as synchronous.
+set ctl_port [get_ports -quiet i_ctl_clk]
+if {[llength $ctl_port] > 0} {
+  create_clock -name ctl_clock -period $clk_period $ctl_port
+}
+
 # The uncertainty applies to hold as well, so short register-to-register
 # paths such as the lane delay lines get hold buffers.
-set_clock_uncertainty 50 [get_clocks core_clock]
+set_clock_uncertainty 50 [all_clocks]
 
 # INPUTS AND OUTPUTS
 # Every other port is timed against core_clock. The budgets assume registered
 # logic on the far side, which leaves 60 % of the cycle to the block at an
-# input and 70 % at an output. The driving registers hang on a clock tree like
-# ours, so the earliest input change comes after their insertion delay (150 to
-# 160 ps in the ingress layout) plus clock-to-Q.
+# input and 70 % at an output. The earliest input change is the fast-corner
+# clock-to-Q of the smallest flop (DFFHQNx1, 32.2 ps at the lightest load and
+# fastest slew). The insertion delay of the driving unit's tree is taken as
+# zero, because each unit is laid out alone and its driver's tree is not known
+# here, so hold repair buffers the ports for the whole of our own insertion.
 set in_max 1250
-set in_min 300
+set in_min 32
 set out_max 940
 set out_min 0
 

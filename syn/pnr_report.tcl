@@ -40,6 +40,43 @@ if { $unrouted > 0 } { lappend failures "unrouted nets" }
 if { $drc > 0 } { lappend failures "router DRC" }
 puts $out ""
 
+# CONSTRAINTS
+# A register without a clock or an endpoint without a check is never timed,
+# so the slacks below would not cover it. Every such pin fails the layout.
+set checks {
+  unclocked {unclocked register} "Unclocked register pins"
+  unconstrained {unconstrained endpoint} "Unconstrained endpoints"
+  no_input_delay {set_input_delay} "Inputs without input delay"
+  no_output_delay {set_output_delay} "Outputs without output delay"
+  loops {loop} "Combinational loops"
+}
+array set found {}
+foreach {name pattern label} $checks {
+  set found($name) 0
+}
+set errors [sta::check_timing_cmd 1 1 0 1 1 1 0]
+foreach error $errors {
+  set message [lindex $error 0]
+  set count [expr { max(1, [llength $error] - 1) }]
+  set known 0
+  foreach {name pattern label} $checks {
+    if { [string match -nocase "*$pattern*" $message] } {
+      incr found($name) $count
+      set known 1
+      break
+    }
+  }
+  if { !$known } {
+    puts $out "Timing check not understood: $message"
+    lappend failures "timing check"
+  }
+}
+foreach {name pattern label} $checks {
+  puts $out "$label: $found($name)"
+  if { $found($name) > 0 } { lappend failures [string tolower $label] }
+}
+puts $out ""
+
 # TIMING
 foreach corner {WC BC} {
   foreach {kind delay} {setup max hold min} {

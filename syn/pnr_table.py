@@ -12,6 +12,7 @@ import tempfile
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 GENERATOR = "syn/pnr_table.py"
 CONFIG = "syn/config.mk"
+SDC = "syn/constraints.sdc"
 PNR_BUILD = "m4"
 RECORD = "sources.txt"
 OLD_RECORD = "rtl_tree.txt"
@@ -24,6 +25,8 @@ LINES = {
     "total": re.compile(r"total\s+(\d+)"),
     "unrouted": re.compile(r"Unrouted nets: (\d+)"),
     "drc": re.compile(r"Router DRC violations: (\d+)"),
+    "check": re.compile(r"(Unclocked register pins|Unconstrained endpoints|Inputs without input delay"
+                        r"|Outputs without output delay|Combinational loops): (\d+)"),
     "slack": re.compile(r"Worst (setup|hold) slack at (WC|BC): (-?\d+\.\d) ps"),
     "no path": re.compile(r"Worst (setup|hold) slack at (WC|BC): no path"),
     "tns": re.compile(r"Total negative slack at WC: (-?\d+\.\d) ps over (\d+) endpoints"),
@@ -31,6 +34,13 @@ LINES = {
     "units header": re.compile(r"Unit\s+Worst slack"),
     "paths header": re.compile(r"Slack\s+Startpoint\s+Endpoint"),
     "result": re.compile(r"Result: (pass|fail \(.+\))"),
+}
+CHECKS = {
+    "Unclocked register pins": "unclocked_pins",
+    "Unconstrained endpoints": "unconstrained_endpoints",
+    "Inputs without input delay": "inputs_without_delay",
+    "Outputs without output delay": "outputs_without_delay",
+    "Combinational loops": "combinational_loops",
 }
 ROWS = {
     "cells header": re.compile(r"\S+\s+\d+"),
@@ -110,7 +120,8 @@ def elaborate_script(unit, build, rtlil):
 
 
 def elaborated(unit, build=PNR_BUILD):
-    """SHA-1 of the unit's RTLIL after elaboration, without source positions."""
+    """SHA-1 of the unit's RTLIL after elaboration, without source positions, with the
+    text of the flow settings and the constraints."""
     with tempfile.TemporaryDirectory(prefix="mth_key_") as folder:
         script = pathlib.Path(folder) / "elaborate.ys"
         log = pathlib.Path(folder) / "yosys.log"
@@ -137,6 +148,11 @@ def elaborated(unit, build=PNR_BUILD):
     # first comment line names the Yosys version, so both stay out of the key.
     lines = [line for line in text.splitlines()
              if not SOURCE_POSITION.match(line) and not line.startswith("#")]
+
+    # The constraints and the flow settings decide the layout as much as the
+    # logic does, so their text is part of the key.
+    for name in (CONFIG, SDC):
+        lines += [f"# {name}", *(ROOT / name).read_text().splitlines()]
     return hashlib.sha1("\n".join(lines).encode()).hexdigest()
 
 
@@ -179,12 +195,14 @@ def parse_summary(path, unit, build):
             values["cells"] = match[1]
         elif kind in ("unrouted", "drc", "result"):
             values[kind] = match[1]
+        elif kind == "check":
+            values[CHECKS[match[1]]] = match[2]
         elif kind in ("slack", "no path"):
             values[f"{match[1]}_slack_{match[2].lower()}_ps"] = match[3] if kind == "slack" else "-"
         elif kind == "tns":
             values["setup_tns_wc_ps"] = match[1]
-    needed = ["title", "cells", "unrouted", "drc", "setup_slack_wc_ps", "hold_slack_wc_ps",
-              "setup_slack_bc_ps", "hold_slack_bc_ps", "result"]
+    needed = ["title", "cells", "unrouted", "drc", *CHECKS.values(), "setup_slack_wc_ps",
+              "hold_slack_wc_ps", "setup_slack_bc_ps", "hold_slack_bc_ps", "result"]
     absent = [name for name in needed if name not in values]
     if absent:
         sys.exit(f"error: {path} gives no {', '.join(absent)}")
@@ -248,7 +266,7 @@ def main():
         "# Elapsed time lines of the flow's step logs.",
         f"#{'quantity':<18}  value",
     ]
-    order = ["cells", "unrouted", "drc", "setup_slack_wc_ps", "hold_slack_wc_ps",
+    order = ["cells", "unrouted", "drc", *CHECKS.values(), "setup_slack_wc_ps", "hold_slack_wc_ps",
              "setup_slack_bc_ps", "hold_slack_bc_ps", "setup_tns_wc_ps", "wall_time_s", "result"]
     names = {"unrouted": "unrouted_nets", "drc": "drc_violations"}
     for key in order:
