@@ -128,9 +128,10 @@ CLAMP_STAT.CLAMP and TRIM_STAT describe the last commit after an estimation
 block and hold at other commits, except that TRIM_STAT clears at every
 commit that a factory load or a rollback replaces. CLAMP_STAT.SAT follows the loop state at
 every commit: a channel's bit is set while its loop state is −2^23 or
-2^23 − 1. The DTSAT cause is set by a commit whose saturating 24-bit add
-clipped a channel's loop state, so a factory load that lands exactly on the
-limit does not set it. These fields, the counters, STOP_STAT and the causes ROLL, DET, END, TOUT,
+2^23 − 1. The DTSAT cause is set by a commit at which a channel's nonzero
+step or trim move leaves its loop state at −2^23 or 2^23 − 1, so a factory
+load onto a limit, or a state that stays at one without such a step, does
+not set it. These fields, the counters, STOP_STAT and the causes ROLL, DET, END, TOUT,
 CLAMP, DTSAT and STOP change only at the end of block cycle 318, when the
 commit is written, except that CMD.CLR clears the counters and
 STOP_STAT.RUNS in the cycle of its write. TRACK is set at the boundary that enters track.
@@ -184,13 +185,14 @@ IRQ_RAW      4        END     a trim move was limited at an end stop        0
 IRQ_RAW      5        TOUT    an acquire phase timed out                    0
 IRQ_RAW      6        CLAMP   a skew step was clamped                       0
 IRQ_RAW      7        TRACK   acquire entered track by itself               0
-IRQ_RAW      8        DTSAT   a loop state reached its saturation           0
+IRQ_RAW      8        DTSAT   a nonzero step or trim move left a loop       0
+                              state at its saturation
 IRQ_RAW      9        STOP    runaway event, skew loop stopped              0
 IRQ_EN       9:0      EN      enables of the causes above                   0
 LOOP_CFG     3:0      KOFF    k_off, 0 to 6, offset step 2^−k_off           2
 LOOP_CFG     7:4      KGAIN   k_gain, 2 to 15, gain step 2^−k_gain          3
 LOOP_CFG     10:8     DUTY    n, one track block in 2^n estimates           4
-LOOP_CFG     12       AUTO    enter track when all loops settle             0
+LOOP_CFG     12       AUTO    enter track by itself from the skew phase     0
 LOOP_CFG     13       TRIM    trim moves enabled                            0
 SETTLE_CFG   7:0      K       settle window SETTLE_K, adapting commits      4
 SETTLE_CFG   31:16    TOUT    phase timeout in blocks, TIMEOUT              64
@@ -198,7 +200,7 @@ SETTLE_THR   15:0     OFS     offset settle threshold, offset state LSBs    1024
 SETTLE_THR   31:16    GAIN    gain settle threshold, gain LSBs              256
 SETTLE_SKEW  23:0     SKEW    skew settle threshold, loop-state LSBs        65536
 QUIET_THR    31:0     THR     AC power threshold, output LSB², 0 off        256
-DET_CFG      15:0     DET     detector threshold DET_THR, LSB 2^−16         1024
+DET_CFG      15:0     DET     detector threshold DET_THR, LSB 2^−16, 0 off  1024
 DET_CFG      25:16    RSS     R'ss threshold RSS_THR, 0 off                 0
 OFS_PLAUS    15:0     OFS     largest plausible offset, output LSBs         128
 STEP_LIM     23:0     LIM     skew step limit, loop-state LSBs, 0 none      0x2_0000
@@ -226,8 +228,9 @@ FREEZE_STAT  7:0      WHY     reasons of the last estimation commit:        0
                               quiet, det_odd, det_even,
                               ofs_implausible, rss_low, frames, hold,
                               clipped (bit 0 to 7)
-FREEZE_STAT  10:8     ADAPT   loops the last estimation commit moved:       0
-                              offset, gain, skew (bit 8 to 10)
+FREEZE_STAT  10:8     ADAPT   loops that adapted at the last estimation     0
+                              commit, zero steps included: offset, gain,
+                              skew (bit 8 to 10)
 FREEZE_STAT  31:16    HITS    detector hits, bit 16 + k − 1 for k           0
 CLAMP_STAT   15:0     CLAMP   channel's step clamped at the last            0
                               estimation commit
@@ -272,9 +275,8 @@ RESULT_*     31:0             block result and its count                    0
 A write of LLOG outside 10 to 16 stores the nearest value in range, a
 write of KOFF above 6 stores 6, and a
 write of KGAIN below 2 stores 2, because the gain loop gain per block is up
-to 2^(2 − k_gain) and is unstable from 2 on. A DET_THR, QUIET_THR or RSS_THR
-of zero turns its check off. A DLY
-field written above DMAX stores DMAX. LANE_DLY fields of lanes the build does
+to 2^(2 − k_gain) and is unstable from 2 on. A DLY field written above DMAX
+stores DMAX. LANE_DLY fields of lanes the build does
 not have read zero and ignore writes.
 
 Modes
@@ -380,11 +382,20 @@ LOAD and CAPT served by one block                        RB takes the loaded set
 FACT write up to block cycle 317 of the loading block    the load takes the written value
 FACT write from block cycle 318 on                       the next load takes it
 hardware set and a write-one-to-clear in one cycle       the bit is set
-CTRL write while a change is pending                     the last value written applies
+CTRL write while a change is pending                     the last value written applies, unless
+                                                         written in the boundary cycle (row below)
+CTRL write in the boundary cycle                         served at the following boundary, while the
+                                                         present boundary applies any request pending
+                                                         from before the write
 CTRL write with byte 0 disabled                          no mode request
 factory load and a drift or runaway event at one commit  the load wins; no ROLL or STOP cause, no
                                                          rollback or runaway count, the hold clears, and ADAPT reads
-                                                         zero while WHY keeps the block's reasons
+                                                         zero
+factory load at the commit after an estimation block     FREEZE_STAT.WHY and HITS, COUNT0.FRZ and the
+                                                         DET cause report the block's reasons and hits,
+                                                         and no clamp is flagged or counted
+                                                         (CLAMP_STAT.CLAMP reads zero, and COUNT0.CLMP
+                                                         and the CLAMP cause are not set)
 mode request and automatic track entry at one boundary   the request wins
 runaway event at the commit of an acquire entry          the event writes its set, sets STOP and
                                                          counts; the stop counter, exponent,

@@ -441,7 +441,8 @@ Freeze checks
 ~~~~~~~~~~~~~
 
 The guard reads the same statistics, the correlators' R'ss and counts, and
-the block's configuration. A threshold of zero turns its check off.
+the block's configuration. A QUIET_THR, DET_THR or RSS_THR of zero turns its
+check off.
 
 * Quiet input. Let N_h be the number of whole frames in half h, the frames
   that enter the half sums. Half h is quiet when N_h is zero or::
@@ -494,7 +495,8 @@ the block's configuration. A threshold of zero turns its check off.
   whole cycles in every block and reads below 1. Software can lower DET_THR
   towards 66 (ρ = 10⁻³) when the block is long and the input is clean.
 * Plausible offsets. ofs_implausible is set when ``|S_c − S_1| >
-  OFS_PLAUS · 2^l`` for any channel.
+  OFS_PLAUS · 2^l`` for any channel, so an OFS_PLAUS of zero flags every
+  nonzero mean difference.
 * Low R'ss. rss_low is set when ``|R'ss| · 2^10 < RSS_THR · Q_1``.
 * Frame balance. frames is set when the smallest of the M correlator counts
   is below the largest minus one eighth of it, or the largest is zero. This
@@ -546,7 +548,8 @@ in which the skew loop adapted. At such a commit:
 
 1. If DRIFT_LIM is not zero and ``|z − z_ref| > DRIFT_LIM`` for any channel, a
    drift event rolls the whole bank back to the snapshot, bit for bit,
-   instead of the normal update. z_ref takes the snapshot's static skews,
+   instead of the normal update. The clamps of the rejected proposal are
+   flagged and counted. z_ref takes the snapshot's static skews,
    the hold counter is set to HOLD, the window counter and mark are cleared,
    and the ROLL interrupt cause is set. Rebasing z_ref here keeps a zero HOLD
    from rolling back again at every later block.
@@ -889,13 +892,13 @@ before the loop settles, and a DRIFT_LIM below that rolls the loop back to
 the event's set at every window (DRIFT_LIM is off at reset).
 
 The exponent clears only after the loop has stayed well inside the limit
-for a while. At a commit in which the skew loop adapts and no event occurs,
-the clean count increments (it stops at 255) when no code moves and every
-\|w_c\| is at or below 65536·RUN_LIM/2 or the commit is a checked commit
-of the quality check that is not over, and clears otherwise. When it is
-then at or above STOP_CLEAN, the exponent clears. A code that walks moves
-at least once every TRIM_COUNT adapting commits, so a walk never counts as
-clean, and neither does a slow digital run past half the limit that the
+for a while. At a commit in which the skew loop adapts and no runaway or
+drift event occurs, the clean count increments (it stops at 255) when no
+code moves and every \|w_c\| is at or below 65536·RUN_LIM/2 or the commit
+is a checked commit of the quality check that is not over, and clears
+otherwise. When it is then at or above STOP_CLEAN, the exponent clears.
+A code that walks moves at least once every TRIM_COUNT adapting commits,
+so a walk never counts as clean, and neither does a slow digital run past half the limit that the
 quality check does not pass. The second test lets a loop that reads the
 right sign above the band, which can settle past half the limit (τ/g), clear
 the exponent. With
@@ -921,9 +924,9 @@ freezes.
 In the acquire skew phase a stopped commit advances the phase counter,
 as every frozen commit does, so the phase times out (TSKEW and the TOUT
 cause) when the loop stays stopped.
-With AUTO set the skew phase enters track when the offset and gain loops
-are settled and the skew loop is settled or stopped, because a stopped loop
-cannot settle and staying in acquire would only repeat its jumps.
+Automatic track entry takes a stopped skew loop as well as a settled one
+(see Power sequencing), because a stopped loop cannot settle and staying in
+acquire would only repeat its jumps.
 
 The interface specification lists the registers of a runaway commit.
 
@@ -1093,10 +1096,11 @@ sets the channel's end-stop flag and the ENDSTOP cause. The end-stop and
 reverse flags of TRIM_STAT describe the last commit after an estimation
 block, so a commit that a factory load or a rollback replaces clears
 them. The digital Δt keeps the rest, up to
-the 24-bit state's saturation, which sets the channel's saturation flag and
-the DTSAT cause. The runaway stop acts first, once a channel's whole
-correction relative to channel 1 passes RUN_LIM, which lies below the
-saturation.
+the 24-bit state's saturation. A state at its saturation shows in the
+channel's saturation flag, and the DTSAT cause is set when the channel's
+nonzero step or trim move leaves the state there. The runaway stop acts
+first, once a channel's whole correction relative to channel 1 passes
+RUN_LIM, which lies below the saturation.
 
 With the applied move s' the commit writes code + s' and
 sat_24(state_p + 65536·s'). ``o_trim_code`` shows the new code from block
@@ -1393,12 +1397,14 @@ it repeats the present mode. At a boundary, in this order:
 2. Otherwise, in acquire, the offset phase moves to the gain phase when the
    offset loop is settled, the gain phase to the skew phase when the gain
    loop is settled, and the skew phase enters track (a track entry, which
-   sets the TRACK cause) when AUTO is set, the offset and gain loops are
-   settled and the skew loop is settled or stopped (SEQ_STATUS.STOP).
+   sets the TRACK cause) when the AUTO of the block that ends is set, the
+   offset and gain loops are settled and the skew loop is settled or
+   stopped (SEQ_STATUS.STOP).
    The phase counter clears on every phase change.
 3. The new block's estimation attribute is set in every acquire block, and
    in a track block when its index since the track entry is a multiple of
-   2^DUTY. Other modes never estimate.
+   2^DUTY, with the DUTY latched for the new block. Other modes never
+   estimate.
 
 Settling is judged over windows of commits in which the loop adapted. At
 each commit after an estimation block, every loop that adapted takes each
