@@ -106,8 +106,9 @@ synth:
 # generated table syn/results/pnr_<unit>.txt, and a summary line that does not
 # parse fails the target. The layout and its table are keyed on the unit as
 # synthesis elaborates it at the start of the run, without source positions,
-# so an edit that leaves the unit's logic and ports alone keeps the layout
-# current.
+# and on the text of syn/config.mk and syn/constraints.sdc. An RTL edit that
+# leaves the unit's logic and ports alone keeps the layout current, and an
+# edit of either file makes every layout stale.
 pnr:
 	@$(call need,yosys openroad $(PYTHON))
 	@$(need_flow)

@@ -19,12 +19,13 @@ set_clock_uncertainty 50 [all_clocks]
 # Every other port is timed against core_clock. The budgets assume registered
 # logic on the far side, which leaves 60 % of the cycle to the block at an
 # input and 70 % at an output. The earliest input change is the fast-corner
-# clock-to-Q of the smallest flop (DFFHQNx1, 32.2 ps at the lightest load and
-# fastest slew). The insertion delay of the driving unit's tree is taken as
-# zero, because each unit is laid out alone and its driver's tree is not known
-# here, so hold repair buffers the ports for the whole of our own insertion.
+# clock-to-Q of the flop that synthesis maps (DFFHQx4, 46.2 ps at its lightest
+# load and fastest slew) after the fast-corner insertion delay of the driving
+# unit's tree. Each unit is laid out alone, so that tree is taken as the
+# smallest one, mth_trim's (71.8 ps at BC before repair), and in_min is
+# rounded down from the 118 ps sum.
 set in_max 1250
-set in_min 32
+set in_min 100
 set out_max 940
 set out_min 0
 

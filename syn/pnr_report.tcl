@@ -57,7 +57,8 @@ foreach {name pattern label} $checks {
 set errors [sta::check_timing_cmd 1 1 0 1 1 1 0]
 foreach error $errors {
   set message [lindex $error 0]
-  set count [expr { max(1, [llength $error] - 1) }]
+  set count 1
+  regexp {There (?:is|are) (\d+) } $message -> count
   set known 0
   foreach {name pattern label} $checks {
     if { [string match -nocase "*$pattern*" $message] } {

@@ -264,14 +264,14 @@ def main():
         f"# {values.pop('title')}",
         "# Slack in ps, \"-\" where no path is constrained. The wall time is the sum of the",
         "# Elapsed time lines of the flow's step logs.",
-        f"#{'quantity':<18}  value",
+        f"#{'quantity':<22}  value",
     ]
     order = ["cells", "unrouted", "drc", *CHECKS.values(), "setup_slack_wc_ps", "hold_slack_wc_ps",
              "setup_slack_bc_ps", "hold_slack_bc_ps", "setup_tns_wc_ps", "wall_time_s", "result"]
     names = {"unrouted": "unrouted_nets", "drc": "drc_violations"}
     for key in order:
         if key in values:
-            lines.append(f"{names.get(key, key):<19}  {values[key]}")
+            lines.append(f"{names.get(key, key):<23}  {values[key]}")
     out = pathlib.Path(args.out)
     out.parent.mkdir(parents=True, exist_ok=True)
     scratch = out.with_name(out.name + ".tmp")
