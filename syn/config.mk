@@ -80,3 +80,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export HOLD_SLACK_MARGIN = 10
+
+# CLOCK TREE
+# The flow's timing repair after the clock tree is replaced by
+# syn/cts_hold.tcl, which allows the hold buffers that the ports need.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(MTH_ROOT)/syn/cts_hold.tcl
