@@ -14,22 +14,50 @@ read_verilog $::env(MTH_POWER_NETLIST)
 link_design $::env(MTH_POWER_UNIT)
 read_sdc $::env(MTH_POWER_SDC)
 
+# CLOCKS
 # OpenSTA takes the activity of clock network pins from the clock and not
-# from the VCD. A unit behind a clock gate gets the mean period of its
-# replayed clock pulses instead, high for half the SDC period as the real
-# clock is.
+# from the VCD. A clock behind a gate gets the mean period of its replayed
+# pulses instead, high for half the SDC period as the real clock is. A clock
+# other than core_clock that never pulses in the window is removed, so that
+# its pins take their activity from the VCD, where they stay low.
 set window $::env(MTH_POWER_WINDOW)
-set pulses $::env(MTH_POWER_PULSES)
-set clock [get_clocks core_clock]
-set period [get_property $clock period]
-if {$pulses == 0} {
-  puts "error: the clock of $::env(MTH_POWER_UNIT) never pulses in the window"
-  exit 1
+array set pulses $::env(MTH_POWER_PULSES)
+set clocks {}
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  set sources [get_property $clock sources]
+  if {[llength $sources] != 1} {
+    puts "error: clock $name has [llength $sources] sources, not one port"
+    exit 1
+  }
+  set port [get_full_name [lindex $sources 0]]
+  if {![info exists pulses($port)]} {
+    puts "error: clock $name on $port was not replayed as a clock of $::env(MTH_POWER_UNIT)"
+    exit 1
+  }
+  set pin [lindex [all_registers -clock $name -clock_pins] 0]
+  lappend clocks [list $name $port [get_property $clock period] $pin]
 }
-if {$pulses < $window} {
-  set high [expr {$period / 2.0}]
-  set period [expr {$period * $window / double($pulses)}]
-  create_clock -name core_clock -period $period -waveform [list 0 $high] [get_ports i_clk]
+
+set idle {}
+foreach entry $clocks {
+  lassign $entry name port period
+  set count $pulses($port)
+  if {$count == 0 && $name eq "core_clock"} {
+    puts "error: core_clock of $::env(MTH_POWER_UNIT) never pulses in the window"
+    exit 1
+  }
+  if {$count == 0} {
+    delete_clock [get_clocks $name]
+    lappend idle $port
+    set periods($port) idle
+  } elseif {$count < $window} {
+    set high [expr {$period / 2.0}]
+    set periods($port) [expr {$period * $window / double($count)}]
+    create_clock -name $name -period $periods($port) -waveform [list 0 $high] [get_ports $port]
+  } else {
+    set periods($port) $period
+  }
 }
 
 # The routed netlist has its clock tree, so the clock is propagated as in
@@ -63,13 +91,6 @@ if {![regexp {unannotated\s+(\d+)} $annotation -> unannotated_pins]} {
 # REPORTS
 report_power
 
-# A gated unit shows whether its clock pins carry the replayed clock.
-set clock_pin [lindex [get_pins -hierarchical -quiet -filter "lib_pin_name == CLK" *] 0]
-set clock_activity none
-if {$clock_pin ne ""} {
-  set clock_activity [join [get_property $clock_pin activity] ,]
-}
-
 set scene [sta::cmd_scene]
 lassign [sta::design_power $scene] internal switching leakage total
 set result [open $::env(MTH_POWER_RESULT) w]
@@ -80,6 +101,16 @@ puts $result "leakage_w $leakage"
 puts $result "spef $spef_read"
 puts $result "vcd_pins $vcd_pins"
 puts $result "unannotated_pins $unannotated_pins"
-puts $result "clock_period_ps $period"
-puts $result "clock_pin_activity $clock_activity"
+puts $result "idle_clocks [expr {[llength $idle] ? [join $idle ,] : "none"}]"
+
+# Each clock shows whether its register clock pins carry the replayed clock.
+foreach entry $clocks {
+  lassign $entry name port period pin
+  set activity none
+  if {$pin ne ""} {
+    set activity [join [get_property $pin activity] ,]
+  }
+  puts $result "clock_period_ps_$port $periods($port)"
+  puts $result "clock_pin_activity_$port $activity"
+}
 close $result

@@ -100,6 +100,8 @@ block=$(sed -n 's/^INFO .*track block \([0-9]*\) cycles$/\1/p' "$rtl/sim.log")
   fail "the RTL run reported no window"
 
 # STIMULUS PER INSTANCE
+# Every input of a unit that drives a clock pin of its netlist is replayed as a
+# clock, pulsed in the cycles where it pulsed in the RTL run.
 units=$out/units
 rm -rf "$units"
 mkdir -p "$units"
@@ -173,7 +175,7 @@ replay() {
   MTH_POWER_LIBS="$POWER_LIBS" MTH_POWER_NETLIST="$(cat netlist)" MTH_POWER_UNIT="$unit" \
     MTH_POWER_SDC="$root/syn/constraints.sdc" MTH_POWER_VCD="$folder/unit.vcd" \
     MTH_POWER_SCOPE=replay_tb/dut MTH_POWER_RESULT="$folder/power.part" \
-    MTH_POWER_WINDOW="$window" MTH_POWER_PULSES="$pulses" \
+    MTH_POWER_WINDOW="$window" MTH_POWER_PULSES="${pulses//[,=]/ }" \
     sta -no_init -no_splash -exit "$root/syn/power.tcl" >sta.log 2>&1 || {
     echo "OpenSTA failed" >reason.txt
     echo "power: $name OpenSTA failed, see $folder/sta.log"

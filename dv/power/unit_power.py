@@ -91,6 +91,52 @@ def netlist_ports(path, unit):
     return ports
 
 
+# CLOCK PORTS
+# A clock reaches the register and clock gate clock pins (CLK) directly, through
+# the buffers and inverters of the clock tree, or through the ports of a
+# submodule of a hierarchical netlist.
+MODULE = re.compile(r"^module\s+(\\\S+|[\w$]+)\s*\(", re.M)
+INSTANCE = re.compile(r"^\s*(\\\S+|[\w$]+)\s+(?:\\\S+|[\w$]+)\s*\(\s*(\..*?)\);", re.M | re.S)
+PIN = re.compile(r"\.(\w+)\s*\(\s*(.*?)\s*\)", re.S)
+ASSIGN = re.compile(r"^\s*assign\s+(\\\S+|[\w$]+)\s*=\s*(\\\S+|[\w$]+)\s*;", re.M)
+PASS_CELL = re.compile(r"(BUF|INV|HB\d|CKINV)")
+
+
+def clock_ports(path, unit, ports):
+    """Input ports of the unit's module that drive a clock pin, in port order."""
+    text = path.read_text()
+    loads = {}
+    for match in MODULE.finditer(text):
+        body = text[match.end():text.index("endmodule", match.end())]
+        nets = loads.setdefault(match[1], {})
+        for cell, pins in INSTANCE.findall(body):
+            connections = dict(PIN.findall(pins))
+            for pin, net in connections.items():
+                nets.setdefault(net, []).append((cell, pin, connections))
+        for target, source in ASSIGN.findall(body):
+            nets.setdefault(source, []).append((None, "A", {"Y": target}))
+
+    def drives_clock(net):
+        seen = set()
+        pending = [(module_of(unit), net)]
+        while pending:
+            module, net = pending.pop()
+            if (module, net) in seen:
+                continue
+            seen.add((module, net))
+            for cell, pin, connections in loads[module].get(net, ()):
+                if cell in loads:
+                    pending.append((cell, pin))
+                elif pin == "CLK":
+                    return True
+                elif pin == "A" and "Y" in connections and (cell is None or PASS_CELL.match(cell)):
+                    pending.append((module, connections["Y"]))
+        return False
+
+    return [name for name, direction, width in ports
+            if direction == "input" and width == 1 and drives_clock(name)]
+
+
 # TRACE CONFIGURATION
 def write_vlt(args):
     m, deriv2 = build_params(args.flist)
@@ -107,7 +153,7 @@ def write_vlt(args):
 
 
 # PORT TRACE
-def read_trace(path, wanted, end):
+def read_trace(path, wanted, clocks, end):
     """Port widths of a Verilator VCD, then (cycle, values, pulses) of every cycle before end.
 
     values holds every wanted signal at the low phase of the cycle, where the
@@ -138,7 +184,6 @@ def read_trace(path, wanted, end):
         sys.exit(f"error: {len(missing)} unit ports not in {path}, first {missing[:5]}")
     yield widths
 
-    clocks = [name for name in widths if name.endswith(".i_clk")]
     current = {name: "0" * widths[name] for name in widths}
     sample = 0
     low = None
@@ -188,19 +233,27 @@ def write_stimulus(args):
 
     benches = []
     wanted = set()
+    clocks = set()
+    found = {}
     for path, unit, netlist in available:
         ports = netlist_ports(netlist, unit)
-        benches.append((path, unit, netlist, ports))
+        if unit not in found:
+            found[unit] = clock_ports(netlist, unit, ports)
+            if not found[unit]:
+                sys.exit(f"error: no input of {unit} drives a clock pin in {netlist}")
+            print(f"unit_power: clocks of {unit}: {' '.join(found[unit])}")
+        benches.append((path, unit, netlist, ports, found[unit]))
         wanted.update(f"{path}.{name}" for name, _, _ in ports)
+        clocks.update(f"{path}.{name}" for name in found[unit])
 
     end = args.start + args.cycles
-    trace = read_trace(args.vcd, wanted, end)
+    trace = read_trace(args.vcd, wanted, clocks, end)
     widths = next(trace)
     # An instance whose ports differ from its layout unit's cannot be
     # replayed (the x'' lanes are wider than the x' lanes the unit is laid out for).
     files = {}
     unmatched = {}
-    for path, unit, netlist, ports in benches:
+    for path, unit, netlist, ports, _ in benches:
         for name, _, width in ports:
             rtl_width = widths[f"{path}.{name}"]
             if rtl_width != width and path not in unmatched:
@@ -208,19 +261,23 @@ def write_stimulus(args):
                                    "the routed netlist")
     benches = [bench for bench in benches if bench[0] not in unmatched]
 
-    for path, unit, netlist, ports in benches:
+    for path, unit, netlist, ports, unit_clocks in benches:
         folder = out / tag(path)
         folder.mkdir(parents=True, exist_ok=True)
-        write_bench(folder / "replay_tb.v", unit, ports, args.start, args.cycles)
+        write_bench(folder / "replay_tb.v", unit, ports, unit_clocks, args.start, args.cycles)
         (folder / "netlist").write_text(f"{netlist}\n")
-        inputs = [f"{path}.{name}" for name, d, _ in ports if d == "input" and name != "i_clk"]
+        inputs = [f"{path}.{name}" for name, d, _ in ports
+                  if d == "input" and name not in unit_clocks]
         outputs = [f"{path}.{name}" for name, d, _ in ports if d == "output"]
-        files[path] = (open(folder / "stimulus.txt", "w"), inputs, outputs, f"{path}.i_clk")
+        files[path] = (open(folder / "stimulus.txt", "w"), inputs, outputs,
+                       [f"{path}.{name}" for name in unit_clocks])
 
+    # One pulse bit per clock port, the first clock leftmost
     recorded = 0
     for _, values, pulses in trace:
-        for handle, inputs, outputs, clock in files.values():
-            handle.write(f"{int(clock in pulses)} {hex_of(''.join(values[n] for n in inputs))} "
+        for handle, inputs, outputs, unit_clocks in files.values():
+            handle.write(f"{''.join(str(int(c in pulses)) for c in unit_clocks)} "
+                         f"{hex_of(''.join(values[n] for n in inputs))} "
                          f"{hex_of(''.join(values[n] for n in outputs))}\n")
         recorded += 1
     for handle, _, _, _ in files.values():
@@ -241,8 +298,8 @@ def write_stimulus(args):
 
 
 # REPLAY BENCH
-def write_bench(path, unit, ports, start, cycles):
-    inputs = [(n, w) for n, d, w in ports if d == "input" and n != "i_clk"]
+def write_bench(path, unit, ports, clocks, start, cycles):
+    inputs = [(n, w) for n, d, w in ports if d == "input" and n not in clocks]
     outputs = [(n, w) for n, d, w in ports if d == "output"]
     in_width = sum(w for _, w in inputs)
     out_width = sum(w for _, w in outputs)
@@ -255,13 +312,14 @@ def write_bench(path, unit, ports, start, cycles):
     for name, width in outputs:
         connections.append(f"      .{name}(out_bus[{position - 1}:{position - width}])")
         position -= width
-    if any(n == "i_clk" for n, _, _ in ports):
-        connections.insert(0, "      .i_clk(clk)")
+    last = len(clocks) - 1
+    connections[:0] = [f"      .{name}(clk[{last - index}])" for index, name in enumerate(clocks)]
+    counted = ",".join(f"{name}=%0d" for name in clocks)
     lines = [
         "`timescale 1ps / 1ps",
         "module replay_tb;",
-        "  reg clk = 1'b0;",
-        "  reg pulse;",
+        f"  reg [{last}:0] clk = {last + 1}'b0;",
+        f"  reg [{last}:0] pulse;",
         f"  reg [{in_width - 1}:0] in_bus;",
         f"  reg [{out_width - 1}:0] expected;",
         f"  wire [{out_width - 1}:0] out_bus;",
@@ -269,7 +327,7 @@ def write_bench(path, unit, ports, start, cycles):
         "  integer cycle;",
         "  integer mismatches;",
         "  integer unknown;",
-        "  integer pulses;",
+        f"  integer pulses [0:{last}];",
         "",
         f"  {module_of(unit)} dut (",
         ",\n".join(connections),
@@ -280,7 +338,7 @@ def write_bench(path, unit, ports, start, cycles):
         "    cycle = 0;",
         "    mismatches = 0;",
         "    unknown = 0;",
-        "    pulses = 0;",
+        *[f"    pulses[{index}] = 0;" for index in range(last + 1)],
         '    while ($fscanf(stimulus, "%b %h %h\\n", pulse, in_bus, expected) == 3) begin',
         f"      if (cycle == {start}) begin",
         '        $dumpfile("unit.vcd");',
@@ -296,10 +354,13 @@ def write_bench(path, unit, ports, start, cycles):
         "        end",
         "      end",
         f"      #{HALF_LOW_PS - 1000};",
-        f"      if (pulse && cycle >= {start}) pulses = pulses + 1;",
-        "      if (pulse) clk = 1'b1;",
+        f"      if (cycle >= {start}) begin",
+        *[f"        pulses[{index}] = pulses[{index}] + pulse[{last - index}];"
+          for index in range(last + 1)],
+        "      end",
+        "      clk = pulse;",
         f"      #{PERIOD_PS - HALF_LOW_PS};",
-        "      clk = 1'b0;",
+        "      clk = 0;",
         "      cycle = cycle + 1;",
         "      if (cycle % 10000 == 0) begin",
         '        $display("progress: cycle %0d", cycle);',
@@ -307,8 +368,10 @@ def write_bench(path, unit, ports, start, cycles):
         "      end",
         "    end",
         "    $dumpall;",
-        '    $display("replay: cycles %0d window %0d pulses %0d mismatches %0d unknown %0d",',
-        f"             cycle, {cycles}, pulses, mismatches, unknown);",
+        f'    $display("replay: cycles %0d window %0d pulses {counted} '
+        'mismatches %0d unknown %0d",',
+        f"             cycle, {cycles}, "
+        f"{''.join(f'pulses[{index}], ' for index in range(last + 1))}mismatches, unknown);",
         "    $finish;",
         "  end",
         "endmodule",
@@ -318,7 +381,9 @@ def write_bench(path, unit, ports, start, cycles):
 
 # UNIT TABLES
 # One generated table per layout unit, with a row per instance. A row that
-# did not run carries "-" in every field and its reason after a "#".
+# did not run carries "-" in every field and its reason after a "#". The pulses
+# field of a unit with one clock port is its pulse count, and that of a unit
+# with several lists port=count for each of them (i_clk=139264,i_ctl_clk=9319).
 RESULTS = ROOT / "dv" / "power" / "results"
 GENERATOR = "dv/power/unit_power.py"
 HEADER = re.compile(r"^# Generated by (.+) with dv/power/unit_power\.py on rtl/ tree "
@@ -329,13 +394,24 @@ WINDOW_LINE = re.compile(r"^# Case (\S+), window of (\d+) cycles from cycle (\d+
 COLUMNS = ("instance", "total_mw", "internal_mw", "switching_mw", "leakage_mw", "window",
            "pulses", "mismatches", "unknown", "spef", "vcd_pins", "unannotated")
 FIGURES = COLUMNS[1:5]
-COUNTS = ("window", "pulses", "mismatches", "unknown", "vcd_pins", "unannotated")
+COUNTS = ("window", "mismatches", "unknown", "vcd_pins", "unannotated")
 NEEDED = ("total_w", "internal_w", "switching_w", "leakage_w", "spef", "vcd_pins",
-          "unannotated_pins", "window", "pulses", "mismatches", "unknown")
+          "unannotated_pins", "idle_clocks", "window", "pulses", "mismatches", "unknown")
+PULSE_PAIR = re.compile(r"(\w+)=(\d+)")
 
 
 class TableError(Exception):
     pass
+
+
+def clock_pulses(text):
+    """[(port, pulses)] of a pulses field, the port None for a bare count."""
+    if text.isdigit():
+        return [(None, int(text))]
+    pairs = [PULSE_PAIR.fullmatch(item) for item in text.split(",")]
+    if not all(pairs):
+        raise ValueError(f"pulses '{text}' is neither a count nor port=count pairs")
+    return [(pair[1], int(pair[2])) for pair in pairs]
 
 
 def shown(path):
@@ -386,6 +462,10 @@ def check_row(row, where):
             int(row[column])
     except ValueError:
         raise TableError(f"{where}: a figure is not a number") from None
+    try:
+        clock_pulses(row["pulses"])
+    except ValueError as e:
+        raise TableError(f"{where}: {e}") from None
     if row["spef"] not in ("yes", "no"):
         raise TableError(f"{where}: spef '{row['spef']}' is neither yes nor no")
 
@@ -493,17 +573,26 @@ def read_result(path):
 def result_row(path, folder):
     """Table row of one replayed instance from its power.txt or its reason.txt."""
     row = dict.fromkeys(COLUMNS, "-")
-    row.update(instance=path, reason="")
+    row.update(instance=path, reason="", notes=[])
     if (folder / "power.txt").is_file():
         fields = read_result(folder / "power.txt")
         absent = [key for key in NEEDED if key not in fields]
         if not absent:
+            try:
+                pulses = clock_pulses(fields["pulses"])
+            except ValueError as e:
+                row["reason"] = f"replay report: {e}"
+                return row
             for column in FIGURES:
                 row[column] = f"{float(fields[column[:-3] + '_w']) * 1e3:.6f}"
-            row.update(window=fields["window"], pulses=fields["pulses"],
+            row.update(window=fields["window"],
+                       pulses=str(pulses[0][1]) if len(pulses) == 1 else fields["pulses"],
                        mismatches=fields["mismatches"], unknown=fields["unknown"],
                        spef=fields["spef"], vcd_pins=fields["vcd_pins"],
                        unannotated=fields["unannotated_pins"])
+            if fields["idle_clocks"] != "none":
+                row["notes"] = [f"no clock activity on {port}, which never pulsed"
+                                for port in fields["idle_clocks"].split(",")]
             return row
         row["reason"] = f"OpenSTA report has no {', '.join(absent)}"
     elif (folder / "reason.txt").is_file():
@@ -530,7 +619,7 @@ def write_tables(args):
         for row in rows:
             text = (f"{row['instance']:{width}}  "
                     f"{'  '.join(f'{row[c]:>{max(9, len(c))}}' for c in COLUMNS[1:])}")
-            reasons = problems(row, args.cycles)
+            reasons = problems(row, args.cycles) + row["notes"]
             lines.append(text + (f"  # {', '.join(reasons)}" if reasons else ""))
         path = pathlib.Path(args.tables) / f"{unit}.txt"
         path.parent.mkdir(parents=True, exist_ok=True)
@@ -574,9 +663,14 @@ def write_summary(args):
             rows.append(f"{path:36} {unit:22} {'none':>10}")
             continue
         power[path] = float(row["total_mw"])
-        clock = 100 * int(row["pulses"]) / int(row["window"])
+        shares = [(port, 100 * count / int(row["window"]))
+                  for port, count in clock_pulses(row["pulses"])]
+        if len(shares) == 1:
+            clock = f"{shares[0][1]:7.2f}"
+        else:
+            clock = "  ".join(f"{port} {share:.2f}" for port, share in shares)
         rows.append(f"{path:36} {unit:22} {row['total_mw']:>10} {row['internal_mw']:>10} "
-                    f"{row['switching_mw']:>10} {row['leakage_mw']:>10} {clock:7.2f}")
+                    f"{row['switching_mw']:>10} {row['leakage_mw']:>10} {clock}")
 
     lines = [f"# Generated by {args.command} with {GENERATOR} on rtl/ tree {args.revision}"]
     if len(windows) == 1:
@@ -585,7 +679,8 @@ def write_summary(args):
                      f"({cycles // block} track blocks) from cycle {start}.")
     lines += [f"Routed netlists of make pnr MTH_UNIT=<unit>, WC libraries, unit tables in "
               f"{shown(folder)}.",
-              "Clock % is the share of window cycles in which the instance's clock pulsed.", ""]
+              "Clock % is the share of window cycles in which the instance's clock pulsed, "
+              "given per clock port for a unit with more than one.", ""]
     lines += rows + [""]
 
     total = sum(power.values())
