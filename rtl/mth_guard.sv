@@ -273,6 +273,8 @@ module mth_guard
   logic [M-1:0] end_stop_r;
   logic [M-1:0] reverse_r;
   logic move_ready_r;
+  logic [M-1:0] stepped;  // nonzero step or move at this commit
+  logic [M-1:0] dtsat;
 
   // COMMIT
   mth_adapt_t apply;
@@ -709,6 +711,18 @@ module mth_guard
       .o_sat(bank_sat)
   );
 
+  // SATURATION CAUSE
+  // A channel counts only when its own step or move leaves its state at a
+  // limit, so a load, a rollback, a runaway and a state that stays at a limit
+  // set nothing.
+  always_comb begin
+    for (int c = 0; c < M; c++) begin
+      stepped[c] = (step_r[c] != '0) || moved_r[c];
+    end
+  end
+
+  assign dtsat = (i_commit && apply.skew && !load) ? (stepped & bank_sat) : '0;
+
   // OUTPUTS
   assign o_prop_valid = prop_valid_r;
   assign o_prop_state = state_p_r;
@@ -743,6 +757,7 @@ module mth_guard
     o_status = '0;
     o_status.clamp = MAX_M'(clamp_r);
     o_status.sat = MAX_M'(bank_sat);
+    o_status.dtsat = MAX_M'(dtsat);
     o_status.end_stop = MAX_M'(end_stop_r);
     o_status.reverse = MAX_M'(reverse_r);
     o_status.moved = MAX_M'(moved_r);
@@ -967,12 +982,38 @@ module mth_guard
       o_code[0]
   ));
 
+  // DTSAT
+  function automatic logic [M-1:0] at_limit(input logic [M-1:0][DT_STATE_W-1:0] state);
+    for (int c = 0; c < M; c++) begin
+      at_limit[c] = (state[c] == {1'b0, {(DT_STATE_W - 1) {1'b1}}})
+          || (state[c] == {1'b1, {(DT_STATE_W - 1) {1'b0}}});
+    end
+  endfunction
+
+  a_dtsat_update_only :
+  assert property (dtsat != '0 |-> i_commit && apply.skew && !rollback_r && !load);
+
+  a_dtsat_own_step :
+  assert property (i_commit && apply.skew && !load |=> $past(
+      dtsat
+  ) == ($past(
+      stepped
+  ) & at_limit(
+      o_dt_state
+  )));
+
   // COVER POINTS
   c_rollback :
   cover property (i_commit && o_report.rollback);
 
   c_clamp :
   cover property (i_commit && o_report.clamp);
+
+  c_dtsat :
+  cover property (i_commit && dtsat != '0);
+
+  c_limit_without_step :
+  cover property (i_commit && apply.skew && !load && (bank_sat & ~stepped) != '0);
 
   c_hold_end :
   cover property ($fell(o_status.hold));

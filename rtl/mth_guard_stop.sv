@@ -722,7 +722,10 @@ module mth_guard_stop
 
   // Quality check
   // The pipeline ends before the runaway flag is read, and its compares read
-  // the references that the commit uses.
+  // the references that the commit uses. The limit is checked only in the
+  // block after an estimation block. In off the loop fields follow every
+  // COMMIT, while the result of the block before off, which is never
+  // committed, can still be in the pipeline.
   int quality_value;
   int qref_value;
   int limit_value;
@@ -742,10 +745,11 @@ module mth_guard_stop
   assert property (quality_stage_r[0] |-> $stable(i_q1) && $stable(i_u));
 
   a_quality_limit_held :
-  assert property (quality_stage_r != '0 || quality_ready_r |-> $stable(i_qual_lim));
+  assert property ((quality_stage_r != '0 || quality_ready_r) && i_est |-> $stable(i_qual_lim));
 
   a_quality_compares :
-  assert property (quality_ready_r |-> quality_over_r == (quality_value > qref_value + limit_value)
+  assert property (quality_ready_r && i_est
+      |-> quality_over_r == (quality_value > qref_value + limit_value)
       && quality_single_r == (quality_value > qref_value + 2 * limit_value)
       && quality_lower_r == (quality_value + limit_value < qref_value)
       && level_moved_r == (level_value > lref_value + 64 || level_value < lref_value - 64));

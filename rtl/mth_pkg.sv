@@ -315,6 +315,7 @@ package mth_pkg;
   typedef struct packed {
     logic [MAX_M-1:0] clamp;  // skew step clamped
     logic [MAX_M-1:0] sat;  // loop state at its saturation after the commit
+    logic [MAX_M-1:0] dtsat;  // own nonzero step or move left the state at its saturation
     logic [MAX_M-1:0] end_stop;  // trim move shortened by an end stop
     logic [MAX_M-1:0] reverse;  // trim move blocked as a reverse move
     logic [MAX_M-1:0] moved;  // trim code changed by a move

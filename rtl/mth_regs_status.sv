@@ -199,8 +199,8 @@ module mth_regs_status
   end
 
   // CAUSES
-  // DTSAT needs a skew update that leaves a loop state at its saturation,
-  // so a factory load of a saturated state raises no cause.
+  // DTSAT takes the guard's per-channel flags, which are set only where a
+  // channel's own step or move left its loop state at a limit.
   always_comb begin
     irq_set = '0;
     irq_set[IRQ_BLK_BIT] = i_result_store;
@@ -211,7 +211,7 @@ module mth_regs_status
     irq_set[IRQ_TOUT_BIT] = i_timeout_set;
     irq_set[IRQ_CLAMP_BIT] = commit && i_report.clamp;
     irq_set[IRQ_TRACK_BIT] = i_track_set;
-    irq_set[IRQ_DTSAT_BIT] = commit && i_report.adapted.skew && (|M'(i_status.sat));
+    irq_set[IRQ_DTSAT_BIT] = commit && (|M'(i_status.dtsat));
     irq_set[IRQ_STOP_BIT] = commit && i_report.runaway;
     irq_clear = i_irq_raw_write ? i_strobed_data[IRQ_W-1:0] : '0;
     irq_raw_nxt = (irq_raw_r & ~irq_clear) | irq_set;
@@ -346,6 +346,11 @@ module mth_regs_status
   a_stop_cause_at_runaway :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       irq_set[IRQ_STOP_BIT] |-> commit && i_report.runaway);
+
+  a_dtsat_cause_at_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      irq_set[IRQ_DTSAT_BIT] |-> commit && i_report.adapted.skew && !i_report.load
+      && !i_report.rollback);
 
   a_roll_cause_drift_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

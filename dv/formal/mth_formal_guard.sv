@@ -316,6 +316,20 @@ module mth_formal_guard
       live_set, base_r, base_trim_en_r, base_quality_r, base_qsnap_state_r, base_qsnap_code_r
   );
 
+  // SATURATION CAUSE
+  function automatic logic [M-1:0] at_limit(input logic [M-1:0][DT_STATE_W-1:0] state);
+    for (int c = 0; c < M; c++) begin
+      at_limit[c] = (state[c] == {1'b0, {(DT_STATE_W - 1) {1'b1}}})
+          || (state[c] == {1'b1, {(DT_STATE_W - 1) {1'b0}}});
+    end
+  endfunction
+
+  logic [M-1:0] dtsat_past_r;
+
+  always_ff @(posedge i_clk) begin
+    dtsat_past_r <= status.dtsat[M-1:0];
+  end
+
   // ENVIRONMENT
   a_reset_first :
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
@@ -354,6 +368,16 @@ module mth_formal_guard
   a_frozen_kept :
   assert property (@(posedge i_clk)
       !run_past_r || !idle_commit_past_r || (live_set == live_past_r));
+
+  // DTSAT comes only from a commit that writes the skew loop's own update,
+  // and a flagged channel's state is then at a limit.
+  a_dtsat_update_only :
+  assert property (@(posedge i_clk)
+      init_r || (status.dtsat == '0)
+      || (i_commit && !i_blk_cfg.load && !report.rollback && report.adapted.skew && !idle_r));
+
+  a_dtsat_at_limit :
+  assert property (@(posedge i_clk) !run_past_r || ((dtsat_past_r & ~at_limit(dt_state)) == '0));
 
   // INDUCTION INVARIANTS
   a_snapshot_matches :
@@ -395,6 +419,13 @@ module mth_formal_guard
       (i_commit && !i_blk_cfg.load && u_guard.runaway_r) |=> (live_set == $past(
       runaway_set
   )));
+
+  s_dtsat_at_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (($past(
+      status.dtsat[M-1:0]
+  ) & ~at_limit(
+      dt_state
+  )) == '0));
 
   s_frozen_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

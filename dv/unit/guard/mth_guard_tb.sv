@@ -92,6 +92,7 @@ module mth_guard_tb
     // STATUS
     output logic [MAX_M-1:0] o_st_clamp,
     output logic [MAX_M-1:0] o_st_sat,
+    output logic [MAX_M-1:0] o_st_dtsat,
     output logic [MAX_M-1:0] o_st_end_stop,
     output logic [MAX_M-1:0] o_st_reverse,
     output logic [MAX_M-1:0] o_st_moved,
@@ -235,6 +236,7 @@ module mth_guard_tb
 
   assign o_st_clamp = status.clamp;
   assign o_st_sat = status.sat;
+  assign o_st_dtsat = status.dtsat;
   assign o_st_end_stop = status.end_stop;
   assign o_st_reverse = status.reverse;
   assign o_st_moved = status.moved;

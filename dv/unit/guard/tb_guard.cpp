@@ -220,6 +220,7 @@ struct Report {
   uint64_t max_skew = 0;
   unsigned st_clamp = 0;
   unsigned st_sat = 0;
+  unsigned st_dtsat = 0;
   unsigned st_end_stop = 0;
   unsigned st_reverse = 0;
   unsigned st_moved = 0;
@@ -293,6 +294,11 @@ struct Cover {
   long moves = 0;
   long move_sat = 0;
   long sat = 0;
+  long dtsat_exact = 0;  // a step lands on the limit without clipping
+  long dtsat_clipped = 0;
+  long dtsat_move = 0;  // a move alone takes the state to the limit
+  long limit_kept = 0;  // adapting commit that leaves a state at the limit without a step
+  long limit_loaded = 0;
   long ofs_sat = 0;
   long gain_clamp = 0;
   long stale_step = 0;
@@ -519,10 +525,23 @@ class Model {
         if (adapted & LOOP_SKEW) {
           const int64_t s = mv.move[c];
           const int64_t v = d.state_p[c] + TRIM_STATE_LSB * s;
+          const int64_t exact = before[c].state + d.step[c] + TRIM_STATE_LSB * s;
           if (s != 0) ++cover.moves;
           if (s != 0 && v != sat(v, STATE_W)) ++cover.move_sat;
           cur_[c].state = sat(v, STATE_W);
           cur_[c].code += s;
+
+          // DTSAT needs the channel's own nonzero step or move.
+          if (at_limit(cur_[c].state)) {
+            if (d.step[c] != 0 || s != 0) {
+              r.st_dtsat |= bit(c);
+              if (exact == cur_[c].state) ++cover.dtsat_exact;
+              if (exact != cur_[c].state) ++cover.dtsat_clipped;
+              if (d.step[c] == 0) ++cover.dtsat_move;
+            } else {
+              ++cover.limit_kept;
+            }
+          }
         }
       }
 
@@ -670,11 +689,17 @@ class Model {
     }
 
     for (int c = 0; c < M; ++c) {
-      const int64_t top = (int64_t{1} << (STATE_W - 1)) - 1;
-      if (cur_[c].state == top || cur_[c].state == -top - 1) r.st_sat |= bit(c);
+      if (at_limit(cur_[c].state)) r.st_sat |= bit(c);
     }
     if (r.st_sat) ++cover.sat;
+    if (r.st_sat && b.load) ++cover.limit_loaded;
+    if ((adapted & LOOP_SKEW) && !b.load && at_limit(cur_[0].state)) ++cover.limit_kept;
     return r;
+  }
+
+  static bool at_limit(int64_t state) {
+    const int64_t top = (int64_t{1} << (STATE_W - 1)) - 1;
+    return state == top || state == -top - 1;
   }
 
   const std::array<Coef, M>& current() const { return cur_; }
@@ -1164,6 +1189,8 @@ class Bench {
                   top_->o_st_clamp, e.st_clamp);
     check_.expect(top_->o_st_sat == e.st_sat, "status sat %04x, expected %04x", top_->o_st_sat,
                   e.st_sat);
+    check_.expect(top_->o_st_dtsat == e.st_dtsat, "status dtsat %04x, expected %04x",
+                  top_->o_st_dtsat, e.st_dtsat);
     check_.expect(top_->o_st_end_stop == e.st_end_stop, "status end stop %04x, expected %04x",
                   top_->o_st_end_stop, e.st_end_stop);
     check_.expect(top_->o_st_reverse == e.st_reverse, "status reverse %04x, expected %04x",
@@ -1192,6 +1219,8 @@ class Bench {
     seen_.stopped = top_->o_rep_stopped;
     seen_.rollback = top_->o_rep_rollback;
     seen_.adapted = top_->o_rep_adapted;
+    seen_.st_sat = top_->o_st_sat;
+    seen_.st_dtsat = top_->o_st_dtsat;
   }
 
   // σ of the block that ended, in every block once statistics came. λ(Q_1)
@@ -1840,6 +1869,64 @@ void expect_channel(Bench& bench, const char* what, int c, int64_t state, int64_
                static_cast<long long>(bench.state_of(c)), static_cast<long long>(state));
   check.expect(bench.code_of(c) == code, "%s: code[%d] %lld, expected %lld", what, c,
                static_cast<long long>(bench.code_of(c)), static_cast<long long>(code));
+}
+
+// DTSAT SOURCES
+
+void expect_saturation(Bench& bench, const char* what, unsigned sat, unsigned dtsat) {
+  const Report& r = bench.seen();
+  tb::Checker& check = bench.checker();
+  check.expect(r.st_sat == sat, "%s: sat %04x, expected %04x", what, r.st_sat, sat);
+  check.expect(r.st_dtsat == dtsat, "%s: dtsat %04x, expected %04x", what, r.st_dtsat, dtsat);
+}
+
+// Channel 1 is loaded at the negative limit and channel 2 64 LSBs below the
+// positive one. Only a nonzero step or move of channel 2 that leaves its
+// state at the limit sets its DTSAT bit.
+void directed_dtsat(Bench& bench, const TrimPolicy& trim) {
+  const int64_t top = (int64_t{1} << (STATE_W - 1)) - 1;
+  const unsigned both = bit(0) | bit(1);
+  std::array<int64_t, M> dt{};
+  dt[0] = -(int64_t{1} << (DT_W - 1));
+  dt[1] = (int64_t{1} << (DT_W - 1)) - 1;
+  load_set(bench, trim, dt, std::array<int64_t, M>{});
+  expect_saturation(bench, "load onto the limit", bit(0), 0);
+
+  BlockCfg cfg = est_cfg(MODE_ACQUIRE, PHASE_SKEW);
+  cfg.trim_en = true;
+  const Moves none;
+  auto step_block = [&](int64_t step) {
+    BlockEnd b = est_block(bench, cfg);
+    same_steps(b, 0);
+    b.step[1] = step;
+    return b;
+  };
+
+  bench.block(step_block(63), trim, Cut::NONE, &none);
+  expect_saturation(bench, "step onto the limit", both, bit(1));
+  bench.block(step_block(0), trim, Cut::NONE, &none);
+  expect_saturation(bench, "zero step at the limit", both, 0);
+  bench.block(step_block(1000), trim, Cut::NONE, &none);
+  expect_saturation(bench, "step clipped at the limit", both, bit(1));
+  BlockEnd frozen = step_block(1000);
+  frozen.why = bit(QUIET);
+  bench.block(frozen, trim, Cut::NONE, &none);
+  expect_saturation(bench, "frozen at the limit", both, 0);
+  bench.block(step_block(-64), trim, Cut::NONE, &none);
+  expect_saturation(bench, "step off the limit", bit(0), 0);
+  expect_channel(bench, "step off the limit", 1, top - 64, 0);
+
+  Moves up;
+  up.move[1] = 1;
+  bench.block(step_block(0), trim, Cut::NONE, &up);
+  expect_saturation(bench, "move into the limit", both, bit(1));
+  expect_channel(bench, "move into the limit", 1, top, 1);
+
+  bench.block(step_block(-top), trim, Cut::NONE, &none);
+  expect_saturation(bench, "step to zero", bit(0), 0);
+  bench.block(step_block(-top - 1), trim, Cut::NONE, &none);
+  expect_saturation(bench, "step onto the negative limit", both, bit(1));
+  expect_channel(bench, "step onto the negative limit", 1, -top - 1, 1);
 }
 
 // With TRIM_EN clear the codes stay, and each state takes channel 1's state
@@ -2942,6 +3029,7 @@ int main(int argc, char** argv) {
   directed_drift_edge(bench, trim);
   directed_load(bench, trim);
   directed_moves(bench, trim);
+  directed_dtsat(bench, trim);
   directed_runaway_trim_off(bench, trim);
   directed_runaway_reference(bench, trim);
   directed_runaway_saturation(bench, trim);
@@ -3060,6 +3148,11 @@ int main(int argc, char** argv) {
       {"trim move", cv.moves, 50},
       {"trim move into saturation", cv.move_sat, 2},
       {"saturated state", cv.sat, 5},
+      {"DTSAT from a step landing on the limit", cv.dtsat_exact, 2},
+      {"DTSAT from a clipped step or move", cv.dtsat_clipped, 5},
+      {"DTSAT from a move alone", cv.dtsat_move, 1},
+      {"state kept at the limit without a step", cv.limit_kept, 2},
+      {"factory load onto the limit", cv.limit_loaded, 2},
       {"offset saturation", cv.ofs_sat, 5},
       {"gain clamp", cv.gain_clamp, 5},
       {"stale solver result", cv.stale_step, 3},
