@@ -356,8 +356,11 @@ bank's snapshot registers. The guard proof also shows that a decision with
 no loop left to adapt leaves every run flag of the guard low, that a
 runaway flag is always a rollback flag, that the copy of the first
 proposal stage has been taken whenever a later stage or the runaway flag
-is busy (``a_base_taken``), and that the set held for an event equals the
-relative set formed from that copy (``a_event_set_matches``). The wrapper
+is busy (``a_base_taken``), that the set held for an event equals the
+relative set formed from that copy (``a_event_set_matches``), and that a
+DTSAT bit comes only from a commit that writes the skew loop's own update
+and marks a channel whose state is then at a limit (``a_dtsat_update_only``,
+``a_dtsat_at_limit``). The wrapper
 drops the copy in the first cycle, so that the induction cannot start from
 a copy the design never took. The duty
 proof shows that the low DUTY bits of the sequencer's track index are at

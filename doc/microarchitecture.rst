@@ -476,7 +476,10 @@ factory load replaced, and ``stopped`` an estimation commit that the stop
 froze. ``o_status`` adds the stop counter, the wait flag, the exponent
 and the quality flag for STOP_STAT. Its ``stop`` bit, which
 SEQ_STATUS.STOP and mth_pwrseq read, is set while the counter is not zero
-or the wait flag is set.
+or the wait flag is set. Its ``dtsat`` field has a bit per channel whose
+own nonzero step or trim move left its loop state at a limit in a commit
+that writes the skew loop's update, and mth_regs_status ORs the bits into
+the DTSAT cause. The ``sat`` field follows the state for CLAMP_STAT.SAT.
 
 The runaway check and the stop sit in mth_guard_stop. The limit test runs in
 the proposal stages beside the drift check, so its flag is registered with
