@@ -633,8 +633,9 @@ plan_offset_gain_one_m4, guard_fs8_acquire_reset_m4, guard_fs16_reset_default,
 guard_stop_release_s07, guard_stop_wait_stationary_s07,
 guard_quality_retry_s07, trim_track_clamp_k252_s00,
 trim_track_drift_k252_s00, guard_quality_drift_lim_s07,
-guard_quality_noise_l1024_m4 and est_five_tone_mu15_m4, which run in the
-full suite.
+guard_quality_noise_l1024_m4, est_five_tone_mu15_m4, regs_dtsat_load_default,
+seq_off_commit_default, seq_off_commit_m8_t15 and the three
+seq_off_commit_acquire cases, which run in the full suite.
 guard_quiet_dc_m4, guard_quiet_gap_m4 and guard_config_mid_block, like
 seq_timeout_m4 and seq_settle_restart_m4, write DET_CFG 0, because their
 channel means differ on a DC input and read as an even-k tone at the reset
@@ -795,6 +796,21 @@ regs_irq_guard_m4                  DET, CLAMP and ROLL causes with IRQ_EN and
 regs_irq_trim_m4                   DTSAT at the loop-state end (RB −2^23,
                                    CLAMP_STAT.SAT) with RUN_LIM 0 and no STOP
                                    cause, and END at code 63 (TRIM_STAT)
+regs_dtsat_load_m4, _default       channel 1 loaded at −2^23 in track with RUN_LIM
+                                   0 while channels 2 to M adapt by about 10^4
+                                   loop-state LSBs a commit: CLAMP_STAT.SAT bit 0
+                                   and no DTSAT at the load or at any adapting
+                                   commit (default in the full suite)
+regs_dtsat_exact_m4                channel 3 loaded 1024 above −2^23 with STEP_LIM
+                                   1024 and its skew beyond the limit: the clamped
+                                   step lands exactly on −2^23 and sets DTSAT with
+                                   CLAMP, and the next step clips there and sets it
+                                   again
+regs_dtsat_frozen_m4               channel 2 loaded at −2^23 with RSS_THR 1023:
+                                   commits frozen as rss_low with the offset and
+                                   gain loops adapting keep SAT and never set
+                                   DTSAT, and with RSS_THR 0 the next step takes
+                                   the state off the limit without DTSAT
 regs_reset_loops_m4                reset alone in the window and in the settle
                                    interval of running acquire blocks, with an access
                                    in the first cycle after each
@@ -1038,6 +1054,16 @@ seq_off_block_end_m4               off from the boundary after a track estimatio
                                    within 0.002 T of the plant skew
 seq_off_acquire_end_m4             the same from acquire, with the counts of the
                                    first acquire block after off
+seq_off_commit_m4, _default,       off from the boundary after the second acquire
+_m8_t15                            block at L = 1024, with a tone at 0.1234 fs and
+                                   noise, and QUAL_LIM 1 committed in off cycle 99:
+                                   CFGP clear in off, no BLK cause in the first
+                                   acquire block after off, no RTL assertion (m4 in
+                                   the ci suite)
+seq_off_commit_acquire_m4,         the same with the commit in off cycle 349 and
+_default, _m8_t15                  acquire requested in cycle 399, then four
+                                   acquire blocks with the committed limit (full
+                                   suite)
 seq_clip_acquire_m4                persistent clipping in acquire with TIMEOUT 4:
                                    every commit frozen as clipped, TOFS and TOUT at
                                    the fourth frozen commit and not the third, the
@@ -1936,6 +1962,21 @@ Rules of the specification
      - STOP_STAT.WAIT and SEQ_STATUS.STOP clear at the commit on the first
        block with the new value, the next commit adapting, and no WAIT at an
        event with STOP_SIG 0
+   * - DTSAT only from a commit whose nonzero step or trim move leaves a
+       loop state at −2^23 or 2^23 − 1
+     - regs_dtsat_load_m4, regs_dtsat_load_default (full suite),
+       regs_dtsat_exact_m4, regs_dtsat_frozen_m4, regs_irq_trim_m4,
+       guard_stop_range_repeat_m4, model_check
+     - DTSAT from a step that lands on the limit and from one that clips
+       there, none from a load onto the limit, from channel 1 held there
+       or from a frozen or stopped loop at the limit, and CLAMP_STAT.SAT
+       following the state
+   * - COMMIT served in off
+     - seq_off_commit_m4, seq_off_commit_default and _m8_t15 (full suite),
+       seq_off_commit_acquire_m4, _default, _m8_t15 (full suite)
+     - CFGP clear in off, the committed QUAL_CFG taken by the first block
+       after off, no RTL assertion, and the sums of the block before off
+       never stored
    * - Hardware increment and CMD.CLR in one cycle
      - regs_count_clear_m4, unit_regs_status_m4, _m8
      - COUNT0 keeps only the increment at the top level. RUNS reading 1

@@ -100,6 +100,8 @@ uint32_t byte_mask(uint32_t strb) { return merge_bytes(0, ~0u, strb); }
 
 uint32_t saturating_add(uint32_t v, uint32_t inc) { return std::min<uint32_t>(0xFFFF, v + inc); }
 
+bool at_limit(int32_t state) { return state == (1 << 23) - 1 || state == -(1 << 23); }
+
 }  // namespace
 
 int reg_address(const std::string& name, int index) {
@@ -865,7 +867,6 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   std::vector<int64_t> skew_step(m, 0);
   std::vector<int64_t> state_p(m);
   uint32_t clamp = 0;
-  bool clip = false;  // a 24-bit saturation in this commit's update
   for (int c = 0; c < m; ++c) state_p[c] = old[c].state;
   if (adapt[kLoopSkew]) {
     for (int c = 1; c < m; ++c) {
@@ -876,7 +877,6 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
       }
       skew_step[c] = st;
       state_p[c] = sat_bits(old[c].state + st, kDtStateW);
-      if (state_p[c] != old[c].state + st) clip = true;
     }
   }
   bool rollback = false;
@@ -922,7 +922,6 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   const bool replaced = rollback || runaway;
   if (replaced) {
     for (bool& a : adapt) a = false;
-    clip = false;
   }
 
   // Offset and gain proposals
@@ -1037,10 +1036,12 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     }
   }
 
-  // Normal update
+  // Normal update. DTSAT needs a step or move of this commit that leaves the
+  // state at either limit, whether the add clipped or landed there exactly.
   std::vector<Bank> next = old;
   uint32_t end_stop = 0;
   uint32_t moved = 0;
+  bool saturated = false;
   for (int c = 1; c < m; ++c) {
     if (adapt[kLoopOffset]) {
       next[c].ofs_state =
@@ -1058,8 +1059,8 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
       if (applied != 0) moved |= 1u << c;
       const int64_t shifted = state_p[c] + kTrimStateLsb * applied;
       next[c].state = static_cast<int32_t>(sat_bits(shifted, kDtStateW));
-      if (next[c].state != shifted) clip = true;
       next[c].code = old[c].code + applied;
+      if ((skew_step[c] != 0 || applied != 0) && at_limit(next[c].state)) saturated = true;
     }
   }
 
@@ -1210,7 +1211,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
   }
   sat_flags_ = 0;
   for (int c = 0; c < m; ++c) {
-    if (bank_[c].state == (1 << 23) - 1 || bank_[c].state == -(1 << 23)) sat_flags_ |= 1u << c;
+    if (at_limit(bank_[c].state)) sat_flags_ |= 1u << c;
   }
   if (clamp) {
     inc->clmp = 1;
@@ -1223,7 +1224,7 @@ void TopModel::commit(uint32_t* hw_set, Counts* inc) {
     *hw_set |= kIrqStop;
   }
   if (end_stop) *hw_set |= kIrqEnd;
-  if (clip) *hw_set |= kIrqDtSat;
+  if (saturated) *hw_set |= kIrqDtSat;
   inc->move = static_cast<uint32_t>(__builtin_popcount(moved));
 
   // Record

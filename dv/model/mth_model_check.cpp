@@ -976,6 +976,76 @@ void check_runaway_acquire() {
         "acquire entry clears the stop counter and exponent");
 }
 
+// LOOP-STATE SATURATION
+// Channel 3 is loaded 1024 above the negative end of its loop state with
+// STEP_LIM 1024 and its skew beyond that end, so its first clamped step
+// lands exactly on -2^23 without a clip, and the next step clips there.
+void check_dtsat_step() {
+  const mth::Build b{4, 12, 31, 1};
+  Bench bench(b, 31);
+  bench.plant().add_tone({301.0 / 4096, 0.5, 0.0});
+  bench.plant().set_skew(2, -0.26);
+  bench.reset();
+  bench.write("CONFIG", 0x0001030a);      // L 2^10, mu 2^-3
+  bench.write("LOOP_CFG", 0x0032);        // duty 0, no trim
+  bench.write("RUN_CFG", 0xFF844000u);    // RUN_LIM 0
+  bench.write("QUAL_CFG", 0);
+  bench.write("STEP_LIM", 1024);
+  bench.write("FACT_DT", static_cast<uint32_t>(-131056), 2);
+  bench.write("CMD", 3);
+  bench.write("CTRL", mth::kTrack);
+
+  const int32_t low = -(1 << 23);
+  const mth::BlockRecord* r = nullptr;
+  for (int i = 0; i < 3 && (r == nullptr || r->state[2] != low + 1024); ++i) {
+    r = &bench.next_commit();
+  }
+  check(r->state[2] == low + 1024, "channel 3 loaded 1024 above the limit");
+  check((bench.read("IRQ_RAW") & kIrqDtSat) == 0, "no DTSAT from the load");
+
+  r = next_estimation(&bench, 2);
+  check(r != nullptr && !r->rollback && r->state[2] == low, "clamped step lands on the limit");
+  if (r == nullptr) return;
+  check((bench.read("CLAMP_STAT") & 0x40004) == 0x40004, "CLAMP and SAT of channel 3");
+  check((bench.read("IRQ_RAW") & kIrqDtSat) != 0, "DTSAT from a step that lands on the limit");
+  bench.write("IRQ_RAW", kIrqDtSat);
+
+  r = next_estimation(&bench, 2);
+  check(r != nullptr && r->state[2] == low, "the next step clips at the limit");
+  check((bench.read("IRQ_RAW") & kIrqDtSat) != 0, "DTSAT from a step that clips");
+}
+
+// Channel 1 never adapts, so a load at the limit sets its SAT bit and never
+// DTSAT, while channels 2 to 4 adapt far from either limit.
+void check_dtsat_hold() {
+  const mth::Build b{4, 12, 31, 1};
+  Bench bench(b, 33);
+  bench.plant().add_tone({0.137, 0.5, 0.0});
+  bench.plant().set_noise(0.5);
+  bench.reset();
+  bench.write("CONFIG", 0x08010a0a);      // L 2^10, mu 2^-10, TLAT 8
+  bench.write("LOOP_CFG", 0x0032);        // duty 0, no trim
+  bench.write("RUN_CFG", 0xFF844000u);    // RUN_LIM 0
+  bench.write("FACT_DT", static_cast<uint32_t>(-131072), 0);
+  bench.write("CMD", 3);
+  bench.write("CTRL", mth::kTrack);
+
+  const mth::BlockRecord* load = nullptr;
+  for (int i = 0; i < 3 && (load == nullptr || load->state[0] != -(1 << 23)); ++i) {
+    load = &bench.next_commit();
+  }
+  int adapted = 0;
+  for (int i = 0; i < 8; ++i) {
+    const mth::BlockRecord& r = bench.next_commit();
+    const uint32_t freeze = bench.read("FREEZE_STAT");
+    if (!r.d.empty() && (freeze >> 10 & 1) != 0) ++adapted;
+    check(r.state[0] == -(1 << 23), "channel 1 held at the limit");
+    check(bench.read("CLAMP_STAT") >> 16 == 1, "SAT of channel 1 alone");
+  }
+  check(adapted >= 6, "channels 2 to 4 adapt");
+  check((bench.read("IRQ_RAW") & kIrqDtSat) == 0, "no DTSAT from a state held at the limit");
+}
+
 // A factory load in hold lands Δt and the DAC code on the commit frame,
 // block frame 2 COMMIT_CYCLE + TRIM_LAT, with an odd TRIM_LAT.
 void check_commit_frame() {
@@ -1869,6 +1939,8 @@ int main() {
   check_runaway_trim();
   check_runaway_digital();
   check_runaway_acquire();
+  check_dtsat_step();
+  check_dtsat_hold();
   check_release_arithmetic();
   check_pair_sum();
   check_quality_arithmetic();
