@@ -104,11 +104,14 @@ synth:
 # One unit of the target build at a time, because the whole block is past the
 # cell count that routes on this machine. The summary is also written to the
 # generated table syn/results/pnr_<unit>.txt, and a summary line that does not
-# parse fails the target. The layout and its table are keyed on the unit as
-# synthesis elaborates it at the start of the run, without source positions,
-# and on the text of syn/config.mk and syn/constraints.sdc. An RTL edit that
-# leaves the unit's logic and ports alone keeps the layout current, and an
-# edit of either file makes every layout stale.
+# parse fails the target. syn/pnr_report.tcl also fails it on unclocked
+# register pins, unconstrained endpoints, ports without delay, combinational
+# loops and any check_timing message it does not know. The layout and its
+# table are keyed on the unit as synthesis elaborates it at the start of the
+# run, without source positions, and on the text of syn/config.mk and
+# syn/constraints.sdc. An RTL edit that leaves the unit's logic and ports
+# alone keeps the layout current, and an edit of either file makes every
+# layout stale.
 pnr:
 	@$(call need,yosys openroad $(PYTHON))
 	@$(need_flow)
@@ -137,14 +140,18 @@ gls:
 
 # POWER
 # Five-tone port trace of the unit instances in track, replayed into the
-# routed netlist of each unit, then OpenSTA per instance. Every replayed unit
-# gets the generated table dv/power/results/<unit>.txt, and a unit whose table
-# was made on the current rtl/ tree and case is skipped unless POWER_RERUN=1. A
-# layout is replayed only when the key that make pnr recorded for it is the
-# current key of its elaborated unit, and never when it has no such record
-# (none, or the rtl_tree.txt of an older make pnr). The summary step (also
-# make power-summary) writes dv/power/summary.txt from the tables and fails
-# while a unit's table is missing, older or incomplete.
+# routed netlist of each unit, then OpenSTA per instance. Every input that
+# reaches a clock pin of the netlist is replayed as a clock with its own
+# pulses, and OpenSTA gives each SDC clock the mean period of those pulses. A
+# clock other than core_clock that never pulses is removed, so its pins take
+# the zero activity of the VCD. Every replayed unit gets the generated table
+# dv/power/results/<unit>.txt, and a unit whose table was made on the current
+# rtl/ tree and case is skipped unless POWER_RERUN=1. A layout is replayed
+# only when the key that make pnr recorded for it is the current key of the
+# unit, and never when it has no such record (none, or the rtl_tree.txt of an
+# older make pnr). The summary step (also make power-summary) writes
+# dv/power/summary.txt from the tables and fails while a unit's table is
+# missing, older or incomplete.
 # POWER_PNR_DIR names the folder of the unit layouts, POWER_DIR the output
 # folder, POWER_JOBS the replays run at once and POWER_SIM the replay
 # simulator (verilator, icarus).

@@ -2610,10 +2610,39 @@ Layout
 The block is past 40,000 cells, so it is laid out one unit at a time at
 M = 4, from syn/config.mk and syn/constraints.sdc. The skew stage and both
 differentiators are laid out as one lane each, and the block holds eight
-lanes of each. Every row comes from ``make pnr MTH_UNIT=<unit>`` and its
-table syn/results/pnr_<unit>.txt. A table's key is the unit as synthesis
-elaborates it, and for the 13 units marked release it equals the key of the
-release RTL (``python3 syn/pnr_table.py --print-revision --unit <unit>
+lanes of each.
+
+Every data port of a unit is timed against core_clock, the clock on i_clk.
+A unit with an i_ctl_clk port (mth_pwrseq, whose three settle windows run
+on that gated control clock) also gets ctl_clock on it, with the period and
+edges of core_clock. The control clock is a branch of i_clk, so paths
+between the two clocks are timed as synchronous.
+
+The minimum input delay is 100 ps. Because a unit is laid out without the
+unit that drives it, we take the driver's tree to be the smallest unit tree,
+that of mth_trim (71.8 ps insertion delay at BC before repair), and add the
+fast-corner clock-to-Q of the flop that synthesis maps (DFFHQx4, 46.2 ps).
+The 118 ps sum is rounded down, and hold repair buffers the inputs for the
+rest of their hold requirement.
+
+After the clock tree, syn/cts_hold.tcl replaces the timing repair of the
+flow (SKIP_CTS_REPAIR_TIMING = 1 and POST_CTS_TCL in syn/config.mk). It
+allows up to 60 % new buffers against the flow's 20 %, because mth_ingress,
+whose inputs go straight into registers, needs 1,984 hold buffers, more
+than the flow's cap admits.
+
+The report script syn/pnr_report.tcl runs a constraint check on the routed
+unit with the check_timing command of OpenSTA. An unclocked register pin,
+an unconstrained endpoint, an input or output without a delay and a
+combinational loop each fail the layout, because no slack covers them. A
+check_timing message that the script does not know also fails it.
+
+Every row comes from ``make pnr MTH_UNIT=<unit>`` and its table
+syn/results/pnr_<unit>.txt. A table's key covers the unit as synthesis
+elaborates it and the text of syn/config.mk and syn/constraints.sdc. An
+edit of either file therefore makes every layout stale. For the 13 units
+marked release the key equals that of the release RTL with the present
+config and SDC (``python3 syn/pnr_table.py --print-revision --unit <unit>
 --build m4``). Slack is in ps.
 
 =====================  ======  ========  ===  ========  ========  =======  =======  =======
@@ -2646,6 +2675,13 @@ from the same RTL, config and SDC. The mth_regs setup slack at WC fell from
 sum U of the quality check grew mth_xcorr from 23,093 cells in the
 synthesis of tree ddb5746, before U, to 41,606 in the synthesis of the
 release RTL and 39,757 in its layout.
+
+A syn/constraints.sdc that defines no ctl_clock leaves the settle window
+registers of mth_pwrseq without a clock. On such an SDC the check fails the
+layout with 926 unclocked register pins and 926 unconstrained endpoints
+(``make pnr MTH_UNIT=mth_pwrseq``). The layout itself matches the table
+made with that SDC, at 8,465 cells and with every slack equal, and the
+failure comes from the check alone.
 
 Known issues in detail
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2949,12 +2985,13 @@ Part                       Contents
 =========================  ====================================================
 dv/power/power_tb.cpp      driver of mth_top with the plant and APB, no model,
                            converging run and recorded run
-dv/power/unit_power.py     unit instances, trace configuration, per-instance
-                           stimulus and replay bench, unit tables and summary
+dv/power/unit_power.py     unit instances, clock ports, trace configuration,
+                           per-instance stimulus and replay bench, unit
+                           tables and summary
 dv/power/run_power.sh      choice of the units to replay, RTL run, replay
                            builds and runs, one OpenSTA run per instance
-syn/power.tcl              design, parasitics, VCD annotation and report_power
-                           of one unit
+syn/power.tcl              design, clock periods, parasitics, VCD annotation
+                           and report_power of one unit
 =========================  ====================================================
 
 Units
@@ -3017,15 +3054,23 @@ trace of the second run is about 1.6 GB.
 Replay
 ~~~~~~
 
+A clock port of a unit is an input that reaches a CLK pin of its routed
+netlist, directly, through the buffers and inverters of the clock tree or
+through the ports of a submodule. unit_power.py finds them in the netlist.
+mth_pwrseq has two, i_clk and i_ctl_clk (its settle windows), and every
+other unit has i_clk alone. The estimator units, the guard, the trim unit,
+the x'' lanes and the settle windows sit behind clock gates.
+
 For every instance with a routed netlist, unit_power.py takes from the trace
-the inputs of each cycle at the low clock phase, whether the unit's clock
-pulsed after the edge (the estimator units, the guard, the trim unit and the
-x'' lanes sit behind clock gates), and the RTL outputs. An instance whose
-ports differ in width from its unit's netlist is not replayed and fails. The
-bench drives the netlist with the ASAP7 cell models from reset, at zero
-delay, and in every window cycle compares the netlist outputs with the RTL
-outputs. One differing output fails the instance. The bench dumps every net
-and cell pin of the netlist for the window only.
+the inputs of each cycle at the low clock phase, whether each clock port
+pulsed after the edge, and the RTL outputs. An instance whose ports differ
+in width from its unit's netlist is not replayed and fails. The bench drives
+the netlist with the ASAP7 cell models from reset, at zero delay, pulses
+each clock port in the cycles where it pulsed in the RTL run, and in every
+window cycle compares the netlist outputs with the RTL outputs. One
+differing output fails the instance. The bench counts the pulses of each
+clock port in the window and dumps every net and cell pin of the netlist
+for the window only.
 
 Verilator runs the bench by default. It needs ``--trace-underscore``, or the
 cells and nets that synthesis named with a leading underscore get no
@@ -3036,17 +3081,21 @@ second, against about 590 for Verilator on the routed one. The Verilator
 build of such a unit takes about six minutes.
 
 OpenSTA then reads the WC libraries, the netlist, syn/constraints.sdc with
-the clock propagated, 6_final.spef of the layout if the flow wrote one, and
+the clocks propagated, 6_final.spef of the layout if the flow wrote one, and
 the VCD with ``read_vcd -scope replay_tb/dut``. Every cell pin must take its
 activity from the VCD. OpenSTA takes the activity of clock network pins from
-the clock definition and not from the VCD, so for a unit behind a clock gate
-the script redefines core_clock with the mean period of the replayed pulses
+the clock definition and not from the VCD, so syn/power.tcl redefines every
+SDC clock of the unit with the mean period of its own replayed pulses
 (window length over pulses), high for half the SDC period. Without that the
-clock tree and flop clock pins of a gated unit would count at 320 MHz.
+clock tree and flop clock pins of a gated clock would count at 320 MHz. A
+clock other than core_clock that never pulses in the window is removed, and
+its pins then take their activity from the VCD, where they stay low.
 
-A missing routed netlist, a replay that fails or writes no VCD, an OpenSTA run
-that fails or reports fewer fields, an unannotated pin or an output mismatch
-each fail ``make power``. The summary still lists the instances that ran.
+A missing routed netlist, a unit without a clock port, a replay that fails
+or writes no VCD, an SDC clock on a port that is not replayed as a clock, a
+core_clock without a pulse, an OpenSTA run that fails or reports fewer
+fields, an unannotated pin or an output mismatch each fail ``make power``.
+The summary still lists the instances that ran.
 
 Tables
 ~~~~~~
@@ -3059,10 +3108,13 @@ dv/scripts/sweep.py uses. ``make power`` proceeds as follows:
 * A unit whose table was made on the current rtl/ tree and case, with every
   instance counted, is skipped. POWER_RERUN=1 replays it anyway.
 * Every other unit with a routed netlist in POWER_PNR_DIR is replayed,
-  unless the layout records another rtl/ tree than the current one, and its
-  table is written with a row per instance (total, internal, switching and
-  leakage power in mW, the window and the replay fields). A row that did not
-  count gives its reason. Units without a usable netlist do not stop the
+  unless the key that its layout recorded differs from the current key of
+  the unit (see Layout), and its table is written with a row per instance
+  (total, internal, switching and leakage power in mW, the window and the
+  replay fields). The pulses field holds the pulse count of a unit with one
+  clock port and port=count for each port of a unit with several. A row that
+  did not count gives its reason, and a row with a removed clock names the
+  port that never pulsed. Units without a usable netlist do not stop the
   others.
 * The port trace is built and run again only when the rtl/ tree, the case
   file, the testbench or the traced ports changed, because it is
@@ -3072,16 +3124,21 @@ dv/scripts/sweep.py uses. ``make power`` proceeds as follows:
   on another rtl/ tree, lacks an instance or a header line, or has a row that
   did not count, and when the tables come from different windows. It still
   writes dv/power/summary.txt with the rows it has and a FAIL line for each
-  failure, and the tables already written stay in place.
+  failure, and the tables already written stay in place. Each row of the
+  summary gives the share of window cycles in which its clock pulsed, per
+  clock port for a unit with more than one.
 
 ``make pnr MTH_UNIT=<unit>`` in the same way writes syn/results/pnr_<unit>.txt
-with the cells, unrouted nets, router DRC count, setup and hold slack at WC
-and BC, and the wall time of the layout, tagged with the rtl/ tree at the
-start of the run. syn/pnr_table.py parses build/pnr/<unit>/summary.txt for
-it and fails on a line it does not know. The wall time is the sum of the
-Elapsed time lines of the flow's step logs. The script can be run by hand on
-an existing layout folder, and it then records the rtl/ tree of the checkout
-it runs in unless ``--rtl-tree`` gives another::
+with the cells, unrouted nets, router DRC count, the five counts of the
+constraint check (unclocked register pins, unconstrained endpoints, inputs
+and outputs without delay, combinational loops), setup and hold slack at WC
+and BC, and the wall time of the layout, tagged with the layout key taken at
+the start of the run (see Layout). syn/pnr_table.py parses
+build/pnr/<unit>/summary.txt for it and fails on a line it does not know.
+The wall time is the sum of the Elapsed time lines of the flow's step logs.
+The script can be run by hand on an existing layout folder, and it then
+records the key of the checkout it runs in unless ``--record`` names the
+sources.txt of the layout::
 
     python3 syn/pnr_table.py --summary build/pnr/<unit>/summary.txt \
       --unit <unit> --command "make pnr MTH_UNIT=<unit>" \
