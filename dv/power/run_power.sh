@@ -31,6 +31,9 @@ done
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=("$cells"/*RVT*.v)
 [ -f "${models[0]}" ] && [ -f "$cells/empty.v" ] || fail "no ASAP7 RVT cell models in $cells"
+sequential=("$cells"/*SEQ_RVT*.v)
+[ ${#sequential[@]} -eq 1 ] && [ -f "${sequential[0]}" ] ||
+  fail "no single ASAP7 RVT sequential cell model file in $cells"
 [ -f "$case_file" ] || fail "no case file $case_file"
 param() { sed -n "s/^-G$1=\([0-9]*\).*/\1/p" "$flist"; }
 m=$(param M)
@@ -118,15 +121,25 @@ echo "power: stimulus took $((SECONDS - start)) s"
 # 23,000-cell unit, too slow for a 150,000-cycle replay. POWER_SIM=icarus
 # gives the four-state run, in which an unknown output fails. Verilator
 # needs --trace-underscore, or the cells and nets that synthesis named
-# with a leading underscore get no activity. The instance VCD is removed
-# once OpenSTA has read it, because a data path unit writes several GB. A
-# failing instance leaves its reason for the unit's table, and the other
-# units go on.
+# with a leading underscore get no activity. It also takes the plain flops
+# from nonblocking models (unit_power.py cells), because with the altos_dff
+# table a flop can load on the same edge as the flop that drives it. The
+# instance VCD is removed once OpenSTA has read it, because a data path unit
+# writes several GB. A failing instance leaves its reason for the unit's
+# table, and the other units go on.
 sim=${POWER_SIM:-verilator}
 case $sim in
   verilator | icarus) ;;
   *) fail "POWER_SIM must be verilator or icarus" ;;
 esac
+if [ "$sim" = verilator ]; then
+  python3 "$script" cells --library "${sequential[0]}" --out "$units/seq_cells.v" ||
+    fail "no flop models for the Verilator replay"
+  replay_models=("$units/seq_cells.v")
+  for model in "${models[@]}"; do
+    [ "$model" = "${sequential[0]}" ] || replay_models+=("$model")
+  done
+fi
 while read -r name path unit state; do
   [ "$state" = present ] || continue
   [ -e "$units/$unit.build.log" ] && continue
@@ -134,7 +147,7 @@ while read -r name path unit state; do
   netlist=$(cat "$units/$name/netlist")
   if [ "$sim" = verilator ]; then
     verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --trace --trace-underscore \
-      --top replay_tb "$units/$name/replay_tb.v" "$netlist" "${models[@]}" "$cells/empty.v" \
+      --top replay_tb "$units/$name/replay_tb.v" "$netlist" "${replay_models[@]}" "$cells/empty.v" \
       -j "$jobs" --Mdir "$units/$unit.obj" -o "$units/$unit.replay" >"$units/$unit.build.log" 2>&1 ||
       echo "power: replay of $unit does not build, see $units/$unit.build.log"
   else

@@ -297,6 +297,38 @@ def write_stimulus(args):
           "that differ from their netlist's")
 
 
+# FLOP MODELS FOR VERILATOR
+# Verilator turns the altos_dff table of the ASAP7 flops into a clocked process
+# with blocking updates, so a flop fed by another flop, directly or through
+# buffers, can take the value that flop loads on the same edge. The plain flops
+# of the sequential models are replaced by nonblocking models for its bench.
+PLAIN_FLOP = re.compile(r"^module\s+(DFF([HL])Q(N?)x\w+)\s*\(.*?^endmodule\b", re.M | re.S)
+
+
+def flop_model(match):
+    name, edge, inverted = match[1], match[2], match[3]
+    output = "QN" if inverted else "Q"
+    return "\n".join([
+        f"module {name} ({output}, D, CLK);",
+        f"  output reg {output};",
+        "  input D, CLK;",
+        "",
+        f"  always @({'posedge' if edge == 'H' else 'negedge'} CLK) "
+        f"{output} <= {'~' if inverted else ''}D;",
+        "endmodule",
+    ])
+
+
+def write_cells(args):
+    text = pathlib.Path(args.library).read_text()
+    models, count = PLAIN_FLOP.subn(flop_model, text)
+    if not count:
+        sys.exit(f"error: no plain flop models in {args.library}")
+    pathlib.Path(args.out).write_text(models)
+    print(f"unit_power: {count} flop models of {pathlib.Path(args.library).name} "
+          "replaced for Verilator")
+
+
 # REPLAY BENCH
 def write_bench(path, unit, ports, clocks, start, cycles):
     inputs = [(n, w) for n, d, w in ports if d == "input" and n not in clocks]
@@ -730,6 +762,11 @@ def main():
     stimulus.add_argument("--out", required=True)
     stimulus.add_argument("--units", nargs="+", required=True, help="layout units to replay")
     stimulus.set_defaults(run=write_stimulus)
+
+    cells = commands.add_parser("cells", help="sequential cell models for the Verilator bench")
+    cells.add_argument("--library", required=True, help="ASAP7 sequential cell models")
+    cells.add_argument("--out", required=True)
+    cells.set_defaults(run=write_cells)
 
     revision = commands.add_parser("revision", help="rtl/ revision as the tables record it")
     revision.set_defaults(run=write_revision)
