@@ -3074,7 +3074,13 @@ for the window only.
 
 Verilator runs the bench by default. It needs ``--trace-underscore``, or the
 cells and nets that synthesis named with a leading underscore get no
-activity. Icarus (POWER_SIM=icarus) gives the same report_power figures to
+activity. Verilator turns the table of the stock ASAP7 flop models into
+blocking updates on the clock edge, so a flop fed by another flop can load
+the value its source takes on the same edge. The skew lane lost one cycle
+of latency on 19 of its 230 flops that way. The Verilator bench therefore
+takes the eight plain flops (DFFHQNx1 to x3, DFFHQx4 and their low-phase
+twins) from a copy of the sequential models that unit_power.py writes with
+nonblocking updates, and keeps every other cell model. Icarus (POWER_SIM=icarus) gives the same report_power figures to
 the last digit on mth_trim and also fails an unknown output, but on the
 synthesized mth_xcorr netlist (23,000 cells) it ran about 65 cycles per CPU
 second, against about 590 for Verilator on the routed one. The Verilator
