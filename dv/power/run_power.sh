@@ -185,13 +185,19 @@ replay() {
   window=$(sed -n 's/^window //p' replay.fields)
   pulses=$(sed -n 's/^pulses //p' replay.fields)
   start=$SECONDS
-  MTH_POWER_LIBS="$POWER_LIBS" MTH_POWER_NETLIST="$(cat netlist)" MTH_POWER_UNIT="$unit" \
+
+  # The x'' lanes are a layout unit of their own built from mth_deriv_lane,
+  # so OpenSTA links the module of the unit, not its name.
+  local module
+  module=$(python3 -c 'import sys; sys.path.insert(0, sys.argv[1]); import pnr_table; print(pnr_table.unit_module(sys.argv[2]))' "$root/syn" "$unit")
+  MTH_POWER_LIBS="$POWER_LIBS" MTH_POWER_NETLIST="$(cat netlist)" MTH_POWER_UNIT="$module" \
     MTH_POWER_SDC="$root/syn/constraints.sdc" MTH_POWER_VCD="$folder/unit.vcd" \
     MTH_POWER_SCOPE=replay_tb/dut MTH_POWER_RESULT="$folder/power.part" \
     MTH_POWER_WINDOW="$window" MTH_POWER_PULSES="${pulses//[,=]/ }" \
     sta -no_init -no_splash -exit "$root/syn/power.tcl" >sta.log 2>&1 || {
     echo "OpenSTA failed" >reason.txt
     echo "power: $name OpenSTA failed, see $folder/sta.log"
+    rm -f unit.vcd
     return 0
   }
   rm -f unit.vcd
