@@ -2235,16 +2235,14 @@ check. ``GLS_NETLIST`` selects another netlist.
 =========  ===========  ======  =======  ==========  ======
 Build      Cells        Cycles  Compile  Simulation  Result
 =========  ===========  ======  =======  ==========  ======
-M = 4      376,436      80      105 s    147 s       pass
+M = 4      375,815      80      30 s     91 s        pass
 =========  ===========  ======  =======  ==========  ======
 
-The row is the netlist of the release RTL from ``make synth
+The row is the netlist of the release RTL (tree bf0295e) from ``make synth
 MTH_BUILD=m4``, run with ``make gls`` on a machine shared with layout jobs.
 Reset took 6 cycles and the run 74, with 47 valid output cycles
-(376 samples) and the three reads. The netlists of the first cut of release
-1.0 (346,863 cells), tree 6c8f910 (354,399 cells) and tree ddb5746
-(359,298 cells) also passed. Simulation costs just under two seconds per
-cycle on the shared machine. The x'' stage runs on a gated clock, so a
+(376 samples) and the three reads. The netlists of earlier trees of release
+1.0 also passed. The x'' stage runs on a gated clock, so a
 zero-delay run of a correcting mode could race it. We have not run the
 netlist with timing, in a mode other than bypass or with APB writes.
 
@@ -2307,8 +2305,9 @@ review findings (guard_quality_dc_move_m4, guard_quality_k1_drift_default,
 guard_quality_pattern_m4, guard_quality_phase_fs16_m4,
 guard_stop_range_repeat_m4, guard_stop_range_wait_m4 and
 seq_duty_gates_m4), plan_offset_gain_one_m4 moved to the full suite, and
-the builds compile their run-once code at ``-O0`` (see Running). The
-present suite has 284 cases, and guard_quality_phase_fs16_m4 is a known
+the builds compile their run-once code at ``-O0`` (see Running). Four
+cases of the DTSAT cause and the COMMIT in off joined it later. The
+present suite has 288 cases, and guard_quality_phase_fs16_m4 is a known
 failure.
 
 ``bash .ci/run`` of the present suite, on commit e6aaf1e (the release RTL),
@@ -2523,9 +2522,10 @@ double-model rows run the algorithm's model, not the RTL.
 Sign-off runs
 ~~~~~~~~~~~~~
 
-The M = 4 synthesis and the gate-level run are of the release RTL. The
-default-build synthesis and three of the four power tables are of tree
-ddb5746, and their rows name it.
+The release RTL is rtl/ tree bf0295e. The M = 4 synthesis, the gate-level
+run and the power tables are of it. The default-build synthesis is of tree
+3d7b1a0, which differs only in the DTSAT cause and two assertions, and its
+row names it.
 
 .. list-table::
    :header-rows: 1
@@ -2537,33 +2537,37 @@ ddb5746, and their rows name it.
      - Command
    * - Cells, M = 4 target build
      - none stated
-     - 376,436 (u_correct 82,410, u_deriv2 62,496, u_deriv 60,702,
-       u_xcorr 41,606, u_guard_det 39,323, u_gainoff 28,116, u_guard
-       22,068, u_regs 14,260, u_pwrseq 8,702, u_solve 7,586, u_ingress
-       5,827, u_trim 3,331). On tree ddb5746 359,298, with mth_xcorr at
-       23,093 before the quality check added its pair sum
+     - 375,815 (u_correct 82,410, u_deriv2 62,496, u_deriv 60,702,
+       u_xcorr 40,753, u_guard_det 39,323, u_gainoff 28,116, u_guard
+       22,275, u_regs 14,285, u_pwrseq 8,702, u_solve 7,586, u_ingress
+       5,827, u_trim 3,331), in 30 minutes beside three layouts
      - ``make synth MTH_BUILD=m4`` (table syn/results/synth_m4.txt)
    * - Worst setup slack before placement, M = 4
      - ≥ 0
      - +419.0 ps at WC from i_paddr to o_prdata, no failing endpoint
-       (+438.5 ps on tree ddb5746)
      - ``make synth MTH_BUILD=m4``
    * - Cells and setup slack before placement, default build
      - ≥ 0
-     - 611,045 cells, +422.1 ps at WC, no failing endpoint (571,313
-       cells and +371.1 ps on tree ddb5746)
+     - 611,045 cells, +422.1 ps at WC, no failing endpoint, on tree
+       3d7b1a0. The run on bf0295e stopped in Yosys after 68 minutes when
+       the disk filled, and was not repeated
      - ``make synth`` (table syn/results/synth_default.txt)
    * - Gate level, M = 4 netlist from X
      - control outputs known after reset, one test
      - pass with reset from X, 47 valid bypass output cycles (376 samples)
-       at LAT 22, ID, BUILD and CTRL reads, 105 s compile and 147 s
+       at LAT 22, ID, BUILD and CTRL reads, 30 s compile and 91 s
        simulation
      - ``make gls``
    * - Power in track at duty 1/16
      - estimator, solver, guard and trim at most 10 %
-     - no share yet. mth_guard_det (0.220 mW), mth_xcorr (0.402 mW) and
-       mth_correct_level (2.462 mW) replayed on the release RTL, the other
-       11 units not (tables in dv/power/results).
+     - no share. mth_trim 0.022 mW, mth_pwrseq 0.118 mW (its settle
+       windows clocked 6.69 % of the window), mth_ingress 1.161 mW, mth_solve
+       0.048 mW, mth_correct_coef 0.194 mW, the eight skew lanes 0.29 to
+       0.59 mW each and the eight x' lanes 1.03 to 1.05 mW each, replayed on
+       the release RTL. mth_regs, mth_guard, mth_gainoff and the x'' lanes
+       are laid out but not replayed. mth_guard_det, mth_xcorr and
+       mth_correct_level have no layout with the present constraints and no
+       replay (tables in dv/power/results)
      - ``make power``, ``make power-summary``
    * - Formal, M = 4
      - proofs complete
@@ -2640,41 +2644,42 @@ check_timing message that the script does not know also fails it.
 Every row comes from ``make pnr MTH_UNIT=<unit>`` and its table
 syn/results/pnr_<unit>.txt. A table's key covers the unit as synthesis
 elaborates it and the text of syn/config.mk and syn/constraints.sdc. An
-edit of either file therefore makes every layout stale. For the 13 units
-marked release the key equals that of the release RTL with the present
-config and SDC (``python3 syn/pnr_table.py --print-revision --unit <unit>
---build m4``). Slack is in ps.
+edit of either file therefore makes every layout stale. The 11 units
+marked present have the key of the release RTL with the present config and
+SDC (``python3 syn/pnr_table.py --print-revision --unit <unit> --build
+m4``). The three marked earlier keep their tables from the SDC with a
+300 ps minimum input delay and the flow's own hold repair, so they are
+stale. Slack is in ps.
 
 =====================  ======  ========  ===  ========  ========  =======  =======  =======
-Unit                   Cells   Unrouted  DRC  Setup WC  Setup BC  Hold WC  Hold BC  RTL
+Unit                   Cells   Unrouted  DRC  Setup WC  Setup BC  Hold WC  Hold BC  Key
 =====================  ======  ========  ===  ========  ========  =======  =======  =======
-mth_correct_level      30,468  0         0    +669.2    +1290.9   +66.2    +7.8     release
-mth_correct_coef       3,694   0         0    +1411.0   +1624.2   +76.4    +10.0    release
-mth_correct_skew_lane  5,502   0         0    +1250.0   +1567.3   +72.7    +10.0    release
-mth_deriv_lane         8,300   0         0    +523.2    +1230.1   +78.7    +11.7    release
-mth_deriv_lane_x2      7,933   0         0    +499.5    +1224.4   +92.6    +18.1    release
-mth_solve              7,948   0         0    +551.6    +1269.8   +68.5    +7.1     release
-mth_guard_det          39,291  0         0    +1189.1   +1563.0   +65.1    +5.2     release
-mth_regs               14,229  0         0    +50.3     +481.6    +70.9    +9.2     release
-mth_xcorr              39,757  0         0    +1055.3   +1481.1   +69.2    +8.2     release
-mth_gainoff            28,389  0         0    +1322.4   +1586.1   +69.8    +7.8     release
-mth_trim               3,483   0         0    +1248.6   +1566.5   +64.8    +7.8     release
-mth_ingress            7,840   0         0    +1147.3   +1536.8   +70.2    +5.4     release
-mth_pwrseq             8,465   0         0    +237.7    +588.0    +71.3    +9.3     release
-mth_guard              23,185  0         0    +293.1    +611.1    +69.8    +8.5     release
+mth_correct_level      30,468  0         0    +669.2    +1290.9   +66.2    +7.8     earlier
+mth_correct_coef       4,033   0         0    +1374.6   +1582.1   +18.2    +10.0    present
+mth_correct_skew_lane  5,922   0         0    +1148.7   +1521.4   +25.2    +9.4     present
+mth_deriv_lane         8,300   0         0    +523.2    +1230.1   +78.7    +11.7    present
+mth_deriv_lane_x2      7,933   0         0    +499.5    +1224.4   +92.6    +18.1    present
+mth_solve              8,262   0         0    +542.5    +1267.5   +39.9    +6.6     present
+mth_guard_det          39,291  0         0    +1189.1   +1563.0   +65.1    +5.2     earlier
+mth_regs               17,001  0         0    +48.9     +433.8    +50.9    +9.1     present
+mth_xcorr              39,757  0         0    +1055.3   +1481.1   +69.2    +8.2     earlier
+mth_gainoff            29,643  0         0    +1233.8   +1564.8   +69.7    +6.6     present
+mth_trim               3,661   0         0    +1224.1   +1558.0   +12.9    +8.4     present
+mth_ingress            9,141   0         0    +1150.1   +1538.9   +30.5    +5.0     present
+mth_pwrseq             9,247   0         0    +229.3    +584.8    +43.4    +9.2     present
+mth_guard              26,197  0         0    +240.1    +575.6    +58.6    +8.3     present
 =====================  ======  ========  ===  ========  ========  =======  =======  =======
 
-mth_guard, which the quality check changed most, took 43 minutes on the
-release RTL beside other jobs, against 42 minutes alone on tree ddb5746
-(20,699 cells, +273.5 ps setup at WC). By the wall times
-of their tables, mth_guard_det took 55 minutes and mth_xcorr 53 minutes on
-the release RTL beside other jobs. Both were laid out again on the release
-RTL and gave the same figures as their tables, so a layout is repeatable
-from the same RTL, config and SDC. The mth_regs setup slack at WC fell from
-+106.1 ps before QUAL_CFG to +50.3 ps, which leaves little margin. The pair
-sum U of the quality check grew mth_xcorr from 23,093 cells in the
-synthesis of tree ddb5746, before U, to 41,606 in the synthesis of the
-release RTL and 39,757 in its layout.
+With the present constraints the hold buffers at the ports grew mth_regs
+from 14,229 to 17,001 cells and mth_guard from 23,185 to 26,197, and the
+mth_regs setup slack at WC is +48.9 ps, which leaves little margin. The
+differentiator lanes came out as before, because their inputs reach
+registers only through adder trees. mth_guard took 53 minutes and mth_regs
+44 minutes, run side by side with mth_gainoff, whose first run was ended in
+detailed routing by the memory limit of the machine. The run of
+mth_guard_det with the present constraints was ended after 15 minutes by a
+full disk, and mth_xcorr and mth_correct_level were not started, so all
+three wait for their layouts.
 
 A syn/constraints.sdc that defines no ctl_clock leaves the settle window
 registers of mth_pwrseq without a clock. On such an SDC the check fails the
@@ -2694,10 +2699,15 @@ above the differentiator band. These notes add the figures we measured.
   tables are keyed on the rtl/ tree and the five-tone case. build/ is not
   kept, so each unit is laid out again before its replay. A replay of a
   data path unit took 10 to 40 minutes on a loaded machine, most of it in
-  the Verilator build and in OpenSTA reading the VCD. mth_guard_det
-  (0.220 mW), mth_xcorr (0.402 mW) and mth_correct_level (2.462 mW) have
-  been replayed on the release RTL, so ``make power`` and
-  ``make power-summary`` fail and name the other 11 units.
+  the Verilator build and in OpenSTA reading the VCD, and an x'' lane
+  writes a VCD of about 6 GB. Seven units have tables of the release RTL
+  with the present constraints (see Sign-off runs). mth_regs, mth_guard,
+  mth_gainoff and the x'' lanes are laid out and not replayed, and
+  mth_guard_det, mth_xcorr and mth_correct_level have no layout with the
+  present constraints, so ``make power`` and ``make power-summary`` fail
+  and name them. A power table is keyed on the rtl/ tree and the case, not
+  on the layout, so a unit laid out again on the same RTL needs
+  ``POWER_RERUN=1``.
 * Full sweep. Sets s00 to s07 ran on the release RTL, and 1,875 of their
   1,880 judged points are within 3 dB with none below bypass. The misses
   are 252/512 on s01 and s03, past the capture range near fs/2, 251 and
