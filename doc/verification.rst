@@ -2590,18 +2590,15 @@ row names it.
      - ``make mutants MUTANT_UNITS=ci``
    * - CI
      - about 30 minutes
-     - passed in one piece in 28 min 27 s in a fresh clone with an empty
-       HOME, on an 8-core machine that was also running the layout of one
-       unit. Lint and elab 59 s, test 1,130 s (295 passed, 0 failed,
-       6 known failures), coverage 6 s, mutants 505 s, with the proofs
-       (684 s) beside them from the start and the rest package installs.
-       The commit it ran on (5f8f8f7) holds the release RTL. The ci suite
-       has since gained seven cases, lost plan_offset_gain_one_m4 to the
-       full suite and moved its run-once code to ``-O0``, and this suite
-       passed in one piece in 86 min 36 s on commit e6aaf1e, on 8 cores
-       shared with three layouts, power replays and the sweep (300 passed,
-       0 failed, 7 known failures, 97.4 % of lines, 98.4 % of branches,
-       46 of 46 cover points, 71 mutant rows, 8 proofs; see Status).
+     - passed in one piece in 14 min 39 s (879 s) on commit d54bbfd (the
+       release RTL, tree bf0295e) in a fresh clone with an empty HOME, on
+       8 cores beside one power replay. Lint and elab 41 s, test 509 s
+       (304 passed, 0 failed, 7 known failures), coverage 6 s (97.4 % of
+       lines, 98.4 % of branches, 48 of 48 cover points), mutants 318 s
+       (71 rows, 66 killed, 5 proved), with the 8 proofs (481 s) beside them
+       from the start. Two earlier runs of the same suite stopped in the
+       mutant stage when the disk filled, after the same test and coverage
+       results
      - ``bash .ci/run``
    * - RTL formatted with Verible
      - clean

@@ -67,11 +67,12 @@ table in `dv/sweep` is current is skipped unless `MTH_RERUN=1`.
 
 ## Measured results
 
-The release RTL is rtl/ tree 3d7b1a0, and the CI figures come from one
+The release RTL is rtl/ tree bf0295e, and the CI figures come from one
 `bash .ci/run` of it. The block is past 40,000 cells, so it is laid out at
 M = 4 one unit at a time from one config and SDC, with the skew stage and
-both differentiators as one lane each. A figure from an earlier tree, before
-the quality check, names its tree. Every other figure is in the section
+both differentiators as one lane each. A figure from an earlier tree names
+its tree. Tree 3d7b1a0 differs from bf0295e only in the DTSAT cause and two
+assertions. Every other figure is in the section
 "Release figures" of the verification notes.
 
 | Quantity | Target | Measured | Command |
@@ -81,12 +82,12 @@ the quality check, names its tree. Every other figure is in the section
 | Five-tone SFDR in bypass, M = 4 | 26.4 dB within 1 dB | 26.43 dB | `make test` (sfdr_fivetone_m4) |
 | Five-tone SFDR from reset, M = 4, 31 taps | 85 dB within 512 blocks | 89.03 dB at block 510 | `make test` (est_five_tone_m4) |
 | Single-tone sweep, CI subset (112 points on four skew sets) | within 3 dB of zero skew, never below bypass | 112 of 112 within (71.50 to 73.98 dB), 249/512 included, every point at least 11.44 dB above bypass | `make test` (sweep_ci_*) |
-| Single-tone sweep, full grid (252 frequencies, 20 sets) | the same, misses listed | 8 of 20 sets (s00 to s07): 1,875 of 1,880 judged points within, none below bypass; misses at 252/512 on s01 and s03 and 251 and 252/512 on s07 (near fs/2, s07 held at its bypass SNDR by the stop) and 56/512 on s02 (a late acquire jump); s08 to s19 not run | `make sweep`, `make sweep-summary` |
-| Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | not measured: 3 of 14 layout units replayed on the release RTL (mth_guard_det 0.220 mW, mth_xcorr 0.402 mW, mth_correct_level 2.462 mW) | `make power`, `make power-summary` |
-| 320 MHz at WC and BC after layout, M = 4 | every net routed, no DRC, no negative slack | met by all 14 layout units on the release RTL, worst WC setup +50.3 ps (mth_regs), worst BC hold +5.2 ps (mth_guard_det) | `make pnr MTH_UNIT=<unit>` (`syn/results/pnr_<unit>.txt`) |
-| CI time | about 30 minutes | passed in 86 min 36 s on 8 cores shared with three layouts, power replays and the sweep (300 passed, 0 failed, 7 known failures); about 34 min on an idle machine by estimate, not run | `bash .ci/run` |
-| Cells, M = 4 build | none stated | 376,436, with +419.0 ps WC setup slack before placement | `make synth MTH_BUILD=m4` |
-| Cells, default build | none stated | 611,045, with +422.1 ps WC setup slack before placement | `make synth` |
+| Single-tone sweep, full grid (252 frequencies, 20 sets) | the same, misses listed | 8 of 20 sets (s00 to s07) on tree 3d7b1a0, none on bf0295e: 1,875 of 1,880 judged points within, none below bypass; misses at 252/512 on s01 and s03 and 251 and 252/512 on s07 (near fs/2, s07 held at its bypass SNDR by the stop) and 56/512 on s02 (a late acquire jump); s08 to s19 not run | `make sweep`, `make sweep-summary` |
+| Power in track at duty 1/16 | estimator, solver, guard and trim at most 10 % | not measured: 7 of 14 layout units replayed on the release RTL with the present constraints (mth_trim, mth_pwrseq, mth_ingress, mth_solve, mth_correct_coef, the skew lane and the x' lane); mth_regs, mth_guard, mth_gainoff and the x'' lane laid out but not replayed, mth_guard_det, mth_xcorr and mth_correct_level not laid out | `make power`, `make power-summary` |
+| 320 MHz at WC and BC after layout, M = 4 | every net routed, no DRC, no negative slack | met by the 11 units laid out with the present constraints, worst WC setup +48.9 ps (mth_regs), worst BC hold +5.0 ps (mth_ingress), no unclocked register or unconstrained endpoint; mth_guard_det, mth_xcorr and mth_correct_level not laid out with them | `make pnr MTH_UNIT=<unit>` (`syn/results/pnr_<unit>.txt`) |
+| CI time | about 30 minutes | passed in 14 min 39 s in a fresh clone with an empty HOME on 8 cores, beside one power replay (304 passed, 0 failed, 7 known failures; 8 proofs; 71 mutant rows, 66 killed and 5 proved) | `bash .ci/run` |
+| Cells, M = 4 build | none stated | 375,815, with +419.0 ps WC setup slack before placement; the netlist passes `make gls` | `make synth MTH_BUILD=m4` |
+| Cells, default build | none stated | 611,045 on tree 3d7b1a0, with +422.1 ps WC setup slack before placement; not run on bf0295e (stopped by a full disk after 68 min) | `make synth` |
 
 ## Known issues
 
@@ -102,8 +103,10 @@ These keep release 1.0 from tape-out:
 - Gains raised that way saturate a strong tone, and the clipped reason then freezes every loop with them, 21.11 dB against 37.75 dB (guard_track_band_clip_m4, design review M2).
 - The offset loop learns a tone's leakage into the channel means, in track for any tone off the coherent grid and in acquire near k·fs/M: 57.66 dB against a bypass of 73.13 dB at 6657/32768 fs on the default build (est_track_plain_default, design review M4).
 - M1's pattern reaches mid-band for tones off the grid of fs/(8L), 65.03 dB against 73.13 dB at 3073/32768 fs on M = 4 (est_track_plain_m4, design review M5).
-- The power share is not measured: 11 of the 14 layout units have no power replay on the release RTL, and `make power-summary` fails and names them.
-- The full sweep grid is 8 of 20 sets on the release RTL (s08 to s19 not run), and every k/512 tone of the grid lies on a zero of the M1 pattern, so the grid does not see M1.
+- mth_guard_det, mth_xcorr and mth_correct_level are not laid out with the present constraints (minimum input delay 100 ps, hold repair up to 60 % new buffers). Their tables are of the earlier SDC (300 ps) and stale by key. The mth_guard_det run was stopped by a full disk, and the other two did not start.
+- The power share is not measured: the three units above have no layout to replay, mth_regs, mth_guard, mth_gainoff and the x'' lane have no replay on the release RTL, and `make power-summary` fails and names them.
+- The default-build synthesis has no run on the release RTL, and its table is of tree 3d7b1a0.
+- The full sweep grid is 8 of 20 sets, all on tree 3d7b1a0 (s08 to s19 not run), and every k/512 tone of the grid lies on a zero of the M1 pattern, so the grid does not see M1.
 
 These are stated limitations:
 
@@ -122,7 +125,9 @@ These are stated limitations:
 - The second-order term is subtracted where the requirements write a plus, which is right for derivatives at the nominal instant (specification, Skew stage).
 - At μ = 2^−15 a five-tone step rounds to zero below about 128 Δt LSBs: from a set 120 Δt LSBs off, the five-tone SFDR stays at 74.94 dB (est_five_tone_mu15_m4, design review C9).
 - The CI sweep plant has no dither, so its coherent quantization biases the estimate at low frequency and near fs/2.
-- The 50 ps clock uncertainty also applies to hold, which costs hold buffers on the lane delay lines.
+- The 50 ps clock uncertainty also applies to hold, which costs hold buffers on the lane delay lines and, with the 100 ps minimum input delay, on every port that feeds a register (mth_regs grew from 14,229 to 17,001 cells).
+- mth_pwrseq's control clock is laid out as a clock of its own port with the period of i_clk, so the delay of the gate that makes it in mth_top is not in its timing.
+- A power table is keyed on the rtl/ tree and the case, not on the layout it replays, so a unit laid out again on the same RTL keeps its table as current until `make power POWER_RERUN=1`.
 - `make gls` runs reset from X, bypass and APB reads at zero delay only, and the proofs run at M = 4 without the clock gates and the proposal arithmetic.
 - A strong tone that does not complete whole cycles in the window keeps acquire in its offset phase until it times out (seq_offset_noncoherent_m4, design review M3).
 - The clock gates are checked against the duty rule (seq_duty_gates_m4), and the operand isolation at the inputs of the gated units is not checked.
