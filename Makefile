@@ -108,10 +108,11 @@ synth:
 # register pins, unconstrained endpoints, ports without delay, combinational
 # loops and any check_timing message it does not know. The layout and its
 # table are keyed on the unit as synthesis elaborates it at the start of the
-# run, without source positions, and on the text of syn/config.mk and
-# syn/constraints.sdc. An RTL edit that leaves the unit's logic and ports
-# alone keeps the layout current, and an edit of either file makes every
-# layout stale.
+# run, without source positions, and on the text of syn/config.mk,
+# syn/constraints.sdc and syn/cts_hold.tcl. An RTL edit that leaves the unit's
+# logic and ports alone keeps the layout current, and an edit of any of the
+# three files makes every layout stale. The unit's table is removed when the
+# run starts, so a run that ends without a summary leaves none.
 pnr:
 	@$(call need,yosys openroad $(PYTHON))
 	@$(need_flow)
@@ -119,7 +120,7 @@ pnr:
 	@mkdir -p $(BUILD_DIR)/pnr/$(MTH_UNIT)
 	$(PYTHON) syn/pnr_table.py --print-revision --unit $(MTH_UNIT) --build $(PNR_BUILD) >$(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt.tmp
 	mv $(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt.tmp $(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt
-	rm -f $(BUILD_DIR)/pnr/$(MTH_UNIT)/rtl_tree.txt
+	rm -f $(BUILD_DIR)/pnr/$(MTH_UNIT)/rtl_tree.txt syn/results/pnr_$(MTH_UNIT).txt
 	$(FLOW_MAKE) WORK_HOME=$(BUILD_DIR)/pnr/$(MTH_UNIT) MTH_BUILD=$(PNR_BUILD) MTH_UNIT=$(MTH_UNIT) finish
 	rm -f $(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt
 	status=0; $(FLOW_MAKE) WORK_HOME=$(BUILD_DIR)/pnr/$(MTH_UNIT) MTH_BUILD=$(PNR_BUILD) MTH_UNIT=$(MTH_UNIT) \

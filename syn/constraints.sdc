@@ -18,16 +18,20 @@ set_clock_uncertainty 50 [all_clocks]
 # INPUTS AND OUTPUTS
 # Every other port is timed against core_clock. The budgets assume registered
 # logic on the far side, which leaves 60 % of the cycle to the block at an
-# input and 70 % at an output. The earliest input change is the fast-corner
-# clock-to-Q of the flop that synthesis maps (DFFHQx4, 46.2 ps at its lightest
-# load and fastest slew) after the fast-corner insertion delay of the driving
-# unit's tree. Each unit is laid out alone, so that tree is taken as the
-# smallest one, mth_trim's (71.8 ps at BC before repair), and in_min is
-# rounded down from the 118 ps sum.
+# input and 70 % at an output.
+#
+# The earliest input change is bounded for any source, because some ports are
+# driven by registers of mth_top that belong to no laid-out unit and so have
+# no unit tree in front of them. Skew between the clock pins of units and top
+# registers is taken as part of the uncertainty. The bound is the fast-corner
+# clock-to-Q of the mapped flop (DFFHQx4, 46.2 ps) less the fast-corner delay
+# of the clock gate that can sit in front of the receiving unit (ICGx1, 26 ps
+# at 5.76 fF), rounded down. Every unit drives its outputs no earlier than
+# that bound, so the same figure is the minimum output delay.
 set in_max 1250
-set in_min 100
+set in_min 20
 set out_max 940
-set out_min 0
+set out_min [expr {-$in_min}]
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]

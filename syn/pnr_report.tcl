@@ -3,12 +3,16 @@ source [file join [file dirname [info script]] report_util.tcl]
 
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
+# Both files come from every completed route, so a missing one fails the run.
 set spef $::env(RESULTS_DIR)/6_final.spef
-if { [file exists $spef] } {
-  read_spef $spef
-} else {
-  estimate_parasitics -global_routing
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+foreach needed [list $spef $drc_file] {
+  if { ![file exists $needed] } {
+    puts "error: $needed is missing"
+    exit 1
+  }
 }
+read_spef $spef
 
 set out [open $::env(MTH_SUMMARY) w]
 puts $out "Layout of $::env(DESIGN_NAME), build $::env(MTH_BUILD), ASAP7, 320 MHz"
@@ -27,13 +31,9 @@ foreach net [$block getNets] {
     incr unrouted
   }
 }
-set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-set drc 0
-if { [file exists $drc_file] } {
-  set fh [open $drc_file r]
-  set drc [regexp -all -line {^violation type} [read $fh]]
-  close $fh
-}
+set fh [open $drc_file r]
+set drc [regexp -all -line {^violation type} [read $fh]]
+close $fh
 puts $out "Unrouted nets: $unrouted"
 puts $out "Router DRC violations: $drc"
 if { $unrouted > 0 } { lappend failures "unrouted nets" }
@@ -81,12 +81,17 @@ puts $out ""
 # TIMING
 foreach corner {WC BC} {
   foreach {kind delay} {setup max hold min} {
+    # One path a group comes back in group order, so the worst is taken
+    # over all of them (core_clock and ctl_clock on mth_pwrseq).
     set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
     if { [llength $paths] == 0 } {
       puts $out "Worst $kind slack at $corner: no path"
       continue
     }
     set slack [get_property [lindex $paths 0] slack]
+    foreach path [lrange $paths 1 end] {
+      set slack [expr {min($slack, [get_property $path slack])}]
+    }
     puts $out [format "Worst %s slack at %s: %.1f ps" $kind $corner $slack]
     if { $slack < 0 } { lappend failures "$kind at $corner" }
   }

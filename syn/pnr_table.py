@@ -13,6 +13,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[1]
 GENERATOR = "syn/pnr_table.py"
 CONFIG = "syn/config.mk"
 SDC = "syn/constraints.sdc"
+HOLD_REPAIR = "syn/cts_hold.tcl"
 PNR_BUILD = "m4"
 RECORD = "sources.txt"
 OLD_RECORD = "rtl_tree.txt"
@@ -27,6 +28,7 @@ LINES = {
     "drc": re.compile(r"Router DRC violations: (\d+)"),
     "check": re.compile(r"(Unclocked register pins|Unconstrained endpoints|Inputs without input delay"
                         r"|Outputs without output delay|Combinational loops): (\d+)"),
+    "unknown check": re.compile(r"Timing check not understood: .+"),
     "slack": re.compile(r"Worst (setup|hold) slack at (WC|BC): (-?\d+\.\d) ps"),
     "no path": re.compile(r"Worst (setup|hold) slack at (WC|BC): no path"),
     "tns": re.compile(r"Total negative slack at WC: (-?\d+\.\d) ps over (\d+) endpoints"),
@@ -121,7 +123,7 @@ def elaborate_script(unit, build, rtlil):
 
 def elaborated(unit, build=PNR_BUILD):
     """SHA-1 of the unit's RTLIL after elaboration, without source positions, with the
-    text of the flow settings and the constraints."""
+    text of the flow settings, the constraints and the hold repair script."""
     with tempfile.TemporaryDirectory(prefix="mth_key_") as folder:
         script = pathlib.Path(folder) / "elaborate.ys"
         log = pathlib.Path(folder) / "yosys.log"
@@ -149,9 +151,9 @@ def elaborated(unit, build=PNR_BUILD):
     lines = [line for line in text.splitlines()
              if not SOURCE_POSITION.match(line) and not line.startswith("#")]
 
-    # The constraints and the flow settings decide the layout as much as the
-    # logic does, so their text is part of the key.
-    for name in (CONFIG, SDC):
+    # The constraints, the flow settings and the hold repair decide the layout
+    # as much as the logic does, so their text is part of the key.
+    for name in (CONFIG, SDC, HOLD_REPAIR):
         lines += [f"# {name}", *(ROOT / name).read_text().splitlines()]
     return hashlib.sha1("\n".join(lines).encode()).hexdigest()
 
