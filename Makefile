@@ -112,24 +112,26 @@ synth:
 # syn/constraints.sdc and syn/cts_hold.tcl. An RTL edit that leaves the unit's
 # logic and ports alone keeps the layout current, and an edit of any of the
 # three files makes every layout stale. The unit's table is removed when the
-# run starts, so a run that ends without a summary leaves none.
+# run starts, so a run that ends without a summary leaves none, and the key
+# is recorded in the layout folder (sources.txt) only when the run passes, so
+# a power replay never reads a failed or unfinished layout.
 pnr:
 	@$(call need,yosys openroad $(PYTHON))
 	@$(need_flow)
 	@test -n "$(filter $(MTH_UNIT),$(UNITS))" || { echo "error: MTH_UNIT must be one of $(UNITS)" >&2; exit 1; }
 	@mkdir -p $(BUILD_DIR)/pnr/$(MTH_UNIT)
-	$(PYTHON) syn/pnr_table.py --print-revision --unit $(MTH_UNIT) --build $(PNR_BUILD) >$(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt.tmp
-	mv $(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt.tmp $(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt
-	rm -f $(BUILD_DIR)/pnr/$(MTH_UNIT)/rtl_tree.txt syn/results/pnr_$(MTH_UNIT).txt
+	rm -f $(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt $(BUILD_DIR)/pnr/$(MTH_UNIT)/rtl_tree.txt syn/results/pnr_$(MTH_UNIT).txt
+	$(PYTHON) syn/pnr_table.py --print-revision --unit $(MTH_UNIT) --build $(PNR_BUILD) >$(BUILD_DIR)/pnr/$(MTH_UNIT)/pending.txt
 	$(FLOW_MAKE) WORK_HOME=$(BUILD_DIR)/pnr/$(MTH_UNIT) MTH_BUILD=$(PNR_BUILD) MTH_UNIT=$(MTH_UNIT) finish
 	rm -f $(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt
 	status=0; $(FLOW_MAKE) WORK_HOME=$(BUILD_DIR)/pnr/$(MTH_UNIT) MTH_BUILD=$(PNR_BUILD) MTH_UNIT=$(MTH_UNIT) \
 	  run RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
 	  MTH_SUMMARY=$(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt || status=$$?; \
 	$(PYTHON) syn/pnr_table.py --summary $(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt --unit $(MTH_UNIT) \
-	  --build $(PNR_BUILD) --record $(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt --command "make pnr MTH_UNIT=$(MTH_UNIT)" \
-	  --out syn/results/pnr_$(MTH_UNIT).txt; \
+	  --build $(PNR_BUILD) --record $(BUILD_DIR)/pnr/$(MTH_UNIT)/pending.txt --command "make pnr MTH_UNIT=$(MTH_UNIT)" \
+	  --out syn/results/pnr_$(MTH_UNIT).txt || status=1; \
 	cat $(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt; \
+	if [ $$status = 0 ]; then mv $(BUILD_DIR)/pnr/$(MTH_UNIT)/pending.txt $(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt; fi; \
 	exit $$status
 
 # GATE LEVEL
@@ -146,13 +148,14 @@ gls:
 # pulses, and OpenSTA gives each SDC clock the mean period of those pulses. A
 # clock other than core_clock that never pulses is removed, so its pins take
 # the zero activity of the VCD. Every replayed unit gets the generated table
-# dv/power/results/<unit>.txt, and a unit whose table was made on the current
-# rtl/ tree and case is skipped unless POWER_RERUN=1. A layout is replayed
-# only when the key that make pnr recorded for it is the current key of the
-# unit, and never when it has no such record (none, or the rtl_tree.txt of an
-# older make pnr). The summary step (also make power-summary) writes
-# dv/power/summary.txt from the tables and fails while a unit's table is
-# missing, older or incomplete.
+# dv/power/results/<unit>.txt, which records the layout key of the replayed
+# layout. A layout is replayed only when the key that make pnr recorded for it
+# is the current key of the unit, and never when it has no such record (none,
+# or the rtl_tree.txt of an older make pnr). A unit whose table was made on the
+# current rtl/ tree, case and layout key is skipped unless POWER_RERUN=1. The
+# summary step (also make power-summary) writes dv/power/summary.txt from the
+# tables and fails while a unit's table is missing, older or incomplete, has no
+# layout key, or has a key other than that of syn/results/pnr_<unit>.txt.
 # POWER_PNR_DIR names the folder of the unit layouts, POWER_DIR the output
 # folder, POWER_JOBS the replays run at once and POWER_SIM the replay
 # simulator (verilator, icarus).

@@ -42,10 +42,10 @@ in_w=$(param IN_W)
 mkdir -p "$out"
 
 # UNITS TO REPLAY
-# A unit whose table was made on the current rtl/ tree and case, with every
-# instance counted, is skipped unless POWER_RERUN=1. A layout is replayed only
-# when the key it recorded is the current key of its elaborated unit, and the
-# plan line says which of the two keys failed.
+# A layout is replayed only when the key it recorded is the current key of its
+# elaborated unit. Its unit is skipped unless POWER_RERUN=1 when the table was
+# made on the current rtl/ tree, case and layout key, with every instance
+# counted. The plan line gives the reason.
 revision=$(python3 "$script" revision)
 echo "power: rtl/ tree $revision"
 python3 "$script" plan --flist "$flist" --pnr "$pnr" --tables "$results" --revision "$revision" \
@@ -218,5 +218,5 @@ echo "power: replay and OpenSTA took $((SECONDS - start)) s"
 # shellcheck disable=SC2086
 python3 "$script" tables --flist "$flist" --work "$units" --units $todo --case "$case_file" \
   --start "$window_start" --cycles "$window_cycles" --block "$block" --revision "$revision" \
-  --command "$command" --tables "$results" || fail "unit tables not written"
+  --command "$command" --tables "$results" --pnr "$pnr" || fail "unit tables not written"
 summary
