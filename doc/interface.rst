@@ -129,9 +129,9 @@ block and hold at other commits, except that TRIM_STAT clears at every
 commit that a factory load or a rollback replaces. CLAMP_STAT.SAT follows the loop state at
 every commit: a channel's bit is set while its loop state is −2^23 or
 2^23 − 1. The DTSAT cause is set by a commit at which a channel's nonzero
-step or trim move leaves its loop state at −2^23 or 2^23 − 1, so a factory
-load onto a limit, or a state that stays at one without such a step, does
-not set it. These fields, the counters, STOP_STAT and the causes ROLL, DET, END, TOUT,
+applied step or trim move leaves its loop state at −2^23 or 2^23 − 1, so a
+factory load onto a limit, a state that stays at one without such a step,
+or a move that an end stop cuts to zero with no step, does not set it. These fields, the counters, STOP_STAT and the causes ROLL, DET, END, TOUT,
 CLAMP, DTSAT and STOP change only at the end of block cycle 318, when the
 commit is written, except that CMD.CLR clears the counters and
 STOP_STAT.RUNS in the cycle of its write. TRACK is set at the boundary that enters track.

@@ -1098,7 +1098,7 @@ block, so a commit that a factory load or a rollback replaces clears
 them. The digital Δt keeps the rest, up to
 the 24-bit state's saturation. A state at its saturation shows in the
 channel's saturation flag, and the DTSAT cause is set when the channel's
-nonzero step or trim move leaves the state there. The runaway stop acts
+nonzero applied step or trim move leaves the state there. The runaway stop acts
 first, once a channel's whole correction relative to channel 1 passes
 RUN_LIM, which lies below the saturation.
 
