@@ -82,6 +82,12 @@ export PLACE_DENSITY = 0.60
 export HOLD_SLACK_MARGIN = 10
 
 # CLOCK TREE
+# Units behind a clock gate of mth_top (x2_clk, est_clk, ctl_clk) take a lower
+# minimum input delay in syn/constraints.sdc.
+mth_gated_units := mth_deriv_lane_x2 mth_xcorr mth_solve mth_gainoff mth_guard_det \
+  mth_guard mth_trim mth_pwrseq
+export MTH_GATED_CLOCK = $(if $(filter $(MTH_UNIT),$(mth_gated_units)),1,0)
+
 # The flow's timing repair after the clock tree is replaced by
 # syn/cts_hold.tcl, which allows the hold buffers that the ports need.
 export SKIP_CTS_REPAIR_TIMING = 1

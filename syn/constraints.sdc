@@ -24,14 +24,18 @@ set_clock_uncertainty 50 [all_clocks]
 # driven by registers of mth_top that belong to no laid-out unit and so have
 # no unit tree in front of them. Skew between the clock pins of units and top
 # registers is taken as part of the uncertainty. The bound is the fast-corner
-# clock-to-Q of the mapped flop (DFFHQx4, 46.2 ps) less the fast-corner delay
-# of the clock gate that can sit in front of the receiving unit (ICGx1, 26 ps
-# at 5.76 fF), rounded down. Every unit drives its outputs no earlier than
-# that bound, so the same figure is the minimum output delay.
+# clock-to-Q of the mapped flop (DFFHQx4, 46.2 ps), rounded down. A unit
+# behind a clock gate of mth_top (MTH_GATED_CLOCK from syn/config.mk) sees its
+# own clock later by the gate's delay (ICGx1, up to 26 ps at 5.76 fF), so its
+# bound is 20 ps. Every unit output is launched by a register, so the same
+# bound holds for it without a minimum output delay.
 set in_max 1250
-set in_min 20
+set in_min 45
+if {[info exists ::env(MTH_GATED_CLOCK)] && $::env(MTH_GATED_CLOCK)} {
+  set in_min 20
+}
 set out_max 940
-set out_min [expr {-$in_min}]
+set out_min 0
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
