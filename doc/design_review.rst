@@ -1,12 +1,13 @@
 Design review
 =============
 
-The architecture was reviewed against the requirements before any RTL was
-written. The reviewers worked concrete cases through it and kept only the
-faults that a case could show. Every later change to the architecture went
-through the same kind of review, and running the closed loops found a few
-faults that no review had found. We list every finding once, in the table
-under Findings, with its failing case, severity, fix and covering test.
+The architecture was checked against the requirements before RTL was
+written, by working concrete cases through it from the requirements and the
+specification alone. Only faults that a case could show were kept. Every
+later change to the architecture was checked the same way, and running the
+closed loops found a few faults that no such check had found. We list every
+finding once, in the table under Findings, with its failing case, severity,
+fix and covering test.
 
 Severity follows what the failing case does:
 
@@ -31,50 +32,50 @@ Reviews
 First review
 ~~~~~~~~~~~~
 
-The architecture was reviewed for ordinary operation, for limits, errors and
+The architecture was checked for ordinary operation, for limits, errors and
 mode changes, and for its budgets. Its thirteen findings (A1 to A13) were
 fixed in the architecture before design work started.
 
 Second review
 ~~~~~~~~~~~~~
 
-A second review of the same architecture worked six more cases (B1 to B6).
+A second pass over the same architecture worked six more cases (B1 to B6).
 
 Review of the changed architecture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The changes made while the correction path and the skew loop were built
-went through the same review (C1 to C12).
+were checked the same way (C1 to C12).
 
 Review of the calibration loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The rules for the gain and offset loops, the guard, the trim handoff and
-power sequencing were reviewed the same way before their RTL was written.
-The reviewer had only the requirements and the changed specification and
-interface documents (D1 to D13).
+power sequencing were checked before their RTL was written, from the
+requirements and the changed specification and interface documents alone
+(D1 to D13).
 
 Closing the loops
 ~~~~~~~~~~~~~~~~~
 
 Running the closed loops over the sweep and the corner cases showed four
-faults that no review had found (E1 to E4). Each was fixed in the
+faults that no check had found (E1 to E4). Each was fixed in the
 specification first and then in the RTL and the model.
 
 Review of the loop closure changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The offset format, the quiet check and the settle windows were reviewed the
-same way, by a reviewer who had only the requirements and the changed
-specification and interface documents (F1 to F9).
+The offset format, the quiet check and the settle windows were checked the
+same way, from the requirements and the changed specification and interface
+documents alone (F1 to F9).
 
 Review of the trim handoff change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The acquire jump rule, the track reverse rule and the new STEP_LIM reset
-that removed the runaway above the differentiator band were reviewed the
-same way, by a reviewer with only the requirements and the changed
-specification and interface documents (G1 to G8).
+that removed the runaway above the differentiator band were checked the
+same way, from the requirements and the changed specification and interface
+documents alone (G1 to G8).
 
 Release check
 ~~~~~~~~~~~~~
@@ -82,9 +83,9 @@ Release check
 Cases added for the release run the corner cases from reset, with every
 register that a case does not need left at its reset value, enter off at
 the boundary after an estimation block, and drive a noisy tone above the
-differentiator band. They showed three faults that no review had found
+differentiator band. They showed three faults that no check had found
 (H1 to H3). The rule that fixes H3 was written into the specification
-first, then reviewed the same way as the architecture (H4 to H13), and
+first, then checked the same way as the architecture (H4 to H13), and
 then put into the RTL and the model.
 
 Review of the runaway stop change
@@ -92,8 +93,8 @@ Review of the runaway stop change
 
 The stop was then specified again to fix H4 to H12: the whole correction
 relative to channel 1 is checked with trim moves on or off, and a stop ends
-after a back-off length. A reviewer with only the requirements and the
-changed specification and interface documents worked cases through it
+after a back-off length. Cases were worked through it from the
+requirements and the changed specification and interface documents alone
 (I1 to I7), and the fixes went into the specification before the RTL and
 the model were finished.
 
@@ -102,24 +103,24 @@ Review of the stop release
 
 The stop was changed again so that, with STOP_SIG not zero, it ends only
 when a signature of the input changes. At the same time the acquire phase
-counter was made to count frozen commits, and the trim latency got a floor. A
-reviewer with only the requirements and the changed specification and
-interface documents worked cases through these changes (J1 to J15).
-Running the first top-level cases of the release showed one more fault that
-the review had not found (J16), and a later case on the mirror frequency
+counter was made to count frozen commits, and the trim latency got a floor.
+Cases were worked through these changes from the requirements and the
+changed specification and interface documents alone (J1 to J15). Running
+the first top-level cases of the release showed one more fault that the
+check had not found (J16), and a later case on the mirror frequency
 showed a wrong sentence in the specification (J17).
 
 Review of the quality check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Before its RTL, the quality check of the runaway stop was reviewed twice
-the same way, each time by a reviewer with only the requirements and the
-changed specification. The first review (K1 to K11) led to the two-in-a-row
+Before its RTL was written, cases were worked through the quality check of
+the runaway stop twice, each time from the requirements and the changed
+specification alone. The first pass (K1 to K11) led to the two-in-a-row
 rule, the level test and the clears at a drift event, and a study in the
 double model then replaced the wait after an acquire jump by no check after
-the first jump of a skew phase. The second review of that version (L1 to L8)
-led to the quality snapshot, the level count, the freeze of the skew loop
-under clipping, the wait after limit events only and the clean count of
+the first jump of a skew phase. The second pass over that version (L1 to
+L8) led to the quality snapshot, the level count, the freeze of the skew
+loop under clipping, the wait after limit events only and the clean count of
 checked commits.
 
 Probes of the release
@@ -130,10 +131,10 @@ a second set of probes of the settled output against bypass, found five more
 faults (M1 to M5). None of them is fixed in release 1.0.
 
 A track window that alternates the groups cycle by cycle was tried on a copy
-of the design and its model, and a reviewer with only the requirements and
-the changed specification worked cases through it. On the copy it kept the
+of the design and its model, and cases were worked through it from the
+requirements and the changed specification alone. On the copy it kept the
 bypass quality at fs/16 + fs/(32L) and fs/16 + fs/(16L) but lost 25 to 41 dB
-between 0.1 and 17/16 fs/L from fs/16. The review showed why. Each channel
+between 0.1 and 17/16 fs/L from fs/16. The cases showed why. Each channel
 is then sampled at 4M·i and 4M·i + 3M, so a sum is coherent wherever its
 term lies at an odd multiple of fs/(4M) (first-order sums) or fs/(8M)
 (squares and products):
@@ -154,9 +155,10 @@ loops in track when the per-half sums show a tone in M1's lobes.
 Findings without a covering test
 --------------------------------
 
-Every finding has a covering test. D12 is covered by model_check alone,
-because the step that round half up adds at a tie is one loop-state LSB,
-which no port or register shows. Several cases show a limit in a narrower
+Every finding names a covering test, and each named case, unit
+configuration, proof and assertion exists. D12 is covered by model_check
+alone, because the step that round half up adds at a tie is one loop-state
+LSB, which no port or register shows. Several cases show a limit in a narrower
 setting than the finding describes:
 
 * est_five_tone_mu15_m4 (C9) starts from a loaded set near the settled
@@ -171,13 +173,19 @@ setting than the finding describes:
   reads phase-dependent statistics, and the output falls far below its
   bypass quality.
 
-The figures in the rows of C9, G4, G6, I4, J12, K1, K6, K8, L4, L7 and L8
-were measured on rtl/ tree 3d7b1a0 with ``python3 dv/run_tests.py --suite
-full NAME``, where NAME is the case that the row names.
+The ci cases named in the table passed on the release RTL (rtl/ tree
+bf0295e) in CI, the known failures within 1 dB of their listed figures. The
+full-suite cases have no run on it. They ran last on tree 3d7b1a0, except
+est_five_tone_m4_t23 (A7), guard_fs8_acquire_reset_m4 and
+guard_fs16_reset_default (H2), which ran on tree ddb5746. The figures in
+the rows of C9, G4, G6, I4, J12, K1, K6, K8, L4, L7, L8 and M1 to M5 were
+measured on tree 3d7b1a0 with ``python3 dv/run_tests.py --suite full
+NAME``, where NAME is the case that the row names.
 
-Parts of three covered findings are not run either. No case fills a settle
-window of 255 commits (F8) or changes a settle threshold in mid-window (F9),
-and not every unit has been laid out on the present RTL (A8).
+Parts of three covered findings are not run. No case fills a settle window
+of 255 commits (F8) or changes a settle threshold in mid-window (F9), and
+three layout units have no layout with the present constraints (A8, see
+the verification notes, Sign-off runs).
 
 Findings
 --------
@@ -278,10 +286,9 @@ Findings
      - make pnr lays out the M = 4 build unit by unit from one config and SDC,
        with sub-unit tops for units that are past the limit themselves.
      - Outside CI, make synth MTH_BUILD=m4 and make pnr MTH_UNIT=<unit> for
-       every unit, whose figures the README gives. On the release RTL,
-       make synth MTH_BUILD=m4 and the layouts of mth_guard, mth_pwrseq and
-       mth_regs, which the stop release changed, have been run. The other
-       units were last laid out before the stop release.
+       every unit, whose figures the README gives. On the release RTL the
+       M = 4 build has 375,815 cells, and 11 of the 14 layout units are
+       laid out with the present constraints.
    * - A9
      - o_valid did not account for samples that a gap zeroes after the
        rotation.
@@ -822,7 +829,7 @@ Findings
      - The stimulus stays as required, and the sweep points that miss are
        listed as misses with their figures.
      - sweep_ci_k249_s00 to s03, and make sweep outside CI (the tables of
-       sets s00 to s03 in dv/sweep, made on the RTL before the stop release).
+       sets s00 to s03 in dv/sweep, made on tree 3d7b1a0).
    * - G8
      - Six trim rules could be read two ways.
      - SINCE after a blocked move, SINCE with trim off, the COUNT of the first
@@ -879,7 +886,8 @@ Findings
      - Runaway stop: a proposed loop state past RUN_LIM (96 trim LSBs) with
        TRIM_EN set writes zero skew to channels 2 to M and freezes the skew
        loop until the next acquire entry or factory load (SEQ_STATUS.STOP).
-       The case now ends at 23.11 dB, 0.01 dB below bypass, and stays listed.
+       The case ends at 23.11 dB on tree 3d7b1a0, 0.01 dB below bypass, and
+       stays listed.
        A code can still reach an end stop before the stop acts, and a code
        that walks in track with a small Δt is not stopped (double model,
        251/512, set s11 with noise, 11.4 dB below bypass). The stop was later

@@ -372,12 +372,13 @@ Results
 -------
 
 The proofs were run with Yosys 0.69, SBY 0.68 and Yices 2.7.0. ``make
-formal`` passed on the release RTL in the ``bash .ci/run`` of commit
-5f8f8f7, where it started first and ran beside the other stages and a unit
-layout on 8 cores. Every proof ended with status PASS, and the random
-simulation passed. The target took 684 s of wall-clock time, which is the
-time of the order proof. The times below are the SBY elapsed times of that
-run.
+formal`` passed on the release RTL (rtl/ tree bf0295e) in the ``bash
+.ci/run`` of commit d54bbfd, where it started first and ran beside the
+other stages on 8 cores. Every proof ended with status PASS, the random
+simulation passed, and the target took 481 s of wall-clock time. That run
+kept no time per proof. The times below are the SBY elapsed times of the
+``bash .ci/run`` of commit 5f8f8f7 on tree 3d7b1a0, whose guard proof did
+not yet have the two DTSAT properties.
 
 =============================  ==================  ===================  ==========
 Property                       Wrapper             Result               Time
@@ -397,12 +398,9 @@ track order                    mth_formal_entry    proved, unbounded    2 s
 The three guard rows are one SBY run. The order proof is the only one
 proved by abc pdr, and every other proof passed by k-induction.
 
-The order proof took 684 s of wall-clock time (655 s of process time)
-against the script's limit of 30 minutes (1800 s) per proof, so it used
-38 % of its limit while lint, elaboration, ``make test`` and a unit layout
-ran beside it.
-On earlier RTL it took 1 264 s in a run on its own and 803 s in another, so
-the margin depends on the load of the machine.
+The order proof is the longest and sets the time of the target. The script
+allows 30 minutes (1800 s) per proof. On earlier RTL the order proof took
+up to 1 264 s, so the margin depends on the load of the machine.
 
 To check that the new properties are not vacuous, we ran the proofs once
 against changed copies of the RTL in the build folder. None of the changes
@@ -467,13 +465,14 @@ we added it, the commits after a track block stayed too rare to count and
 the stimulus of the other wrappers changed, so that the timer's longest gap
 no longer occurred, and we left it out.
 
-The run of 2 000 000 cycles with seed 1 in the release CI run passed with
-no assertion failure, in 37 s of Verilator wall time. It saw 358 level
-markers, 177 group 1 skew markers, 52 trim code changes, 21 committed trim
-moves, 37 cycles in off, 45 102 bank loads, 63 927 bank rollbacks and
-132 279 bank updates, 3 995 guard rollbacks, 26 336 commits with no loop
-left to adapt, 16 552 adapting commits, 142 decisions after an estimation
-block and 45 estimation blocks followed by off in the order wrapper.
+The run of 2 000 000 cycles with seed 1 in the ``bash .ci/run`` of commit
+5f8f8f7 on tree 3d7b1a0 passed with no assertion failure, in 37 s of
+Verilator wall time. It saw 358 level markers, 177 group 1 skew markers, 52
+trim code changes, 21 committed trim moves, 37 cycles in off, 45 102 bank
+loads, 63 927 bank rollbacks and 132 279 bank updates, 3 995 guard
+rollbacks, 26 336 commits with no loop left to adapt, 16 552 adapting
+commits, 142 decisions after an estimation block and 45 estimation blocks
+followed by off in the order wrapper.
 
 Note that Verilator reseeds its one generator on every ``$random`` call
 with a seed variable, so the order wrapper's samples do not come from a
@@ -518,7 +517,8 @@ Not proved
   shows that the set is complete at the skew marker, not that its values
   are right.
 * Any datapath value (level, x', x'', y), the estimator and the register
-  file. They are covered by the simulation tests.
+  file. Only the simulation tests check them, through the lockstep
+  comparison with the model.
 * The wiring of mth_top. The wrappers connect the units as the top does, but
   they do not instantiate it.
 * The results of a window that off cuts. The order proof shows that they

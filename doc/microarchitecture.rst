@@ -146,10 +146,10 @@ parameters, and one layout and one power replay serve all of them.
 The whole stage is about 45,000 generic cells at M = 4, which is past the
 40,000 cells of a unit layout, so we lay it out one lane at a time, as
 mth_deriv is laid out as mth_deriv_lane. A lane is 5,593 generic Yosys cells
-at M = 4. mth_correct_skew is no longer a layout unit, because a run of it
-would still contain all of its lanes. The logic outside the lanes (the
-active set, the commit choice and the sideband pipe) is in no unit layout,
-and the unit power sum leaves it out.
+at M = 4. mth_correct_skew is not a layout unit, because a run of it would
+contain all of its lanes. The logic outside the lanes (the active set, the
+commit choice and the sideband pipe) is in no unit layout, and the unit
+power sum leaves it out.
 
 mth_deriv
 ~~~~~~~~~

@@ -366,12 +366,13 @@ processor time before the runaway stop was added to the guard and in 655 s
 after it. A repeat of the later run had not finished after 15 minutes, so
 the row uses induction.
 
-We ran the row alone on this RTL::
+The row runs alone with::
 
   python3 scripts/mutants.py run --only m44 -j 2
 
-It was proved in 56 s of wall-clock time, 39 s of them in the proof. The
-same flow was run three times with a change, and none of these passed:
+Run that way, it was proved in 56 s of wall-clock time, 39 s of them in the
+proof. The same flow was run three times with a change, and none of these
+passed:
 
 =====================================  ====================================
 Change                                 Result
@@ -447,9 +448,8 @@ it (k-induction, smtbmc with yices, depth 3, limit 900 s):
 * while ``o_stop`` is high the difference is equal in block cycles 307 to
   318, and the change flag in 308 to 318.
 
-We ran the row with the other new rows (Status, below). It was proved in
-13 s of wall-clock time. The same flow was run twice with a change, and
-neither passed:
+The row was proved in 13 s of wall-clock time in a run of rows m73 to
+m78. The same flow was run twice with a change, and neither passed:
 
 =========================================  ===============================
 Change                                     Result
@@ -489,23 +489,24 @@ by the top-level assertion a_x2_gated, which requires the x'' stage output to
 hold while its gate is closed. reset_x2_gated_m4 runs with the x'' stage
 disabled, so the assertion fires in that test.
 
+m59 sets the offset step of the reference channel (index 0), which must be
+zero, to one LSB. It is killed at the first clock of
+plan_offset_convergence by the assertion a_step0_zero of mth_gainoff,
+which requires a zero step for that channel. The bias that the fault adds
+to the steps of the other channels is not checked on its own.
+
 Status
 ------
 
 The table has 71 rows (m01 to m78 without m07, m09, m14, m15, m19, m36 and
-m46), and every unit is listed in ``dv/mutants/ci_units.txt``. The change
-that moved the stop's release condition in mth_guard_stop moved the lines of
-m67, m73 and m75 to m78, which got their new line numbers.
+m46), and every unit is listed in ``dv/mutants/ci_units.txt``.
 
-``make mutants MUTANT_UNITS=ci`` ran every row on the release RTL in the
-``bash .ci/run`` of commit 5f8f8f7, in a fresh clone on 8 cores with ccache,
-beside a unit layout. Its 28 baseline tests passed. 66 rows were killed and
-5 proved (m37, m39 and m63 with eqy, m44 and m78 with mcy), and none
-survived or was waived. The target took 505 s of wall-clock time, 2456 s of
-user time and 257 s of system time. The quality check moved 29 rows of the
-files it changed to new lines, and each row's text was found unchanged at
-its new line. The proved rows took these
-times:
+``make mutants MUTANT_UNITS=ci`` ran every row on the release RTL (rtl/
+tree bf0295e) in the ``bash .ci/run`` of commit d54bbfd, in a fresh clone
+on 8 cores with ccache. 66 rows were killed and 5 proved (m37, m39 and m63
+with eqy, m44 and m78 with mcy), and none survived or was waived. The
+target took 318 s of wall-clock time. The times of the proved rows below
+are of the ``bash .ci/run`` of commit 5f8f8f7 on tree 3d7b1a0:
 
 =====  ==========  ========
 Row    Result      Time
@@ -516,92 +517,6 @@ m44    proved      35.3 s
 m63    proved      21.5 s
 m78    proved      16.7 s
 =====  ==========  ========
-
-Earlier, after the stop release and before its condition moved, we ran
-every row in the working tree, two rows at a time::
-
-  python3 scripts/mutants.py run --units ci -j 2
-
-Its 28 baseline tests passed. 66 rows were killed and 5 proved, and none
-was waived, in 1665 s of wall-clock time on 8 cores shared with other jobs.
-ccache was not installed. Before it, the six new rows ran on their own
-(``--only m73 m74 m75 m76 m77 m78 -j 2``, 110 s): m73 was killed by
-tests:regs_stop_wait_m4, m74 to m77 by unit:guard_m4, and m78 was proved.
-The eleven rows with new line numbers then ran on their own as well
-(``--only m05 m40 m42 m43 m47 m48 m67 m69 m70 m71 m72 -j 2``), and all
-eleven were killed by their tests, in 249 s.
-
-The six rows of the runaway stop change had been run on their own first
-(``--only m67 m68 m69 m70 m71 m72 -j 2``): all six killed, m67, m70 and m72
-by the guard unit testbench, m68, m69 and m71 by the assertions of
-mth_pwrseq and mth_regs_status in their top-level cases. On the first cut
-of release 1.0, ``make mutants MUTANT_UNITS=ci`` ran every row of that time
-in a fresh clone, on 8 cores shared with layout and power jobs: 55 killed
-and 4 proved (m37, m39 and m63 with eqy, m44 with its SymbiYosys miter),
-none waived, in 495 s. The paragraphs below record earlier runs.
-
-After the changes to the correction stages, the differentiator lanes, the
-offset loop state, the quiet check, the detector lanes and the KOFF limit,
-we ran the 27 rows of the changed units::
-
-  python3 scripts/mutants.py run --units mth_correct,mth_deriv,mth_gainoff,\
-      mth_guard_det,mth_guard,mth_guard_bank,mth_regs -j 2
-
-Its 14 baseline tests passed, so no row had a bad test. Of the rows, 22 were
-killed, m37 was proved again, m36 was gone, m44 came out as ``differs`` and
-m02 and m05 as ``no-build``, in 1477 s.
-
-* m44 did not elaborate, because the bank miter still connected the old
-  offset port. With the miter updated to the 26-bit offset state it was
-  proved (``--only m44``). The same miter with m51's fault in place of m44's
-  failed at step 6, so it is not vacuous.
-* The build logs of m02 and m05 show both C++ compiles stopped by a
-  termination signal from outside at the same moment, with no error in the
-  mutated RTL. Both were killed by tests:regs_reset_default when rerun.
-* m36 left the table, as described under Drawing.
-
-The six new rows were committed with an empty test column, given their
-tests in a second commit and then run together with the rerun of m02 and
-m05 (``--only m02 m05 m57 m58 m59 m60 m61 m62 -j 2``). The five baseline tests
-passed and all eight rows were killed, in 365 s. m59 is killed by the
-assertion a_step0_zero of mth_gainoff, which requires a zero step for
-channel 0 and sees the low bit forced on at the first clock. The bias that
-the fault adds to the steps of the other channels was not checked on its
-own.
-
-Taken together, the 33 rows of the changed units are now 30 killed, 2
-proved (m37, m44) and 1 gone (m36), and none survived or is waived. No new
-test case or unit testbench check was needed.
-
-After mth_regs_config was split from mth_regs, the four rows with new line
-numbers were run again with m05 (``--only m02 m05 m23 m25 m32 -j 2``). Both
-baseline tests passed and all five rows were killed, in 2070 s.
-
-Earlier runs, before these changes, covered every row in a fresh clone
-(``bash .ci/run``, 46 killed, 3 proved, 2 waived). The rows of mth_clk_gate,
-mth_ingress, mth_solve, mth_xcorr, mth_trim and mth_pwrseq, and the proof of
-m39, were not rerun on this branch. The rows of mth_trim and mth_pwrseq
-were left as they are, since those units are still being changed.
-
-The proved rows were run again after m37, m39 and m63 moved to eqy::
-
-  python3 scripts/mutants.py run --only m37 m39 m44 m63 -j 2
-
-All four rows were proved, in 469 s of wall-clock time on 8 cores with a
-load average between 33 and 55 from other jobs:
-
-=====  ==========  ========
-Row    Result      Time
-=====  ==========  ========
-m37    proved      175.9 s
-m39    proved      141.2 s
-m44    proved      325.4 s
-m63    proved      138.6 s
-=====  ==========  ========
-
-The eqy runs took 26 to 52 s of processor time each in trial runs, so the times
-above are set by the load. A run of the same rows before the trim check was
-split into its m39 and m63 files also proved all four (797 s).
 
 Not run: mutants of the top level, the packages and the generated tables,
 and the unit-test configurations other than the ones named in the table.

@@ -8,9 +8,8 @@ run in lockstep, and every cycle the harness compares ``o_valid``,
 ``o_pslverr`` with the model. The first mismatch ends the test with the cycle,
 the port, the lane, the expected and the seen value.
 
-The differentiator, the skew stage and the correlator and solver pair also
-have unit testbenches under dv/unit. This note covers the top-level environment and the
-datapath tests.
+Several units also have their own testbenches under dv/unit (see Running).
+This note covers the top-level environment and the datapath tests.
 
 Environment
 -----------
@@ -472,7 +471,7 @@ Below the band a miss in the third group is usually a late acquire jump.
 The handoff moves Δt by exactly one trim LSB, so the INL step between the
 old and the new code stays in the output until the skew loop has taken it
 up, which at μ = 1/16 takes several blocks (specification, Loop gain above
-the differentiator band). On the release RTL, 56/512 on set s02 is such a
+the differentiator band). On tree 3d7b1a0, 56/512 on set s02 is such a
 point. Channel 2's loop settled just short of one trim LSB and jumped from
 code 9 to 10 at the 98th of the 100 skew blocks, and the plant's INL of
 those codes differs by 0.47 trim LSB, so the record reads 68.40 dB against
@@ -1226,12 +1225,13 @@ No runaway above the band   trim_runaway_k252_s00 to _s03
 plan_quiet_start writes STEP_LIM 0, because its counts were derived without
 a step clamp.
 
-The runaway stop is covered by the cases below. guard_stop_release_s07,
+The cases below check the runaway stop. guard_stop_release_s07,
 guard_stop_wait_stationary_s07, trim_track_noise_k252_s07 and
-trim_track_noise_k251_s11 run in the full suite and the others in the ci
-suite. The two trim_track_noise cases are described in the estimator
-verification note. A stop after a quality event alone never waits, so the
-s07 cases that test the wait after 30 skew-phase blocks
+trim_track_noise_k251_s11 run in the full suite, which last ran them on
+tree 3d7b1a0, and the others in the ci suite. The two trim_track_noise
+cases are described in the estimator verification note. A stop after a
+quality event alone never waits, so the s07 cases that test the wait after
+30 skew-phase blocks
 (guard_stop_wait_stationary_s07, guard_stop_glide_band_s07 and
 guard_stop_drift_lim_s07) write QUAL_LIM 0 to keep the limit test's stop.
 
@@ -1306,10 +1306,10 @@ RUN_LIM reset per taps      regs_reset_default (23 taps),
                             guard_stop_right_sign_m8_t15 (15 taps)
 ==========================  ===============================================
 
-The quality check of the runaway stop is covered by the cases below, all
-in the ci suite but guard_quality_retry_s07, guard_quality_drift_lim_s07
-and guard_quality_noise_l1024_m4 (full suite), and by
-model_check, whose closed loops replay the rule on
+The cases below test the quality check of the runaway stop. All run in
+the ci suite except guard_quality_retry_s07, guard_quality_drift_lim_s07
+and guard_quality_noise_l1024_m4, which run in the full suite and last ran
+on tree 3d7b1a0. model_check also replays the rule in its closed loops on
 every commit record of a run. The specification lets the wrong steps of a
 run stay in place for at least one estimation interval (2^DUTY blocks in
 track) before the event replaces them, and longer when the first wrong
@@ -1418,33 +1418,19 @@ a row names it only when nothing else checks the item. A row that says
 "not tested" gives the reason.
 
 A row for a target also gives the measured figure and the command that
-measured it. The release RTL is rtl/ tree 3d7b1a0, which adds the quality
-check of the runaway stop to rtl/ tree 59225ea. ``make lint``, ``make
-elab``, ``make test``, ``make coverage``, ``make mutants MUTANT_UNITS=ci``
-and ``make formal`` ran on the release RTL in one ``bash .ci/run`` (see
-Status), and their rows give the figures of that run. The ci suite has
-changed since then, and it passed again in one ``bash .ci/run`` on commit
-e6aaf1e (see Status).
-The full-suite cases named in Status and in the design review's Findings,
-``make synth`` of both builds, ``make gls``, ``make format-check``, sets
-s00 to s04 of ``make sweep`` and the power replay of mth_guard_det also ran on
-the release RTL, and the layouts of all 14 layout units are current for it
-(see Release figures).
+measured it. The release RTL is rtl/ tree bf0295e, and ``bash .ci/run``
+passed on it at commit d54bbfd (see Sign-off runs). A figure of a single
+case marked ``make test`` was measured in the ``bash .ci/run`` of commit
+5f8f8f7 on tree 3d7b1a0 (see Status), and the run on bf0295e passed the same
+checks. Full-suite cases were run one at a time with ``python3
+dv/run_tests.py --suite full NAME``, and a figure from one of them names its
+tree. Tree ddb5746 is from before the quality check of the runaway stop.
 
-Figures from earlier trees are from before the quality check, and each
-names its tree. The power replays of mth_guard, mth_pwrseq and mth_regs
-and the full-suite cases est_five_tone_m4_t23, guard_fs8_acquire_reset_m4 and
-guard_fs16_reset_default ran on rtl/ tree ddb5746. It adds the stop's release on a change of the input, the phase
-counter that counts frozen commits and the floor of the trim latency to
-rtl/ tree 6c8f910, whose stop ended at its counter. Tree 59225ea differs
-from ddb5746 only in rtl/mth_guard_stop.sv, where the stop's release
-condition moved into the block that updates the reference, to remove a
-combinational loop that the elaboration check found. Yosys EQY proved the
-two versions of mth_guard_stop equivalent, with every register matched and
-every partition proved by SAT. The full-suite cases were run one at a time
-with ``python3 dv/run_tests.py --suite full NAME``. Sets s00 to s07 of
-``make sweep`` ran on the release RTL, and sets s08 to s19 have not been
-run on it.
+Tree bf0295e differs from 3d7b1a0 in the DTSAT cause, which it raises only
+for a channel whose own nonzero step or trim move leaves its loop state at
+a limit, and in the guard's DTSAT status field, with their assertions and
+two cover points. It also limits two quality-limit assertions of
+mth_guard_stop to estimation blocks.
 
 Estimator and builds
 ~~~~~~~~~~~~~~~~~~~~
@@ -1716,8 +1702,8 @@ Targets
      - ``sndr ... above_bypass 0.5``, and for k252_s07 also the zero-skew
        limit, a known failure
      - 23.11 dB against a bypass of 23.12 dB, and 24.21 dB against a
-       bypass of 23.80 dB (``python3 dv/run_tests.py --suite full
-       trim_track_noise_k252_s07``, then the same with
+       bypass of 23.80 dB, on tree 3d7b1a0 (``python3 dv/run_tests.py
+       --suite full trim_track_noise_k252_s07``, then the same with
        trim_track_noise_k251_s11). Set s07 misses the target in the first
        track window after acquire, 12.91 dB against a bypass of 23.12 dB,
        a known failure, and the 14 windows after the quality event read
@@ -1739,8 +1725,8 @@ Targets
    * - Full grid, 252 frequencies with 20 sets, misses listed
      - ``make sweep``, ``make sweep-summary``
      - the set tables in dv/sweep (see Full sweep)
-     - sets s00 to s07 on the release RTL, 1,875 of 1,880 judged points
-       within and none below bypass, s08 to s19 not run. s07 misses at
+     - sets s00 to s07 on tree 3d7b1a0, 1,875 of 1,880 judged points
+       within and none below bypass (see Sign-off runs). s07 misses at
        251/512 (23.15 dB) and 252/512 (23.12 dB), each equal to its bypass
        figure, because its loop reads the wrong sign there and the stop
        holds the output. Past the capture range near fs/2 they
@@ -1760,17 +1746,16 @@ Targets
      - ``make power``
      - the estimator, solver, guard and trim rows of the Units table under
        Power over the sum of every instance
-     - not measured. mth_guard_det (0.220 mW), mth_xcorr (0.402 mW) and
-       mth_correct_level (2.462 mW) were replayed on the release RTL, and
-       the other 11 layout units were not, which gives no share (``make
-       power``).
+     - not measured. Seven of the 14 layout units are replayed on the
+       release RTL, and the rest are not (see Sign-off runs), so there is
+       no share (``make power``).
 
 Correctness and proofs
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The proofs and the random simulation of ``make formal`` passed on the
-release RTL in the ``bash .ci/run`` of the Status section (Formal proofs,
-Results).
+release RTL in the ``bash .ci/run`` of commit d54bbfd in 481 s. The times
+of single proofs under Formal proofs, Results are of tree 3d7b1a0.
 
 .. list-table::
    :header-rows: 1
@@ -2012,14 +1997,14 @@ Rules of the specification
        guard_stop_wait_gap_m4, guard_stop_wait_run_m4
      - the stop ends at the fourth signature commit of the new tone, and
        ``sndr`` within 3 dB of zero skew after the tone moves to 97/512:
-       67.14 dB on tree ddb5746 against a limit of 64.10 dB (``python3
+       67.14 dB on tree 3d7b1a0 against a limit of 64.10 dB (``python3
        dv/run_tests.py --suite full guard_stop_release_s07``)
    * - A stop on a stationary input keeps waiting
      - guard_stop_wait_stationary_s07 (full suite), guard_stop_wait_level_m4,
        guard_stop_wait_glide_m4
      - STOP_STAT at COUNT 0 with WAIT and one event, SEQ_STATUS.STOP set, and
        in the full-suite case ``sndr`` not more than 0.5 dB below bypass:
-       23.11 dB on tree ddb5746 against a bypass of 23.12 dB (``python3
+       23.11 dB on tree 3d7b1a0 against a bypass of 23.12 dB (``python3
        dv/run_tests.py --suite full guard_stop_wait_stationary_s07``)
    * - A tone that glides from above the band into it by less than
        STOP_SIG per commit keeps the stop waiting
@@ -2080,12 +2065,10 @@ Rules of the specification
 Sign-off checks
 ~~~~~~~~~~~~~~~
 
-The CI figures below come from one ``bash .ci/run`` of the release RTL in
-a fresh clone on 8 cores (see Status), made before the ci suite gained
-seven cases for design review findings. The M = 4 synthesis, the
-gate-level run, the format check and 13 of the 14 layouts also ran on the
-release RTL. A figure from tree ddb5746 names it, and that tree is from
-before the quality check (see Requirements map).
+The CI figures below come from the ``bash .ci/run`` of commit d54bbfd on
+the release RTL, in a fresh clone on 8 cores (see Status). The M = 4
+synthesis, the gate-level run, the format check and 11 of the 14 layouts
+are of the release RTL as well, and a figure from another tree names it.
 
 .. list-table::
    :header-rows: 1
@@ -2100,7 +2083,7 @@ before the quality check (see Requirements map).
      - ``make lint``
      - the five builds with a source list, waivers next to the code they
        cover and package-wide ones in scripts/lint_waivers.vlt
-     - clean on the five builds (61 s together with ``make elab``)
+     - clean on the five builds (41 s together with ``make elab``)
    * - No unintended latch, combinational loop, undriven or multiply
        driven net
      - ``make elab``
@@ -2112,51 +2095,48 @@ before the quality check (see Requirements map).
      - ``make test``
      - every ci case and the ci unit configurations, models built with
        ``--assert``, so an RTL assertion fails its case
-     - 295 passed, 0 failed, 6 known failures, 1,130 s on the ci suite
-       before its seven new cases (see Status)
+     - 304 passed, 0 failed, 7 known failures, 509 s
    * - CI in about half an hour
      - ``bash .ci/run``
      - wall time of every stage
-     - 28 min 27 s beside the layout of one unit. Lint and elaboration
-       took 59 s, ``make test`` 1,130 s, ``make coverage`` 6 s and the
-       mutants 505 s, one after the other, and the proofs ran beside them
-       in 684 s. The present suite passed in 86 min 36 s on 8 cores shared
-       with three layouts, power replays and the sweep (see Status), and
-       about 34 minutes on an idle machine is an estimate that was not run.
+     - 14 min 39 s beside one power replay. Lint and elaboration took
+       41 s, ``make test`` 509 s, ``make coverage`` 6 s and the mutants
+       318 s, one after the other, and the proofs ran beside them in 481 s
    * - 90 % of the lines and branches of the RTL, every exclusion with a
        reason, and the cover points
      - ``make coverage``
      - see Coverage
-     - 97.4 % of lines, 98.3 % of branches, 46 of 46 cover points
+     - 97.4 % of lines, 98.4 % of branches, 48 of 48 cover points
    * - Proofs at M = 4, each property also run as concurrent SVA
      - ``make formal``
      - status PASS for every proof, and the random simulation clean
-     - 8 proofs unbounded and 2,000,000 simulated cycles clean, 684 s
+     - 8 proofs unbounded and 2,000,000 simulated cycles clean, 481 s
    * - One-line RTL faults, every one killed or proved equivalent, at most
        two waived
      - ``make mutants MUTANT_UNITS=ci``
      - see Mutation testing
      - 71 rows, 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy,
-       m44 and m78 with mcy), none waived, 505 s
+       m44 and m78 with mcy), none waived, 318 s
    * - Full-size design synthesized and timed at 320 MHz, APB4 on the same
        clock
      - ``make synth``, ``make synth MTH_BUILD=m4``
      - setup slack before placement at WC
-     - M = 4 on the release RTL has 376,436 cells and +419.0 ps with no
-       failing endpoint (syn/results/synth_m4.txt), and the default build
-       611,045 cells and +422.1 ps with no failing endpoint
-       (syn/results/synth_default.txt).
+     - M = 4 on the release RTL has 375,815 cells and +419.0 ps with no
+       failing endpoint (syn/results/synth_m4.txt). The default build on
+       tree 3d7b1a0 has 611,045 cells and +422.1 ps with no failing
+       endpoint (syn/results/synth_default.txt)
    * - Every net routed, no router DRC violation, no negative setup or hold
        slack at WC and BC, with minimum and maximum delays on every port
      - ``make pnr MTH_UNIT=<unit>``
      - one unit at a time at M = 4 (see the README), syn/constraints.sdc
        with ``-min`` and ``-max`` input and output delays
-     - all 14 layout units on the release RTL, each with 0 unrouted
-       and 0 DRC (see Layout). The worst setup slack is +50.3 ps at WC in
-       mth_regs and the worst hold slack +5.2 ps at BC in mth_guard_det.
+     - 11 of the 14 layout units are current for the release RTL, each
+       with 0 unrouted and 0 DRC (see Layout). The worst setup slack is
+       +48.9 ps at WC in mth_regs and the worst hold slack +5.0 ps at BC in
+       mth_ingress
    * - Every timing exception with a reason
      - syn/constraints.sdc
-     - review of the file
+     - section RESET AND TEST MODE of the file
      - one false path, from i_rst_n and i_test_mode, in reports before
        placement only, with its reason in the file
    * - Synthesized netlist from X in Icarus leaves reset with every
@@ -2173,13 +2153,15 @@ before the quality check (see Requirements map).
    * - Every design review finding covered by a test or a run
      - the design review's Findings table
      - a covering test named in every row
-     - every row names one. The cases for C9, G4, G6, I4, J12, K1, K6, K8,
-       L4, L7 and L8 ran on rtl/ tree 3d7b1a0, L4 as a known failure, and
-       D12 is covered by model_check alone because no port shows it (design
-       review, Findings without a covering test). The cases of M1 to M5
-       come from probes of the release RTL (design review, Probes of the
-       release), and every one of them except guard_track_band_hold_m4 and
-       seq_offset_noncoherent_m4 is a known failure for its bypass margin
+     - every row names tests that exist: cases, unit configurations,
+       proofs or RTL assertions. The ci cases among them ran on the release
+       RTL.
+       The full-suite cases ran last on tree 3d7b1a0, except
+       est_five_tone_m4_t23 (A7), guard_fs8_acquire_reset_m4 and
+       guard_fs16_reset_default (H2) on tree ddb5746. D12 is covered by
+       model_check alone, because no port shows it. Every case of M1 to M5
+       except guard_track_band_hold_m4 and seq_offset_noncoherent_m4 is a
+       known failure for its bypass margin
    * - A check that cannot run fails
      - dv/run_tests.py, dv/formal/run_formal.sh, dv/coverage.py,
        ``make gls``, ``make power``
@@ -2241,9 +2223,8 @@ M = 4      375,815      80      30 s     91 s        pass
 The row is the netlist of the release RTL (tree bf0295e) from ``make synth
 MTH_BUILD=m4``, run with ``make gls`` on a machine shared with layout jobs.
 Reset took 6 cycles and the run 74, with 47 valid output cycles
-(376 samples) and the three reads. The netlists of earlier trees of release
-1.0 also passed. The x'' stage runs on a gated clock, so a
-zero-delay run of a correcting mode could race it. We have not run the
+(376 samples) and the three reads. The x'' stage runs on a gated clock, so
+a zero-delay run of a correcting mode could race it. We have not run the
 netlist with timing, in a mode other than bypass or with APB writes.
 
 Open points
@@ -2267,25 +2248,32 @@ Open points
 Status
 ------
 
-``bash .ci/run`` of the release commit 5f8f8f7 (rtl/ tree 3d7b1a0) passed
-in a fresh clone with an empty HOME on 8 cores in 28 min 27 s (1,707 s),
-while the same machine ran the layout of mth_gainoff. The stages printed
-these times, and the package installation took the rest:
+``bash .ci/run`` of commit d54bbfd passed on the release RTL (rtl/ tree
+bf0295e) in a fresh clone with an empty HOME on 8 cores in 14 min 39 s
+(879 s), beside one power replay. The stages printed these wall times, and
+the package installation took the rest:
 
-==============================  =======  =======  ======
-Stage                           Wall     User     System
-==============================  =======  =======  ======
-``make lint elab`` (-j 8)       59 s     117 s    4 s
-``make test``                   1,130 s  5,190 s  136 s
-``make coverage``               6 s      5 s      0 s
-``make mutants``                505 s    2,456 s  257 s
-``make formal``, beside them    684 s    778 s    9 s
-==============================  =======  =======  ======
+==============================  =======
+Stage                           Wall
+==============================  =======
+``make lint elab`` (-j 8)       41 s
+``make test``                   509 s
+``make coverage``               6 s
+``make mutants``                318 s
+``make formal``, beside them    481 s
+==============================  =======
 
-``make test`` ended with 295 passed, 0 failed and 6 known failures. The
-295 are 272 of the 278 ci cases, model_check, regs_header_check and the 21
-unit configurations of the ci suite. Each known failure missed only the
-figure line that it is listed for, at its listed figure:
+``make test`` ended with 304 passed, 0 failed and 7 known failures. The
+304 are 281 of the 288 ci cases, model_check, regs_header_check and the 21
+unit configurations of the ci suite. Coverage was 97.4 % of lines, 98.4 %
+of branches and 48 of 48 cover points. The mutant stage ran the 71 rows,
+66 killed and 5 proved equivalent, none waived, and the eight proofs
+passed.
+
+Each known failure missed only the figure line that it is listed for. The
+figures below were measured on tree 3d7b1a0, most of them in the ``bash
+.ci/run`` of commit 5f8f8f7, which also gives the figures of single ci
+cases in these notes:
 
 ================================  ================================================
 Case                              Figure
@@ -2293,6 +2281,7 @@ Case                              Figure
 guard_det_weak_fs8_m4             SNDR 51.49 dB, limit 70.13 dB
 guard_quality_before_event_s07    SNDR 12.91 dB in the first track window,
                                   bypass 23.12 dB
+guard_quality_phase_fs16_m4       SNDR 15.89 dB, bypass 73.13 dB
 guard_stop_before_event_s07       SNDR 12.91 dB in the first track window,
                                   bypass 23.12 dB
 plan_reverse_move_k252_s03        SNDR 26.48 dB, limit 70.33 dB
@@ -2300,44 +2289,9 @@ trim_runaway_k252_s01             SNDR 62.07 dB, limit 70.33 dB
 trim_runaway_k252_s03             SNDR 24.91 dB, limit 70.33 dB
 ================================  ================================================
 
-The ci suite has changed since this run. It gained seven cases for design
-review findings (guard_quality_dc_move_m4, guard_quality_k1_drift_default,
-guard_quality_pattern_m4, guard_quality_phase_fs16_m4,
-guard_stop_range_repeat_m4, guard_stop_range_wait_m4 and
-seq_duty_gates_m4), plan_offset_gain_one_m4 moved to the full suite, and
-the builds compile their run-once code at ``-O0`` (see Running). Four
-cases of the DTSAT cause and the COMMIT in off joined it later. The
-present suite has 288 cases, and guard_quality_phase_fs16_m4 is a known
-failure.
-
-``bash .ci/run`` of the present suite, on commit e6aaf1e (the release RTL),
-passed in one piece in a fresh clone with an empty HOME in 86 min 36 s
-(5,196 s). The 8 cores were shared with three unit layouts, power replays,
-the default-build synthesis and two sweep jobs for most of the run, so the
-wall times below say little about an idle machine. Measured CPU seconds of
-the cases and builds give about 34 minutes there, an estimate that was not
-run.
-
-==============================  =======  =======  ======
-Stage                           Wall     User     System
-==============================  =======  =======  ======
-``make lint elab`` (-j 8)       231 s    145 s    5 s
-``make test``                   4,152 s  5,025 s  158 s
-``make coverage``               7 s      6 s      0 s
-``make mutants``                796 s    3,375 s  321 s
-``make formal``, beside them    304 s    421 s    9 s
-==============================  =======  =======  ======
-
-``make test`` ended with 300 passed, 0 failed and 7 known failures (the
-284 ci cases, model_check, regs_header_check and the unit configurations
-of the ci suite), each known failure missing only its listed figure.
-Coverage was 97.4 % of lines (1,462 of 1,501), 98.4 % of branches (882 of
-896) and 46 of 46 cover points. The mutant stage ran the 71 rows, 66 killed
-and 5 proved equivalent, none waived, and the eight proofs passed.
-
-The full-suite cases below were run with
-``python3 dv/run_tests.py --build DIR --suite full NAME``, the first five on
-the release RTL and the last three on tree ddb5746, before the quality check:
+The full-suite cases below were run with ``python3 dv/run_tests.py --build
+DIR --suite full NAME``, the first five on tree 3d7b1a0 and the last three
+on tree ddb5746, which is from before the quality check:
 
 =================================  =============  ==============================
 Case                               Result         Figure
@@ -2354,36 +2308,25 @@ est_five_tone_m4_t23               known failure  SFDR 81.84 dB, limit 85 dB
 =================================  =============  ==============================
 
 Each known failure there also missed only its listed figure line. The
-bypass and hold_factory cases of m4_t15, m8_t27 and m16_t19 and the unit
-configurations of the full suite have not been run on the release RTL or on
-tree ddb5746. The cases of the design review's findings ran on the release
-RTL, with their figures in its Findings table.
-
-``make synth`` of both builds, ``make gls``, ``make format-check``, sets
-s00 to s07 of ``make sweep``, the 14 layouts and the power replays of
-mth_guard_det, mth_xcorr and mth_correct_level also ran on the release RTL
-(see Release figures and Full sweep). These runs are still open:
-
-* the power replays of the other 11 layout units, so the power share has
-  no figure
-* sets s08 to s19 of ``make sweep``
-
-Lint of the harness sources and BLOCK_COUNT past its wrap have not been
-run on any revision.
+full-suite cases of the design review's findings ran on tree 3d7b1a0, with
+their figures in its Findings table. The bypass and hold_factory cases of
+m4_t15, m8_t27 and m16_t19 and the unit configurations of the full suite
+have no run on the release RTL. Lint of the harness sources and
+BLOCK_COUNT past its wrap have not been run on any revision.
 
 Release figures
 ---------------
 
 These are the figures of release 1.0 beyond the requirement targets of the
 Requirements map, and the detail behind its known issues. The release RTL is
-rtl/ tree 3d7b1a0. A figure measured on an earlier tree names it, and every
-earlier tree is from before the quality check.
+rtl/ tree bf0295e, and a figure measured on an earlier tree names it.
 
 Loops, guard and stop
 ~~~~~~~~~~~~~~~~~~~~~
 
-Rows with ``make test`` come from the ``bash .ci/run`` of Status. The
-double-model rows run the algorithm's model, not the RTL.
+Rows with ``make test`` come from the ``bash .ci/run`` of commit 5f8f8f7 on
+tree 3d7b1a0 (see Status). The double-model rows run the algorithm's model,
+not the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -2421,15 +2364,13 @@ double-model rows run the algorithm's model, not the RTL.
    * - The same with 0.5 LSB of noise, set s07
      - not more than 0.5 dB below bypass
      - the loop reads the wrong sign and the runaway stop holds the output
-       at 23.11 dB, 0.01 dB below bypass
+       at 23.11 dB, 0.01 dB below bypass, on tree 3d7b1a0
      - ``python3 dv/run_tests.py --suite full trim_track_noise_k252_s07``
    * - The same set from acquire into track, the first 15 track windows
      - not more than 0.5 dB below bypass
      - missed for the first window only, 12.91 dB against a bypass of
        23.12 dB, measured with the set that acquire left before the quality
-       event at that commit. The 14 windows after it read 23.11 to 23.12 dB.
-       Before the quality check the output stayed at 11.68 to 12.91 dB
-       until RUN_LIM acted 14 windows later
+       event at that commit. The 14 windows after it read 23.11 to 23.12 dB
      - ``make test`` (guard_quality_before_event_s07,
        guard_stop_before_event_s07)
    * - Tries on the same wrong-signed input, set s07, STOP_HOLD 4
@@ -2437,7 +2378,7 @@ double-model rows run the algorithm's model, not the RTL.
        1.6 dB that the specification admits
      - stop windows 23.11 to 23.12 dB, try windows down to 21.63 dB
        (1.49 dB below bypass), each try ended by a quality event with the
-       back-off doubled
+       back-off doubled, on tree 3d7b1a0
      - ``python3 dv/run_tests.py --suite full guard_quality_retry_s07``
    * - A loop that reads the right sign above the band, with acquire jumps,
        249/512, set s01, 0.5 LSB of noise
@@ -2458,14 +2399,14 @@ double-model rows run the algorithm's model, not the RTL.
    * - Code walk in track, 251/512, 0.5 LSB of noise, set s11, 120 track
        blocks
      - not more than 0.5 dB below bypass
-     - 24.21 dB against a bypass of 23.80 dB (the earlier stop let the
-       codes walk to 38 and 54 and end 11.4 dB below bypass in the double
-       model)
+     - 24.21 dB against a bypass of 23.80 dB on tree 3d7b1a0. A stop on
+       the loop state alone lets the codes walk to 38 and 54 and end
+       11.4 dB below bypass in the double model
      - ``python3 dv/run_tests.py --suite full trim_track_noise_k251_s11``
    * - Recovery without software: s07 at 252/512 stops in track, then the
        tone moves to 97/512
      - within 3 dB of zero skew, no register write
-     - 67.14 dB against a limit of 64.10 dB
+     - 67.14 dB against a limit of 64.10 dB on tree 3d7b1a0
      - ``python3 dv/run_tests.py --suite full guard_stop_release_s07``
    * - A waiting stop after a limit event on inputs that do not end it: a
        tone that glides into the band (QUAL_LIM 0), the mirror 4/512
@@ -2495,8 +2436,7 @@ double-model rows run the algorithm's model, not the RTL.
        --run-rule off --qual-lim 0 [--trim-off] --taps 31`` (23, 15)
    * - Acquire then track at 249 and 252/512
      - within 3 dB, no code moved back
-     - 7 of 8 within (72.60 to 74.88 dB), 252/512 s03 26.48 dB (25.05 dB
-       before the quality check)
+     - 7 of 8 within (72.60 to 74.88 dB), 252/512 s03 26.48 dB
      - ``make test`` (plan_reverse_move_*)
    * - Tone at a critical frequency from reset (fs/8 on M = 4, fs/16 on
        M = 8)
@@ -2523,9 +2463,9 @@ Sign-off runs
 ~~~~~~~~~~~~~
 
 The release RTL is rtl/ tree bf0295e. The M = 4 synthesis, the gate-level
-run and the power tables are of it. The default-build synthesis is of tree
-3d7b1a0, which differs only in the DTSAT cause and two assertions, and its
-row names it.
+run, the seven power tables and the CI run below are of it. The
+default-build synthesis is of tree 3d7b1a0, whose difference from bf0295e
+the Requirements map gives.
 
 .. list-table::
    :header-rows: 1
@@ -2549,8 +2489,7 @@ row names it.
    * - Cells and setup slack before placement, default build
      - ≥ 0
      - 611,045 cells, +422.1 ps at WC, no failing endpoint, on tree
-       3d7b1a0. The run on bf0295e stopped in Yosys after 68 minutes when
-       the disk filled, and was not repeated
+       3d7b1a0
      - ``make synth`` (table syn/results/synth_default.txt)
    * - Gate level, M = 4 netlist from X
      - control outputs known after reset, one test
@@ -2564,29 +2503,25 @@ row names it.
        windows clocked 6.69 % of the window), mth_ingress 1.161 mW, mth_solve
        0.048 mW, mth_correct_coef 0.194 mW, the eight skew lanes 0.29 to
        0.59 mW each and the eight x' lanes 1.03 to 1.05 mW each, replayed on
-       the release RTL. mth_regs, mth_guard, mth_gainoff and the x'' lanes
-       are laid out but not replayed. mth_guard_det, mth_xcorr and
-       mth_correct_level have no layout with the present constraints and no
-       replay (tables in dv/power/results)
+       the release RTL (tables in dv/power/results)
      - ``make power``, ``make power-summary``
    * - Formal, M = 4
      - proofs complete
      - 8 proofs unbounded (timer, handoff with trim moves, bank, commit,
        exact rollback, frozen blocks and the runaway stop's write and
        counter, duty cycle, block-end order for every L with off blocks,
-       track order) and the 2,000,000-cycle twin simulation clean. The
-       order proof took 684 s of its 1,800 s limit beside the other CI
-       stages
+       track order) and the 2,000,000-cycle twin simulation clean, in
+       481 s beside the other CI stages
      - ``make formal``
    * - Coverage of the RTL by the ci cases
      - 90 % of lines and branches
-     - 97.4 % of lines, 98.3 % of branches, 46 of 46 cover points
+     - 97.4 % of lines, 98.4 % of branches, 48 of 48 cover points
      - ``make coverage``
    * - Mutants
      - every one killed, at most two waived
      - 71 rows, 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy,
        m44 and m78 with mcy, each from any power-up state), none waived,
-       505 s
+       318 s
      - ``make mutants MUTANT_UNITS=ci``
    * - CI
      - about 30 minutes
@@ -2596,14 +2531,22 @@ row names it.
        (304 passed, 0 failed, 7 known failures), coverage 6 s (97.4 % of
        lines, 98.4 % of branches, 48 of 48 cover points), mutants 318 s
        (71 rows, 66 killed, 5 proved), with the 8 proofs (481 s) beside them
-       from the start. Two earlier runs of the same suite stopped in the
-       mutant stage when the disk filled, after the same test and coverage
-       results
+       from the start
      - ``bash .ci/run``
    * - RTL formatted with Verible
      - clean
      - clean on the release RTL
      - ``make format-check``
+
+These runs have not yet been made on the release RTL:
+
+* the layouts of mth_guard_det, mth_xcorr and mth_correct_level with the
+  present constraints
+* the power replays of mth_regs, mth_guard, mth_gainoff, the x'' lanes
+  (mth_deriv_lane_x2), mth_guard_det, mth_xcorr and mth_correct_level, so
+  the power share has no figure
+* the default-build synthesis
+* sets s00 to s19 of ``make sweep``
 
 Layout
 ~~~~~~
@@ -2667,16 +2610,11 @@ mth_pwrseq             9,247   0         0    +229.3    +584.8    +43.4    +9.2 
 mth_guard              26,197  0         0    +240.1    +575.6    +58.6    +8.3     present
 =====================  ======  ========  ===  ========  ========  =======  =======  =======
 
-With the present constraints the hold buffers at the ports grew mth_regs
-from 14,229 to 17,001 cells and mth_guard from 23,185 to 26,197, and the
-mth_regs setup slack at WC is +48.9 ps, which leaves little margin. The
-differentiator lanes came out as before, because their inputs reach
-registers only through adder trees. mth_guard took 53 minutes and mth_regs
-44 minutes, run side by side with mth_gainoff, whose first run was ended in
-detailed routing by the memory limit of the machine. The run of
-mth_guard_det with the present constraints was ended after 15 minutes by a
-full disk, and mth_xcorr and mth_correct_level were not started, so all
-three wait for their layouts.
+The hold buffers at the ports add about 2,800 cells to mth_regs and 3,000
+to mth_guard, and the mth_regs setup slack of +48.9 ps at WC leaves little
+margin. The differentiator lanes need few of them, because their inputs
+reach registers only through adder trees. mth_guard took 53 minutes and
+mth_regs 44 minutes, run side by side with mth_gainoff.
 
 A syn/constraints.sdc that defines no ctl_clock leaves the settle window
 registers of mth_pwrseq without a clock. On such an SDC the check fails the
@@ -2698,19 +2636,16 @@ above the differentiator band. These notes add the figures we measured.
   data path unit took 10 to 40 minutes on a loaded machine, most of it in
   the Verilator build and in OpenSTA reading the VCD, and an x'' lane
   writes a VCD of about 6 GB. Seven units have tables of the release RTL
-  with the present constraints (see Sign-off runs). mth_regs, mth_guard,
-  mth_gainoff and the x'' lanes are laid out and not replayed, and
-  mth_guard_det, mth_xcorr and mth_correct_level have no layout with the
-  present constraints, so ``make power`` and ``make power-summary`` fail
-  and name them. A power table is keyed on the rtl/ tree and the case, not
+  with the present constraints, and until the other seven are replayed
+  (see Sign-off runs) ``make power`` and ``make power-summary`` fail and
+  name them. A power table is keyed on the rtl/ tree and the case, not
   on the layout, so a unit laid out again on the same RTL needs
   ``POWER_RERUN=1``.
-* Full sweep. Sets s00 to s07 ran on the release RTL, and 1,875 of their
-  1,880 judged points are within 3 dB with none below bypass. The misses
-  are 252/512 on s01 and s03, past the capture range near fs/2, 251 and
+* Full sweep. On tree 3d7b1a0, 1,875 of the 1,880 judged points of sets
+  s00 to s07 are within 3 dB with none below bypass. The misses are
+  252/512 on s01 and s03, past the capture range near fs/2, 251 and
   252/512 on s07, where the stop holds the bypass SNDR of a wrong-signed
-  loop, and the late acquire jump at 56/512 on s02 (see Full sweep). Sets
-  s08 to s19 have not been run on the release RTL.
+  loop, and the late acquire jump at 56/512 on s02 (see Full sweep).
 * Tones beside (2j+1)·fs/(4M) in track (design review M1 and M2). Each
   half of the track window holds one group, so within a half a channel sees
   such a tone with nearly the same size and alternating sign in every
@@ -2731,10 +2666,11 @@ above the differentiator band. These notes add the figures we measured.
   72.04 dB), and KGAIN 15 only delays the loss
   (guard_track_band_kgain15_m4). No DUTY, QUAL_LIM or LLOG setting avoids
   it. Every sweep tone (k/512 fs at L = 4096) falls on a zero of the
-  pattern, so the sweep cannot see this. The table comes from
-  ``python3 dv/run_tests.py --suite full guard_track_band_sweep_m4
-  guard_track_band_fs32_default``, each point from reset in track at
-  DUTY 0, 0.9 of full scale and zero mismatch, one record after 20 blocks:
+  pattern, so the sweep cannot see this. The figures are of tree 3d7b1a0,
+  and the table comes from ``python3 dv/run_tests.py --suite full
+  guard_track_band_sweep_m4 guard_track_band_fs32_default``, each point
+  from reset in track at DUTY 0, 0.9 of full scale and zero mismatch, one
+  record after 20 blocks:
 
   ==================  ============  ============  ===========
   Offset from fs/16   Tone (fs)     SNDR (dB)     Bypass (dB)
@@ -2888,10 +2824,11 @@ mth_guard else arms          the else arm of the conditional operator in
 Results
 ~~~~~~~
 
-``make coverage`` ran in the ``bash .ci/run`` of the Status section. It
-took the data of ``make test`` for all 278 ci cases (272 passed and 6 known
-failures), ran no case itself and finished in 6 s. It gave 97.4 % of lines
-(1462 of 1501), 98.3 % of branches (881 of 896) and 46 of 46 cover points:
+In the ``bash .ci/run`` of commit d54bbfd on the release RTL, ``make
+coverage`` gave 97.4 % of lines, 98.4 % of branches and 48 of 48 cover
+points in 6 s. The figures per file below are of the ``bash .ci/run`` of
+commit 5f8f8f7 on tree 3d7b1a0, which took the data of ``make test`` for
+its 278 ci cases and ran no case itself:
 
 ========================  ====================  ====================
 File                      Lines                 Branches
@@ -2934,33 +2871,9 @@ branches of mth_xcorr are the saturation arms of the 48-bit accumulator
 branch each of mth_guard_bank, mth_guard_stop and mth_regs_status) are not
 named by the run.
 
-On an earlier RTL no ci case reached the ten arms below. They are
-saturation and zero-register arms, and each needs a directed case.
-
-====================  ====  ===========================================
-File                  Line  Arm not hit
-====================  ====  ===========================================
-mth_xcorr.sv          227   48-bit accumulator saturation (three arms)
-mth_xcorr.sv          230   pair count saturation
-mth_gainoff.sv        60    offset step rounding saturation
-mth_gainoff.sv        69    gain step rounding saturation
-mth_regs_status.sv    93    status counter stuck at COUNT_MAX
-mth_pwrseq.sv         164   SETTLE_K of 0 read as 1
-mth_trim.sv           223   TRIM_COUNT of 0 read as 1
-mth_guard.sv          503   WINDOW of 0 read as 1
-====================  ====  ===========================================
-
-seq_settle_k_zero_m4, trim_count_zero_m4 and guard_window_zero_m4 were
-added since for the last three arms. In the release run every branch of
-mth_pwrseq, mth_pwrseq_settle and mth_trim is hit, while mth_guard still
-misses one branch that the run does not name. The line numbers of the
-table are those of the earlier RTL.
-
 The test plan's cover points are cover properties at the end of the units,
-and the target fails when one is never hit. A second run with the 16 below
-in place (``make coverage``, 473 s on the shared machine) gave the same
-line and branch figures and hit all 16. The RTL has gained cover points
-since (25 on the release RTL), which the table does not list.
+and the target fails when one is never hit. The release RTL has 48, and
+the run of d54bbfd hit every one. The 16 of the test plan are these:
 
 ==================  ===================================================
 Unit                Cover points
@@ -3160,20 +3073,15 @@ sources.txt of the layout::
 Result
 ~~~~~~
 
-The share is not measured. ``make power`` has not been run on the release
-RTL. On tree ddb5746 the three units laid out on it were replayed
-(mth_guard 0.148 mW, mth_pwrseq 0.078 mW, mth_regs 1.043 mW, tables in
-dv/power/results), and the other eleven units have no layout on that tree.
-
-Earlier runs replayed subsets of the units on earlier RTL, each with every
-window cycle matching the RTL outputs and every cell pin annotated from the
-VCD. In the first of them (mth_xcorr, mth_trim and mth_pwrseq) the
-estimator clock was open in 9,025 of the 139,264 window cycles (one
-estimation block of 8,704 cycles and the work on its result) and the guard
-and trim clock in 9,319. These runs did not cover every unit and gave no
-share.
+The share is not measured, because seven of the 14 layout units have no
+replay on the release RTL (see Sign-off runs). mth_regs and mth_guard have
+tables of tree ddb5746 (1.043 and 0.148 mW), and mth_guard_det, mth_xcorr
+and mth_correct_level have tables of tree 3d7b1a0 (0.220, 0.402 and
+2.462 mW) from layouts that are now stale. The tables of mth_guard_det and
+mth_xcorr count the estimator clock open in 9,025 of the 139,264 window
+cycles (one estimation block of 8,704 cycles and the work on its result).
+dv/power/summary.txt is of tree ddb5746 and does not yet hold the tables
+of the release RTL.
 
 Not measured: gate-level glitches (the replay is zero delay), the BC corner,
-and any case other than the five-tone track window. The earlier figure on the
-synthesized whole netlist (0.27 % of 588 mW) is withdrawn, because OpenSTA
-propagated most of its activity and overstated the differentiators.
+and any case other than the five-tone track window.
