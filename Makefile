@@ -111,7 +111,8 @@ synth:
 # run, without source positions, and on the text of syn/config.mk,
 # syn/constraints.sdc and syn/cts_hold.tcl. An RTL edit that leaves the unit's
 # logic and ports alone keeps the layout current, and an edit of any of the
-# three files makes every layout stale. The unit's table is removed when the
+# three files makes every layout stale. The flow tracks none of them, so
+# every run starts from an empty folder. The unit's table is removed when the
 # run starts, so a run that ends without a summary leaves none, and the key
 # is recorded in the layout folder (sources.txt) only when the run passes, so
 # a power replay never reads a failed or unfinished layout.
@@ -119,8 +120,8 @@ pnr:
 	@$(call need,yosys openroad $(PYTHON))
 	@$(need_flow)
 	@test -n "$(filter $(MTH_UNIT),$(UNITS))" || { echo "error: MTH_UNIT must be one of $(UNITS)" >&2; exit 1; }
+	rm -rf $(BUILD_DIR)/pnr/$(MTH_UNIT) syn/results/pnr_$(MTH_UNIT).txt
 	@mkdir -p $(BUILD_DIR)/pnr/$(MTH_UNIT)
-	rm -f $(BUILD_DIR)/pnr/$(MTH_UNIT)/sources.txt $(BUILD_DIR)/pnr/$(MTH_UNIT)/rtl_tree.txt syn/results/pnr_$(MTH_UNIT).txt
 	$(PYTHON) syn/pnr_table.py --print-revision --unit $(MTH_UNIT) --build $(PNR_BUILD) >$(BUILD_DIR)/pnr/$(MTH_UNIT)/pending.txt
 	$(FLOW_MAKE) WORK_HOME=$(BUILD_DIR)/pnr/$(MTH_UNIT) MTH_BUILD=$(PNR_BUILD) MTH_UNIT=$(MTH_UNIT) finish
 	rm -f $(BUILD_DIR)/pnr/$(MTH_UNIT)/summary.txt

@@ -85,7 +85,7 @@ export HOLD_SLACK_MARGIN = 10
 # Units behind a clock gate of mth_top (x2_clk, est_clk, ctl_clk) take a lower
 # minimum input delay in syn/constraints.sdc.
 mth_gated_units := mth_deriv_lane_x2 mth_xcorr mth_solve mth_gainoff mth_guard_det \
-  mth_guard mth_trim mth_pwrseq
+  mth_guard mth_guard_bank mth_trim mth_pwrseq
 export MTH_GATED_CLOCK = $(if $(filter $(MTH_UNIT),$(mth_gated_units)),1,0)
 
 # The flow's timing repair after the clock tree is replaced by

@@ -20,15 +20,16 @@ set_clock_uncertainty 50 [all_clocks]
 # logic on the far side, which leaves 60 % of the cycle to the block at an
 # input and 70 % at an output.
 #
-# The earliest input change is bounded for any source, because some ports are
-# driven by registers of mth_top that belong to no laid-out unit and so have
-# no unit tree in front of them. Skew between the clock pins of units and top
-# registers is taken as part of the uncertainty. The bound is the fast-corner
-# clock-to-Q of the mapped flop (DFFHQx4, 46.2 ps), rounded down. A unit
-# behind a clock gate of mth_top (MTH_GATED_CLOCK from syn/config.mk) sees its
-# own clock later by the gate's delay (ICGx1, up to 26 ps at 5.76 fF), so its
-# bound is 20 ps. Every unit output is launched by a register, so the same
-# bound holds for it without a minimum output delay.
+# The earliest input change is bounded for any source. Some ports are driven
+# by registers of mth_top that belong to no laid-out unit, so the source is
+# taken with no tree of its own, and the bound is the fast-corner clock-to-Q
+# of DFFHQx4, the only flop the flow maps (46.2 ps), rounded down. The
+# top-level tree must balance the branches behind the clock gates of mth_top
+# against those on i_clk at the unit clock pins, with the residual skew inside
+# the uncertainty. A unit behind a gate (MTH_GATED_CLOCK from syn/config.mk)
+# keeps a further 25 ps for the gate's share of that skew. Outputs have no
+# minimum delay, because every path into a unit starts at a register or at a
+# block port and so meets the bound already.
 set in_max 1250
 set in_min 45
 if {[info exists ::env(MTH_GATED_CLOCK)] && $::env(MTH_GATED_CLOCK)} {

@@ -40,6 +40,24 @@ if { $unrouted > 0 } { lappend failures "unrouted nets" }
 if { $drc > 0 } { lappend failures "router DRC" }
 puts $out ""
 
+# FLOPS
+# The minimum input delay in syn/constraints.sdc is the clock-to-Q of
+# DFFHQx4, so any other register cell fails the layout.
+set other_flops 0
+foreach inst [$block getInsts] {
+  set master [[$inst getMaster] getName]
+  if { [string match {DFF*} $master] || [string match {DHL*} $master] ||
+       [string match {DLL*} $master] || [string match {SDF*} $master] ||
+       [string match {ASYNC*} $master] || [string match {ICG*} $master] } {
+    if { $master != "DFFHQx4_ASAP7_75t_R" } {
+      incr other_flops
+    }
+  }
+}
+puts $out "Registers other than DFFHQx4: $other_flops"
+if { $other_flops > 0 } { lappend failures "registers other than DFFHQx4" }
+puts $out ""
+
 # CONSTRAINTS
 # A register without a clock or an endpoint without a check is never timed,
 # so the slacks below would not cover it. Every such pin fails the layout.

@@ -25,6 +25,7 @@ LINES = {
     "cells header": re.compile(r"Unit\s+Cells"),
     "total": re.compile(r"total\s+(\d+)"),
     "unrouted": re.compile(r"Unrouted nets: (\d+)"),
+    "flops": re.compile(r"Registers other than DFFHQx4: (\d+)"),
     "drc": re.compile(r"Router DRC violations: (\d+)"),
     "check": re.compile(r"(Unclocked register pins|Unconstrained endpoints|Inputs without input delay"
                         r"|Outputs without output delay|Combinational loops): (\d+)"),
@@ -195,7 +196,7 @@ def parse_summary(path, unit, build):
             values["title"] = text
         elif kind == "total":
             values["cells"] = match[1]
-        elif kind in ("unrouted", "drc", "result"):
+        elif kind in ("unrouted", "drc", "result", "flops"):
             values[kind] = match[1]
         elif kind == "check":
             values[CHECKS[match[1]]] = match[2]
@@ -203,7 +204,7 @@ def parse_summary(path, unit, build):
             values[f"{match[1]}_slack_{match[2].lower()}_ps"] = match[3] if kind == "slack" else "-"
         elif kind == "tns":
             values["setup_tns_wc_ps"] = match[1]
-    needed = ["title", "cells", "unrouted", "drc", *CHECKS.values(), "setup_slack_wc_ps",
+    needed = ["title", "cells", "unrouted", "drc", "flops", *CHECKS.values(), "setup_slack_wc_ps",
               "hold_slack_wc_ps", "setup_slack_bc_ps", "hold_slack_bc_ps", "result"]
     absent = [name for name in needed if name not in values]
     if absent:
@@ -268,9 +269,9 @@ def main():
         "# Elapsed time lines of the flow's step logs.",
         f"#{'quantity':<22}  value",
     ]
-    order = ["cells", "unrouted", "drc", *CHECKS.values(), "setup_slack_wc_ps", "hold_slack_wc_ps",
+    order = ["cells", "unrouted", "drc", "flops", *CHECKS.values(), "setup_slack_wc_ps", "hold_slack_wc_ps",
              "setup_slack_bc_ps", "hold_slack_bc_ps", "setup_tns_wc_ps", "wall_time_s", "result"]
-    names = {"unrouted": "unrouted_nets", "drc": "drc_violations"}
+    names = {"unrouted": "unrouted_nets", "drc": "drc_violations", "flops": "other_registers"}
     for key in order:
         if key in values:
             lines.append(f"{names.get(key, key):<23}  {values[key]}")
