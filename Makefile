@@ -108,10 +108,12 @@ synth:
 # register pins, unconstrained endpoints, ports without delay, combinational
 # loops and any check_timing message it does not know. The layout and its
 # table are keyed on the unit as synthesis elaborates it at the start of the
-# run, without source positions, and on the text of syn/config.mk,
-# syn/constraints.sdc and syn/cts_hold.tcl. An RTL edit that leaves the unit's
-# logic and ports alone keeps the layout current, and an edit of any of the
-# three files makes every layout stale. The flow tracks none of them, so
+# run, without source positions, on every variable that syn/config.mk exports
+# as the flow reads it for that unit, and on the text of syn/constraints.sdc
+# and syn/cts_hold.tcl. An RTL edit that leaves the unit's logic and ports
+# alone keeps the layout current, a setting of one unit leaves the others
+# current, and an edit of either file makes every layout stale. The flow
+# tracks none of them, so
 # every run starts from an empty folder. The unit's table is removed when the
 # run starts, so a run that ends without a summary leaves none, and the key
 # is recorded in the layout folder (sources.txt) only when the run passes, so

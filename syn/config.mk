@@ -74,8 +74,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 # The sequencer has few cells behind many ports, so its die is sized for the
-# pin perimeter rather than for the cells.
-export CORE_UTILIZATION = $(if $(filter mth_pwrseq,$(MTH_UNIT)),15,45)
+# pin perimeter rather than for the cells. mth_regs takes about 6,200 hold
+# buffers at its ports after placement and does not route at 45 %.
+mth_utilization_mth_pwrseq := 15
+mth_utilization_mth_regs := 30
+export CORE_UTILIZATION = $(or $(mth_utilization_$(MTH_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60

@@ -67,10 +67,12 @@ def fail(unit, reason):
     sys.exit(f"error: unit {unit}: {reason}")
 
 
-@functools.cache
-def flow_settings(unit, build=PNR_BUILD):
-    """FLOW_VARIABLES of one unit, evaluated by make from syn/config.mk as the flow includes it."""
-    show = "".join(f"$(info {name}=$({name}))\n" for name in FLOW_VARIABLES) + "show: ;\n"
+EXPORT = re.compile(r"^export\s+(\w+)", re.M)
+
+
+def evaluate(unit, build, names):
+    """Variables of one unit, evaluated by make from syn/config.mk as the flow includes it."""
+    show = "".join(f"$(info {name}=$({name}))\n" for name in names) + "show: ;\n"
     # A parent make passes its own command-line variables down through MAKEFLAGS.
     environment = {name: value for name, value in os.environ.items()
                    if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
@@ -82,12 +84,19 @@ def flow_settings(unit, build=PNR_BUILD):
         fail(unit, "make is not on PATH")
     if run.returncode:
         fail(unit, f"make cannot read {CONFIG}: {run.stderr.strip()}")
-    settings = {}
+    values = {}
     for line in run.stdout.splitlines():
         name, equals, value = line.partition("=")
-        if not equals or name not in FLOW_VARIABLES:
+        if not equals or name not in names:
             fail(unit, f"unexpected line from make on {CONFIG}: {line}")
-        settings[name] = value.split()
+        values[name] = value
+    return values
+
+
+@functools.cache
+def flow_settings(unit, build=PNR_BUILD):
+    """FLOW_VARIABLES of one unit, split into words."""
+    settings = {name: value.split() for name, value in evaluate(unit, build, FLOW_VARIABLES).items()}
     if settings["SYNTH_HDL_FRONTEND"] != ["slang"]:
         frontend = " ".join(settings["SYNTH_HDL_FRONTEND"])
         fail(unit, f"{CONFIG} sets SYNTH_HDL_FRONTEND to '{frontend}', "
@@ -95,6 +104,15 @@ def flow_settings(unit, build=PNR_BUILD):
     if len(settings["DESIGN_NAME"]) != 1 or len(settings["VERILOG_TOP_PARAMS"]) % 2:
         fail(unit, f"{CONFIG} gives no single DESIGN_NAME or an odd VERILOG_TOP_PARAMS")
     return settings
+
+
+def flow_exports(unit, build=PNR_BUILD):
+    """Every variable that syn/config.mk exports to the flow, as it reads for this unit. The
+    checkout's path is replaced, so the key does not depend on where the tree sits."""
+    names = tuple(dict.fromkeys(EXPORT.findall((ROOT / CONFIG).read_text())))
+    values = evaluate(unit, build, names)
+    return [f"{name}={' '.join(values[name].split()).replace(str(ROOT), '<root>')}"
+            for name in names]
 
 
 def unit_module(unit, build=PNR_BUILD):
@@ -124,7 +142,7 @@ def elaborate_script(unit, build, rtlil):
 
 def elaborated(unit, build=PNR_BUILD):
     """SHA-1 of the unit's RTLIL after elaboration, without source positions, with the
-    text of the flow settings, the constraints and the hold repair script."""
+    flow settings of the unit, the text of the constraints and the hold repair script."""
     with tempfile.TemporaryDirectory(prefix="mth_key_") as folder:
         script = pathlib.Path(folder) / "elaborate.ys"
         log = pathlib.Path(folder) / "yosys.log"
@@ -152,9 +170,11 @@ def elaborated(unit, build=PNR_BUILD):
     lines = [line for line in text.splitlines()
              if not SOURCE_POSITION.match(line) and not line.startswith("#")]
 
-    # The constraints, the flow settings and the hold repair decide the layout
-    # as much as the logic does, so their text is part of the key.
-    for name in (CONFIG, SDC, HOLD_REPAIR):
+    # The flow settings, the constraints and the hold repair decide the layout
+    # as much as the logic does. The settings enter as the flow sees them for
+    # this unit, so a setting of another unit leaves the key alone.
+    lines += [f"# {CONFIG}", *flow_exports(unit, build)]
+    for name in (SDC, HOLD_REPAIR):
         lines += [f"# {name}", *(ROOT / name).read_text().splitlines()]
     return hashlib.sha1("\n".join(lines).encode()).hexdigest()
 
