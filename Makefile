@@ -113,11 +113,11 @@ synth:
 # and syn/cts_hold.tcl. An RTL edit that leaves the unit's logic and ports
 # alone keeps the layout current, a setting of one unit leaves the others
 # current, and an edit of either file makes every layout stale. The flow
-# tracks none of them, so
-# every run starts from an empty folder. The unit's table is removed when the
-# run starts, so a run that ends without a summary leaves none, and the key
-# is recorded in the layout folder (sources.txt) only when the run passes, so
-# a power replay never reads a failed or unfinished layout.
+# tracks none of them, so every run starts from an empty folder. The unit's
+# table is removed when the run starts, so a run that ends without a summary
+# leaves none, and the key is recorded in the layout folder (sources.txt)
+# only when the run passes, so a power replay never reads a failed or
+# unfinished layout.
 pnr:
 	@$(call need,yosys openroad $(PYTHON))
 	@$(need_flow)
