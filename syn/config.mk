@@ -74,10 +74,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 # The sequencer has few cells behind many ports, so its die is sized for the
-# pin perimeter rather than for the cells. mth_regs takes about 6,200 hold
-# buffers at its ports after placement and does not route at 45 %.
+# pin perimeter rather than for the cells. The hold buffers at the ports of
+# mth_regs and the three largest units arrive after placement (6,800 in
+# mth_regs, 10,300 in mth_guard_det), and at 45 % global routing overflows.
 mth_utilization_mth_pwrseq := 15
 mth_utilization_mth_regs := 30
+mth_utilization_mth_guard_det := 35
+mth_utilization_mth_xcorr := 35
+mth_utilization_mth_correct_level := 35
 export CORE_UTILIZATION = $(or $(mth_utilization_$(MTH_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
