@@ -287,8 +287,8 @@ Findings
        with sub-unit tops for units that are past the limit themselves.
      - Outside CI, make synth MTH_BUILD=m4 and make pnr MTH_UNIT=<unit> for
        every unit, whose figures the README gives. On the release RTL the
-       M = 4 build has 375,815 cells, and 11 of the 14 layout units are
-       laid out with the present constraints.
+       M = 4 build has 375,815 cells, and 13 of the 14 layout units pass
+       with the present constraints (mth_guard_det does not route).
    * - A9
      - o_valid did not account for samples that a gap zeroes after the
        rotation.

@@ -373,9 +373,9 @@ Results
 
 The proofs were run with Yosys 0.69, SBY 0.68 and Yices 2.7.0. ``make
 formal`` passed on the release RTL (rtl/ tree bf0295e) in the ``bash
-.ci/run`` of commit d54bbfd, where it started first and ran beside the
+.ci/run`` of commit c25e2fa, where it started first and ran beside the
 other stages on 8 cores. Every proof ended with status PASS, the random
-simulation passed, and the target took 481 s of wall-clock time. That run
+simulation passed, and the target took 273 s of wall-clock time. That run
 kept no time per proof. The times below are the SBY elapsed times of the
 ``bash .ci/run`` of commit 5f8f8f7 on tree 3d7b1a0, whose guard proof did
 not yet have the two DTSAT properties.

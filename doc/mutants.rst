@@ -502,10 +502,10 @@ The table has 71 rows (m01 to m78 without m07, m09, m14, m15, m19, m36 and
 m46), and every unit is listed in ``dv/mutants/ci_units.txt``.
 
 ``make mutants MUTANT_UNITS=ci`` ran every row on the release RTL (rtl/
-tree bf0295e) in the ``bash .ci/run`` of commit d54bbfd, in a fresh clone
+tree bf0295e) in the ``bash .ci/run`` of commit c25e2fa, in a fresh clone
 on 8 cores with ccache. 66 rows were killed and 5 proved (m37, m39 and m63
 with eqy, m44 and m78 with mcy), and none survived or was waived. The
-target took 318 s of wall-clock time. The times of the proved rows below
+target took 358 s of wall-clock time. The times of the proved rows below
 are of the ``bash .ci/run`` of commit 5f8f8f7 on tree 3d7b1a0:
 
 =====  ==========  ========

@@ -1419,7 +1419,7 @@ a row names it only when nothing else checks the item. A row that says
 
 A row for a target also gives the measured figure and the command that
 measured it. The release RTL is rtl/ tree bf0295e, and ``bash .ci/run``
-passed on it at commit d54bbfd (see Sign-off runs). A figure of a single
+passed on it at commit c25e2fa (see Status). A figure of a single
 case marked ``make test`` was measured in the ``bash .ci/run`` of commit
 5f8f8f7 on tree 3d7b1a0 (see Status), and the run on bf0295e passed the same
 checks. Full-suite cases were run one at a time with ``python3
@@ -1746,15 +1746,14 @@ Targets
      - ``make power``
      - the estimator, solver, guard and trim rows of the Units table under
        Power over the sum of every instance
-     - not measured. Seven of the 14 layout units are replayed on the
-       release RTL, and the rest are not (see Sign-off runs), so there is
-       no share (``make power``).
+     - not measured. mth_guard_det has no layout, and the other 13 units
+       give 1.213 of 27.223 mW, 4.45 % without it (see Power, Result)
 
 Correctness and proofs
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The proofs and the random simulation of ``make formal`` passed on the
-release RTL in the ``bash .ci/run`` of commit d54bbfd in 481 s. The times
+release RTL in the ``bash .ci/run`` of commit c25e2fa in 273 s. The times
 of single proofs under Formal proofs, Results are of tree 3d7b1a0.
 
 .. list-table::
@@ -2065,10 +2064,10 @@ Rules of the specification
 Sign-off checks
 ~~~~~~~~~~~~~~~
 
-The CI figures below come from the ``bash .ci/run`` of commit d54bbfd on
-the release RTL, in a fresh clone on 8 cores (see Status). The M = 4
-synthesis, the gate-level run, the format check and 11 of the 14 layouts
-are of the release RTL as well, and a figure from another tree names it.
+The CI figures below come from the ``bash .ci/run`` of commit c25e2fa on
+the release RTL, in a fresh clone on 8 cores (see Status). The syntheses,
+the gate-level run, the format check and the layouts are of the release RTL
+as well, and a figure from another tree names it.
 
 .. list-table::
    :header-rows: 1
@@ -2083,7 +2082,7 @@ are of the release RTL as well, and a figure from another tree names it.
      - ``make lint``
      - the five builds with a source list, waivers next to the code they
        cover and package-wide ones in scripts/lint_waivers.vlt
-     - clean on the five builds (41 s together with ``make elab``)
+     - clean on the five builds (51 s together with ``make elab``)
    * - No unintended latch, combinational loop, undriven or multiply
        driven net
      - ``make elab``
@@ -2095,13 +2094,13 @@ are of the release RTL as well, and a figure from another tree names it.
      - ``make test``
      - every ci case and the ci unit configurations, models built with
        ``--assert``, so an RTL assertion fails its case
-     - 304 passed, 0 failed, 7 known failures, 509 s
+     - 314 passed, 0 failed, 7 known failures, 603 s
    * - CI in about half an hour
      - ``bash .ci/run``
      - wall time of every stage
-     - 14 min 39 s beside one power replay. Lint and elaboration took
-       41 s, ``make test`` 509 s, ``make coverage`` 6 s and the mutants
-       318 s, one after the other, and the proofs ran beside them in 481 s
+     - 17 min 4 s beside one power replay. Lint and elaboration took
+       51 s, ``make test`` 603 s, ``make coverage`` 7 s and the mutants
+       358 s, one after the other, and the proofs ran beside them in 273 s
    * - 90 % of the lines and branches of the RTL, every exclusion with a
        reason, and the cover points
      - ``make coverage``
@@ -2110,30 +2109,31 @@ are of the release RTL as well, and a figure from another tree names it.
    * - Proofs at M = 4, each property also run as concurrent SVA
      - ``make formal``
      - status PASS for every proof, and the random simulation clean
-     - 8 proofs unbounded and 2,000,000 simulated cycles clean, 481 s
+     - 8 proofs unbounded and 2,000,000 simulated cycles clean, 273 s
    * - One-line RTL faults, every one killed or proved equivalent, at most
        two waived
      - ``make mutants MUTANT_UNITS=ci``
      - see Mutation testing
      - 71 rows, 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy,
-       m44 and m78 with mcy), none waived, 318 s
+       m44 and m78 with mcy), none waived, 358 s
    * - Full-size design synthesized and timed at 320 MHz, APB4 on the same
        clock
      - ``make synth``, ``make synth MTH_BUILD=m4``
      - setup slack before placement at WC
-     - M = 4 on the release RTL has 375,815 cells and +419.0 ps with no
-       failing endpoint (syn/results/synth_m4.txt). The default build on
-       tree 3d7b1a0 has 611,045 cells and +422.1 ps with no failing
-       endpoint (syn/results/synth_default.txt)
+     - M = 4 has 375,815 cells and +419.0 ps with no failing endpoint
+       (syn/results/synth_m4.txt), and the default build 610,797 cells and
+       +422.1 ps with no failing endpoint (syn/results/synth_default.txt),
+       both on the release RTL
    * - Every net routed, no router DRC violation, no negative setup or hold
        slack at WC and BC, with minimum and maximum delays on every port
      - ``make pnr MTH_UNIT=<unit>``
      - one unit at a time at M = 4 (see the README), syn/constraints.sdc
        with ``-min`` and ``-max`` input and output delays
-     - 11 of the 14 layout units are current for the release RTL, each
-       with 0 unrouted and 0 DRC (see Layout). The worst setup slack is
-       +48.9 ps at WC in mth_regs and the worst hold slack +5.0 ps at BC in
-       mth_ingress
+     - 13 of the 14 layout units pass on the release RTL, each with 0
+       unrouted and 0 DRC (see Layout). The worst setup slack is +22.1 ps
+       at WC in mth_regs and the worst hold slack +5.6 ps at BC in
+       mth_correct_level. mth_guard_det does not route, a miss after two
+       attempts
    * - Every timing exception with a reason
      - syn/constraints.sdc
      - section RESET AND TEST MODE of the file
@@ -2248,27 +2248,28 @@ Open points
 Status
 ------
 
-``bash .ci/run`` of commit d54bbfd passed on the release RTL (rtl/ tree
-bf0295e) in a fresh clone with an empty HOME on 8 cores in 14 min 39 s
-(879 s), beside one power replay. The stages printed these wall times, and
-the package installation took the rest:
+``bash .ci/run`` of commit c25e2fa passed on the release RTL (rtl/ tree
+bf0295e) in a fresh clone with an empty HOME on 8 cores in 17 min 4 s,
+beside one power replay. The stages printed these wall times, and the
+package installation took the rest:
 
 ==============================  =======
 Stage                           Wall
 ==============================  =======
-``make lint elab`` (-j 8)       41 s
-``make test``                   509 s
-``make coverage``               6 s
-``make mutants``                318 s
-``make formal``, beside them    481 s
+``make lint elab`` (-j 8)       51 s
+``make test``                   603 s
+``make coverage``               7 s
+``make mutants``                358 s
+``make formal``, beside them    273 s
 ==============================  =======
 
-``make test`` ended with 304 passed, 0 failed and 7 known failures. The
-304 are 281 of the 288 ci cases, model_check, regs_header_check and the 21
+``make test`` ended with 314 passed, 0 failed and 7 known failures. The
+314 are 291 of the 298 ci cases, model_check, regs_header_check and the 21
 unit configurations of the ci suite. Coverage was 97.4 % of lines, 98.4 %
 of branches and 48 of 48 cover points. The mutant stage ran the 71 rows,
 66 killed and 5 proved equivalent, none waived, and the eight proofs
-passed.
+passed. A run of commit 351e44d, with the same RTL and tests, passed with
+the same counts in 67 min beside two layouts.
 
 Each known failure missed only the figure line that it is listed for. The
 figures below were measured on tree 3d7b1a0, most of them in the ``bash
@@ -2462,10 +2463,7 @@ not the RTL.
 Sign-off runs
 ~~~~~~~~~~~~~
 
-The release RTL is rtl/ tree bf0295e. The M = 4 synthesis, the gate-level
-run, the seven power tables and the CI run below are of it. The
-default-build synthesis is of tree 3d7b1a0, whose difference from bf0295e
-the Requirements map gives.
+The release RTL is rtl/ tree bf0295e, and every run below is of it.
 
 .. list-table::
    :header-rows: 1
@@ -2480,7 +2478,7 @@ the Requirements map gives.
      - 375,815 (u_correct 82,410, u_deriv2 62,496, u_deriv 60,702,
        u_xcorr 40,753, u_guard_det 39,323, u_gainoff 28,116, u_guard
        22,275, u_regs 14,285, u_pwrseq 8,702, u_solve 7,586, u_ingress
-       5,827, u_trim 3,331), in 30 minutes beside three layouts
+       5,827, u_trim 3,331)
      - ``make synth MTH_BUILD=m4`` (table syn/results/synth_m4.txt)
    * - Worst setup slack before placement, M = 4
      - ≥ 0
@@ -2488,8 +2486,10 @@ the Requirements map gives.
      - ``make synth MTH_BUILD=m4``
    * - Cells and setup slack before placement, default build
      - ≥ 0
-     - 611,045 cells, +422.1 ps at WC, no failing endpoint, on tree
-       3d7b1a0
+     - 610,797 cells (u_correct 163,526, u_deriv 91,142, u_xcorr 80,006,
+       u_deriv2 76,625, u_gainoff 52,892, u_guard_det 44,793, u_guard
+       41,746), +422.1 ps at WC, no failing endpoint, in 97 minutes beside
+       layouts
      - ``make synth`` (table syn/results/synth_default.txt)
    * - Gate level, M = 4 netlist from X
      - control outputs known after reset, one test
@@ -2497,21 +2497,25 @@ the Requirements map gives.
        at LAT 22, ID, BUILD and CTRL reads, 30 s compile and 91 s
        simulation
      - ``make gls``
+   * - Layout at 320 MHz, M = 4
+     - every net routed, no DRC, no negative slack at WC and BC
+     - 13 of the 14 layout units pass (see Layout). mth_guard_det does not
+       route after two attempts
+     - ``make pnr MTH_UNIT=<unit>``
    * - Power in track at duty 1/16
      - estimator, solver, guard and trim at most 10 %
-     - no share. mth_trim 0.022 mW, mth_pwrseq 0.118 mW (its settle
-       windows clocked 6.69 % of the window), mth_ingress 1.161 mW, mth_solve
-       0.048 mW, mth_correct_coef 0.194 mW, the eight skew lanes 0.29 to
-       0.59 mW each and the eight x' lanes 1.03 to 1.05 mW each, replayed on
-       the release RTL (tables in dv/power/results)
+     - no share, because mth_guard_det has no layout. The 13 other units
+       sum to 27.223 mW, of which the estimator (mth_xcorr 0.588,
+       mth_gainoff 0.371), the solver (0.050), mth_guard (0.180) and trim
+       (0.024) take 1.213 mW, 4.45 %. mth_pwrseq draws 0.123 mW with its
+       settle windows clocked 6.69 % of the window (dv/power/summary.txt)
      - ``make power``, ``make power-summary``
    * - Formal, M = 4
      - proofs complete
      - 8 proofs unbounded (timer, handoff with trim moves, bank, commit,
        exact rollback, frozen blocks and the runaway stop's write and
        counter, duty cycle, block-end order for every L with off blocks,
-       track order) and the 2,000,000-cycle twin simulation clean, in
-       481 s beside the other CI stages
+       track order) and the 2,000,000-cycle twin simulation clean
      - ``make formal``
    * - Coverage of the RTL by the ci cases
      - 90 % of lines and branches
@@ -2520,33 +2524,22 @@ the Requirements map gives.
    * - Mutants
      - every one killed, at most two waived
      - 71 rows, 66 killed, 5 proved equivalent (m37, m39 and m63 with eqy,
-       m44 and m78 with mcy, each from any power-up state), none waived,
-       318 s
+       m44 and m78 with mcy, each from any power-up state), none waived
      - ``make mutants MUTANT_UNITS=ci``
    * - CI
      - about 30 minutes
-     - passed in one piece in 14 min 39 s (879 s) on commit d54bbfd (the
-       release RTL, tree bf0295e) in a fresh clone with an empty HOME, on
-       8 cores beside one power replay. Lint and elab 41 s, test 509 s
-       (304 passed, 0 failed, 7 known failures), coverage 6 s (97.4 % of
-       lines, 98.4 % of branches, 48 of 48 cover points), mutants 318 s
-       (71 rows, 66 killed, 5 proved), with the 8 proofs (481 s) beside them
-       from the start
+     - passed in one piece in 17 min 4 s on commit c25e2fa in a fresh
+       clone with an empty HOME, on 8 cores beside one power replay (see
+       Status)
      - ``bash .ci/run``
    * - RTL formatted with Verible
      - clean
      - clean on the release RTL
      - ``make format-check``
 
-These runs have not yet been made on the release RTL:
-
-* the layouts of mth_guard_det, mth_xcorr and mth_correct_level with the
-  present constraints
-* the power replays of mth_regs, mth_guard, mth_gainoff, the x'' lanes
-  (mth_deriv_lane_x2), mth_guard_det, mth_xcorr and mth_correct_level, so
-  the power share has no figure
-* the default-build synthesis
-* sets s00 to s19 of ``make sweep``
+These runs have not been made on the release RTL: the layout and power
+replay of mth_guard_det, so the power share, and sets s00 to s19 of
+``make sweep``.
 
 Layout
 ~~~~~~
@@ -2562,66 +2555,98 @@ on that gated control clock) also gets ctl_clock on it, with the period and
 edges of core_clock. The control clock is a branch of i_clk, so paths
 between the two clocks are timed as synchronous.
 
-The minimum input delay is 100 ps. Because a unit is laid out without the
-unit that drives it, we take the driver's tree to be the smallest unit tree,
-that of mth_trim (71.8 ps insertion delay at BC before repair), and add the
-fast-corner clock-to-Q of the flop that synthesis maps (DFFHQx4, 46.2 ps).
-The 118 ps sum is rounded down, and hold repair buffers the inputs for the
-rest of their hold requirement.
+The minimum input delay is 45 ps for a unit on i_clk and 20 ps for a unit
+behind one of the clock gates of mth_top (the x'' lanes, mth_xcorr,
+mth_solve, mth_gainoff, mth_guard_det, mth_guard, mth_trim and mth_pwrseq,
+listed in syn/config.mk). Some unit inputs come from registers of mth_top
+that belong to no layout unit (the level, x' and sideband lines of
+mth_correct, the active set of mth_correct_skew and the history registers
+of mth_deriv), so a source is taken with no clock tree of its own. The
+bound is then the fast-corner clock-to-Q of DFFHQx4 (46.2 ps), the only
+register cell in every routed unit, which the layout report checks. This
+holds only if the top-level clock tree balances the gated branches against
+i_clk at the unit clock pins, with the rest of the skew inside the 50 ps
+uncertainty. A gate driving its units without buffers would add 35 to 65 ps
+at the fast corner, because the clock ports of mth_guard and mth_gainoff
+alone load about 10 fF, and the 25 ps that the gated units keep does not
+cover that. The same values apply at the slow corner, where they are
+conservative (DFFHQx4 clock-to-Q is 92.6 ps there). Outputs have no minimum
+delay. Every path into a unit starts at a register or a block port, the
+paths from inputs to outputs of mth_pwrseq, mth_guard and mth_regs
+included.
 
 After the clock tree, syn/cts_hold.tcl replaces the timing repair of the
 flow (SKIP_CTS_REPAIR_TIMING = 1 and POST_CTS_TCL in syn/config.mk). It
-allows up to 60 % new buffers against the flow's 20 %, because mth_ingress,
-whose inputs go straight into registers, needs 1,984 hold buffers, more
-than the flow's cap admits.
+allows up to 100 % new buffers against the flow's 20 %, because mth_ingress,
+whose 192 data inputs go straight into registers, needs 4,346 hold buffers.
+The flow's stage-4 report (4_cts_final.rpt) is written before that repair,
+so its hold figures are those of the unrepaired tree. Sign-off reads the
+routed design alone.
 
 The report script syn/pnr_report.tcl runs a constraint check on the routed
 unit with the check_timing command of OpenSTA. An unclocked register pin,
-an unconstrained endpoint, an input or output without a delay and a
-combinational loop each fail the layout, because no slack covers them. A
-check_timing message that the script does not know also fails it.
+an unconstrained endpoint, an input or output without a delay, a
+combinational loop and a register cell other than DFFHQx4 each fail the
+layout, because no slack covers them. A check_timing message that the
+script does not know also fails it, and so does a missing SPEF or router
+DRC report. The worst slack of each check is taken over every path group,
+so the ctl_clock paths of mth_pwrseq count.
 
 Every row comes from ``make pnr MTH_UNIT=<unit>`` and its table
 syn/results/pnr_<unit>.txt. A table's key covers the unit as synthesis
-elaborates it and the text of syn/config.mk and syn/constraints.sdc. An
-edit of either file therefore makes every layout stale. The 11 units
-marked present have the key of the release RTL with the present config and
-SDC (``python3 syn/pnr_table.py --print-revision --unit <unit> --build
-m4``). The three marked earlier keep their tables from the SDC with a
-300 ps minimum input delay and the flow's own hold repair, so they are
-stale. Slack is in ps.
+elaborates it, every variable that syn/config.mk exports as make evaluates
+it for that unit, and the text of syn/constraints.sdc and syn/cts_hold.tcl.
+A setting of one unit (the utilization of mth_regs) therefore leaves the
+other layouts current, and an edit of either file makes every layout stale.
+The flow's own make tracks none of these, so every run starts from an
+empty folder, and the key is written into the folder only when the run
+passes.
+Every table below carries the key of the release RTL with the present
+files (``python3 syn/pnr_table.py --print-revision --unit <unit> --build
+m4``). Slack is in ps, and the hold buffers are those that the repair
+after the clock tree reports in the flow's 4_1_cts.log.
 
 =====================  ======  ========  ===  ========  ========  =======  =======  =======
-Unit                   Cells   Unrouted  DRC  Setup WC  Setup BC  Hold WC  Hold BC  Key
+Unit                   Cells   Unrouted  DRC  Setup WC  Setup BC  Hold WC  Hold BC  Hold buf
 =====================  ======  ========  ===  ========  ========  =======  =======  =======
-mth_correct_level      30,468  0         0    +669.2    +1290.9   +66.2    +7.8     earlier
-mth_correct_coef       4,033   0         0    +1374.6   +1582.1   +18.2    +10.0    present
-mth_correct_skew_lane  5,922   0         0    +1148.7   +1521.4   +25.2    +9.4     present
-mth_deriv_lane         8,300   0         0    +523.2    +1230.1   +78.7    +11.7    present
-mth_deriv_lane_x2      7,933   0         0    +499.5    +1224.4   +92.6    +18.1    present
-mth_solve              8,262   0         0    +542.5    +1267.5   +39.9    +6.6     present
-mth_guard_det          39,291  0         0    +1189.1   +1563.0   +65.1    +5.2     earlier
-mth_regs               17,001  0         0    +48.9     +433.8    +50.9    +9.1     present
-mth_xcorr              39,757  0         0    +1055.3   +1481.1   +69.2    +8.2     earlier
-mth_gainoff            29,643  0         0    +1233.8   +1564.8   +69.7    +6.6     present
-mth_trim               3,661   0         0    +1224.1   +1558.0   +12.9    +8.4     present
-mth_ingress            9,141   0         0    +1150.1   +1538.9   +30.5    +5.0     present
-mth_pwrseq             9,247   0         0    +229.3    +584.8    +43.4    +9.2     present
-mth_guard              26,197  0         0    +240.1    +575.6    +58.6    +8.3     present
+mth_correct_level      35,164  0         0    +43.9     +986.2    +58.2    +5.6     4,759
+mth_correct_coef       5,035   0         0    +1261.1   +1581.2   +50.3    +10.0    1,341
+mth_correct_skew_lane  6,474   0         0    +957.2    +1433.3   +55.6    +10.0    1,035
+mth_deriv_lane         8,300   0         0    +523.2    +1230.1   +78.7    +11.7    0
+mth_deriv_lane_x2      7,936   0         0    +500.7    +1224.5   +83.2    +15.1    4
+mth_solve              9,292   0         0    +352.1    +1180.3   +69.1    +7.6     1,710
+mth_regs               21,052  0         0    +22.1     +424.0    +70.8    +8.7     6,847
+mth_xcorr              42,286  0         0    +390.4    +1196.2   +62.2    +6.2     3,246
+mth_gainoff            30,734  0         0    +1061.9   +1475.7   +69.9    +7.4     2,903
+mth_trim               4,403   0         0    +1032.4   +1469.4   +61.9    +8.7     1,102
+mth_ingress            11,496  0         0    +1060.1   +1471.6   +70.8    +6.8     4,346
+mth_pwrseq             11,543  0         0    +172.1    +550.9    +47.8    +6.9     2,974
+mth_guard              32,021  0         0    +68.8     +513.8    +68.6    +8.2     9,901
 =====================  ======  ========  ===  ========  ========  =======  =======  =======
 
-The hold buffers at the ports add about 2,800 cells to mth_regs and 3,000
-to mth_guard, and the mth_regs setup slack of +48.9 ps at WC leaves little
-margin. The differentiator lanes need few of them, because their inputs
-reach registers only through adder trees. mth_guard took 53 minutes and
-mth_regs 44 minutes, run side by side with mth_gainoff.
+Every unit in the table has 0 register cells other than DFFHQx4 and 0 for
+each count of the constraint check. The hold buffers of the ports cost setup
+slack on the paths that pass from an input to an output (i_paddr to
+o_prdata in mth_regs, i_blk_cfg to o_timeout_set in mth_pwrseq), and
+mth_regs keeps +22.1 ps at WC. mth_regs is placed at 30 % utilization and
+mth_xcorr and mth_correct_level at 35 %, set per unit in syn/config.mk,
+because the buffers arrive after placement. mth_regs did not route at 45 %
+(1,665 global-route overflows). On this machine the layouts took 10 to 52
+minutes each.
+
+mth_guard_det does not route, a miss after two attempts. With the present
+constraints its repair after the clock tree adds 10,312 hold buffers at
+45 % utilization and 11,279 at 35 %, and global routing then ends with 24
+and 32 overflows. All 26 congested gcells of the second run lie within
+11 µm of the left edge of the 122 µm die, on nets of its input ports
+(congestion.rpt of the flow). The router proposes
+a smaller layer adjustment, which was not tried. The unit has no table.
 
 A syn/constraints.sdc that defines no ctl_clock leaves the settle window
 registers of mth_pwrseq without a clock. On such an SDC the check fails the
 layout with 926 unclocked register pins and 926 unconstrained endpoints
-(``make pnr MTH_UNIT=mth_pwrseq``). The layout itself matches the table
-made with that SDC, at 8,465 cells and with every slack equal, and the
-failure comes from the check alone.
+(``make pnr MTH_UNIT=mth_pwrseq`` on the constraints before the present
+minimum delays).
 
 Known issues in detail
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2630,17 +2655,31 @@ The specification gives the mechanisms under Runaway stop and Loop gain
 above the differentiator band. These notes add the figures we measured.
 
 * Power. ``make power`` replays a unit only from a layout whose recorded
-  key equals the key of the unit as synthesis elaborates it now, and its
-  tables are keyed on the rtl/ tree and the five-tone case. build/ is not
-  kept, so each unit is laid out again before its replay. A replay of a
-  data path unit took 10 to 40 minutes on a loaded machine, most of it in
-  the Verilator build and in OpenSTA reading the VCD, and an x'' lane
-  writes a VCD of about 6 GB. Seven units have tables of the release RTL
-  with the present constraints, and until the other seven are replayed
-  (see Sign-off runs) ``make power`` and ``make power-summary`` fail and
-  name them. A power table is keyed on the rtl/ tree and the case, not
-  on the layout, so a unit laid out again on the same RTL needs
-  ``POWER_RERUN=1``.
+  key equals the key of the unit as synthesis elaborates it now, and a
+  table counts only for the rtl/ tree, the case and the layout key it
+  names. build/ is not kept, so each unit is laid out again before its
+  replay on another machine. A replay of a data path unit took 10 to 40
+  minutes on a loaded machine, most of it in the Verilator build and in
+  OpenSTA reading the VCD, and an x'' lane writes a VCD of about 6 GB. The
+  Verilator build and OpenSTA each read the netlist, so a layout of the
+  same key that finished between the two reads would go unseen. The spef
+  column says only that the file was read, and the VCD is checked only for
+  being written.
+* Layout constraints. No layout or timing run of the assembled block
+  exists. The minimum input delays hold only if the top-level tree
+  balances the branches behind the clock gates against i_clk within the
+  uncertainty (see Layout), and the gate delay is in no unit's setup
+  timing. No script checks setup across paths that pass combinationally
+  through several units (mth_ingress to mth_guard to mth_pwrseq and back
+  to mth_ingress). check_timing runs without its multiple-clock and
+  generated-clock checks, and the layout tables give no slew, capacitance
+  or fanout counts. syn/cts_hold.tcl calls the same repair as the flow's
+  own step, which also repairs setup.
+* Harness reset. A reset while the handoff check of a trim move is still
+  pending fails the run with "applied_dt: frame outside the model's
+  history", because the reset clears the model's history. Cases that reset
+  after a move wait for the check first (regs_dtsat_trim_m4,
+  regs_dtsat_jump_m4).
 * Full sweep. On tree 3d7b1a0, 1,875 of the 1,880 judged points of sets
   s00 to s07 are within 3 dB with none below bypass. The misses are
   252/512 on s01 and s03, past the capture range near fs/2, 251 and
@@ -2824,9 +2863,9 @@ mth_guard else arms          the else arm of the conditional operator in
 Results
 ~~~~~~~
 
-In the ``bash .ci/run`` of commit d54bbfd on the release RTL, ``make
+In the ``bash .ci/run`` of commit c25e2fa on the release RTL, ``make
 coverage`` gave 97.4 % of lines, 98.4 % of branches and 48 of 48 cover
-points in 6 s. The figures per file below are of the ``bash .ci/run`` of
+points in 7 s. The figures per file below are of the ``bash .ci/run`` of
 commit 5f8f8f7 on tree 3d7b1a0, which took the data of ``make test`` for
 its 278 ci cases and ran no case itself:
 
@@ -2873,7 +2912,7 @@ named by the run.
 
 The test plan's cover points are cover properties at the end of the units,
 and the target fails when one is never hit. The release RTL has 48, and
-the run of d54bbfd hit every one. The 16 of the test plan are these:
+the run of c25e2fa hit every one. The 16 of the test plan are these:
 
 ==================  ===================================================
 Unit                Cover points
@@ -3073,15 +3112,30 @@ sources.txt of the layout::
 Result
 ~~~~~~
 
-The share is not measured, because seven of the 14 layout units have no
-replay on the release RTL (see Sign-off runs). mth_regs and mth_guard have
-tables of tree ddb5746 (1.043 and 0.148 mW), and mth_guard_det, mth_xcorr
-and mth_correct_level have tables of tree 3d7b1a0 (0.220, 0.402 and
-2.462 mW) from layouts that are now stale. The tables of mth_guard_det and
-mth_xcorr count the estimator clock open in 9,025 of the 139,264 window
-cycles (one estimation block of 8,704 cycles and the work on its result).
-dv/power/summary.txt is of tree ddb5746 and does not yet hold the tables
-of the release RTL.
+``make power-summary`` fails for mth_guard_det alone, which does not route
+(see Layout), so dv/power/summary.txt gives no share. Every other instance
+is replayed on the release RTL from its present layout with 0 mismatches
+and every pin annotated:
+
+==========================================  ========  ===================
+Group                                       mW        Instances
+==========================================  ========  ===================
+Estimator (mth_xcorr, mth_gainoff)          0.959     2
+Solver (mth_solve)                          0.050     1
+Guard (mth_guard, mth_guard_det missing)    0.180     1
+Trim (mth_trim)                             0.024     1
+Sequencer (mth_pwrseq)                      0.123     1
+Rest of the block                           25.888    28
+Sum without mth_guard_det                   27.223    34
+==========================================  ========  ===================
+
+The estimator, solver, guard and trim rows come to 1.213 mW, 4.45 % of the
+sum. The last replay of mth_guard_det, on tree 3d7b1a0 from the layout of
+the earlier constraints, read 0.220 mW, which would make the share 5.2 %.
+The estimator units and the solver count their clock open in 6.48 % of the
+window cycles, the guard and trim in 6.69 %. The x' and x'' lanes (8.37
+and 8.20 mW for eight each) and mth_correct_level (2.61 mW) draw most of
+the rest.
 
 Not measured: gate-level glitches (the replay is zero delay), the BC corner,
 and any case other than the five-tone track window.
